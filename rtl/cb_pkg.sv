@@ -65,21 +65,21 @@ package cb_pkg;
 
   // CONFIGURATION
   typedef struct packed {
-    int unsigned Clusters;        // per slice
+    int unsigned Clusters;         // per slice
     int unsigned LinesPerCluster;
-    int unsigned TagSets;         // per skew
+    int unsigned TagSets;          // per skew
     int unsigned BaseWays;
-    int unsigned ReserveWays;     // upper limit; CTRL.RSV_WAYS lowers it at run time
-    int unsigned TagBanks;        // per skew
-    int unsigned NumMshr;         // per slice
+    int unsigned ReserveWays;      // upper limit; CTRL.RSV_WAYS lowers it at run time
+    int unsigned TagBanks;         // per skew
+    int unsigned NumMshr;          // per slice
     int unsigned MshrTargets;
-    int unsigned NumWb;           // writeback-buffer entries per slice
-    int unsigned RobEntries;      // per port
-    int unsigned PartQueueDepth;  // per partition per slice
-    int unsigned IngressDepth;    // per port per slice
-    int unsigned WdataSlots;      // write-data slots per port per slice
-    int unsigned RetQueueDepth;   // return queue per slice per port
-    int unsigned RandFifoBlocks;  // per stream, in 128-bit blocks
+    int unsigned NumWb;            // writeback-buffer entries per slice
+    int unsigned RobEntries;       // per port
+    int unsigned PartQueueDepth;   // per partition per slice
+    int unsigned IngressDepth;     // per port per slice
+    int unsigned WdataSlots;       // write-data slots per port per slice
+    int unsigned RetQueueDepth;    // return queue per slice per port
+    int unsigned RandFifoBlocks;   // per stream, in 128-bit blocks
   } cb_cfg_t;
 
   localparam cb_cfg_t CbCfgFull = '{
@@ -196,7 +196,7 @@ package cb_pkg;
     logic [2:0]       prot;
     logic [3:0]       qos;
     logic [3:0]       region;
-    logic [UserW-1:0] user;   // [3:0] partition, [4] stash (AW only)
+    logic [UserW-1:0] user;    // [3:0] partition, [4] stash (AW only)
   } cb_up_ax_t;
 
   typedef struct packed {
@@ -340,15 +340,15 @@ package cb_pkg;
 
   // SLICE OPS
   typedef enum logic [3:0] {
-    OpNone       = 4'd0,
-    OpRead       = 4'd1,
-    OpWrite      = 4'd2,
-    OpStash      = 4'd3,
-    OpInstall    = 4'd4,
-    OpWalk       = 4'd5,  // rekey walk-read of one old-epoch set
-    OpReloc      = 4'd6,  // rekey relocation of one tag
-    OpMaintAddr  = 4'd7,  // maintenance by address
-    OpMaintLine  = 4'd8   // maintenance by data line
+    OpNone      = 4'd0,
+    OpRead      = 4'd1,
+    OpWrite     = 4'd2,
+    OpStash     = 4'd3,
+    OpInstall   = 4'd4,
+    OpWalk      = 4'd5,  // rekey walk-read of one old-epoch set
+    OpReloc     = 4'd6,  // rekey relocation of one tag
+    OpMaintAddr = 4'd7,  // maintenance by address
+    OpMaintLine = 4'd8   // maintenance by data line
   } op_kind_e;
 
   typedef enum logic [1:0] {
@@ -390,34 +390,34 @@ package cb_pkg;
     op_kind_e    kind;
     pid_t        pid;
     line_addr_t  line;
-    strb_t       mask;    // write, stash
-    port_id_t    port;    // requester, for responses
-    rob_tag_t    tag;     // requester's tag
-    wslot_t      wslot;   // write-data slot of port at this slice
-    gen_t        gen;     // partition generation, queued requests only
-    mshr_id_t    mshr;    // install
-    line_idx_t   dline;   // install: reserved line; by-line ops: the line
-    logic        tie;     // install: skew tie bit
-    logic        dirty;   // install: merged written bytes
+    strb_t       mask;      // write, stash
+    port_id_t    port;      // requester, for responses
+    rob_tag_t    tag;       // requester's tag
+    wslot_t      wslot;     // write-data slot of port at this slice
+    gen_t        gen;       // partition generation, queued requests only
+    mshr_id_t    mshr;      // install
+    line_idx_t   dline;     // install: reserved line; by-line ops: the line
+    logic        tie;       // install: skew tie bit
+    logic        dirty;     // install: merged written bytes
     logic        wb_valid;  // install, maintenance: reserved writeback entry
     wb_id_t      wb;
-    cb_tag_loc_t tloc;    // relocation: old tag location
+    cb_tag_loc_t tloc;      // relocation: old tag location
     maint_op_e   mop;
   } cb_op_t;
 
   // Commit decision at K
   typedef enum logic [3:0] {
-    ActNone      = 4'd0,   // bubble or squashed op
-    ActReadHit   = 4'd1,   // D: read line, respond
-    ActWriteHit  = 4'd2,   // D: merge and write; partial writes acknowledged at D
-    ActAlloc     = 4'd3,   // D: claim aline, evict it first when avictim
-    ActMerge     = 4'd4,   // merged into an MSHR, no D work
-    ActRetry     = 4'd5,   // partition rewound, no D work
-    ActReadThru  = 4'd6,   // no cluster: MSHR reads through, no D work
-    ActInstall   = 4'd7,   // D: write line and reverse pointer, free SAE victim
-    ActDrop      = 4'd8,   // install without eligible line, or dropped service op
-    ActMaint     = 4'd9,   // D: maintenance on a line
-    ActReloc     = 4'd10   // D: rewrite reverse pointer
+    ActNone     = 4'd0,  // bubble or squashed op
+    ActReadHit  = 4'd1,  // D: read line, respond
+    ActWriteHit = 4'd2,  // D: merge and write; partial writes acknowledged at D
+    ActAlloc    = 4'd3,  // D: claim aline, evict it first when avictim
+    ActMerge    = 4'd4,  // merged into an MSHR, no D work
+    ActRetry    = 4'd5,  // partition rewound, no D work
+    ActReadThru = 4'd6,  // no cluster: MSHR reads through, no D work
+    ActInstall  = 4'd7,  // D: write line and reverse pointer, free SAE victim
+    ActDrop     = 4'd8,  // install without eligible line, or dropped service op
+    ActMaint    = 4'd9,  // D: maintenance on a line
+    ActReloc    = 4'd10  // D: rewrite reverse pointer
   } k_act_e;
 
   typedef enum logic [2:0] {
@@ -431,31 +431,31 @@ package cb_pkg;
 
   // The one struct that travels I, C1..C11, T1..T3, K, D1..D3
   typedef struct packed {
-    logic         valid;
-    cb_op_t       op;
+    logic                valid;
+    cb_op_t              op;
     // cipher
-    set_t [NumSkews-1:0] idx;       // current key
-    set_t [NumSkews-1:0] nidx;      // next key, during rekey
-    logic                key_sel;   // which key set indexed this op
+    set_t [NumSkews-1:0] idx;         // current key
+    set_t [NumSkews-1:0] nidx;        // next key, during rekey
+    logic                key_sel;     // which key set indexed this op
     // tag, at T3
-    logic         hit;
-    cb_tag_loc_t  hit_loc;
-    line_idx_t    hit_line;
-    logic         tag_uncorr;       // an uncorrectable tag met by the lookup
-    logic         ins_valid;        // install placement chosen
-    cb_tag_loc_t  ins_loc;
-    logic         sae;
-    cb_tag_loc_t  sae_loc;
-    line_addr_t   sae_line;
-    line_idx_t    sae_dline;
+    logic                hit;
+    cb_tag_loc_t         hit_loc;
+    line_idx_t           hit_line;
+    logic                tag_uncorr;  // an uncorrectable tag met by the lookup
+    logic                ins_valid;   // install placement chosen
+    cb_tag_loc_t         ins_loc;
+    logic                sae;
+    cb_tag_loc_t         sae_loc;
+    line_addr_t          sae_line;
+    line_idx_t           sae_dline;
     // commit, at K
-    k_act_e       act;
-    retry_e       retry;
-    mshr_id_t     kmshr;            // allocated or matched MSHR
-    line_idx_t    aline;            // claimed line of an allocating miss
-    logic         avictim;          // aline must be evicted first
-    logic         ack_at_k;         // write hit already acknowledged at K
-    line_t        wdata;            // write data, or install data
+    k_act_e              act;
+    retry_e              retry;
+    mshr_id_t            kmshr;       // allocated or matched MSHR
+    line_idx_t           aline;       // claimed line of an allocating miss
+    logic                avictim;     // aline must be evicted first
+    logic                ack_at_k;    // write hit already acknowledged at K
+    line_t               wdata;       // write data, or install data
   } cb_pipe_t;
 
   // XBAR <-> SLICE
@@ -470,9 +470,9 @@ package cb_pkg;
   } cb_inst_offer_t;
 
   typedef struct packed {
-    logic   valid;      // a queued request left K
+    logic   valid;  // a queued request left K
     pid_t   pid;
-    logic   retry;      // rewind and block the partition
+    logic   retry;  // rewind and block the partition
     retry_e cause;
   } cb_commit_t;
 
@@ -484,9 +484,9 @@ package cb_pkg;
 
   // CIPHER RANDOMNESS
   typedef struct packed {
-    logic   part_pop;    // K: pop one draw of part_pid's stream
-    pid_t   part_pid;
-    logic   sys_pop;     // T3: pop one draw of the system stream
+    logic part_pop;  // K: pop one draw of part_pid's stream
+    pid_t part_pid;
+    logic sys_pop;   // T3: pop one draw of the system stream
   } cb_rand_pop_t;
 
   // K -> EVICT: line for an allocating miss
@@ -497,9 +497,9 @@ package cb_pkg;
   } cb_alloc_req_t;
 
   typedef struct packed {
-    logic      ok;        // a line was found
+    logic      ok;          // a line was found
     logic      no_cluster;  // partition owns no non-draining cluster here
-    logic      victim;    // line is in use and must be evicted first
+    logic      victim;      // line is in use and must be evicted first
     line_idx_t line;
   } cb_alloc_rsp_t;
 
@@ -512,8 +512,8 @@ package cb_pkg;
   typedef struct packed {
     logic        valid;
     cb_tag_loc_t loc;
-    line_idx_t   line;      // expected forward pointer
-    logic        force_inv; // invalidate even if fwd differs
+    line_idx_t   line;       // expected forward pointer
+    logic        force_inv;  // invalidate even if fwd differs
   } cb_tinv_req_t;
 
   typedef struct packed {
@@ -525,8 +525,8 @@ package cb_pkg;
 
   // DATA -> MSHR: an evicted line for writeback
   typedef enum logic [1:0] {
-    VictimMiss = 2'd0,   // capacity victim of an allocating miss
-    VictimSae  = 2'd1,   // SAE victim of an install
+    VictimMiss  = 2'd0,  // capacity victim of an allocating miss
+    VictimSae   = 2'd1,  // SAE victim of an install
     VictimMaint = 2'd2   // maintenance writeback
   } victim_kind_e;
 
@@ -536,7 +536,7 @@ package cb_pkg;
     mshr_id_t     mshr;
     wb_id_t       wb;
     logic         dirty;
-    logic         uncorr;    // a word or the reverse pointer was uncorrectable
+    logic         uncorr;  // a word or the reverse pointer was uncorrectable
     line_addr_t   line;
     line_t        data;
   } cb_victim_t;
@@ -547,7 +547,7 @@ package cb_pkg;
     pid_t inc_pid;
     logic dec;
     pid_t dec_pid;
-    logic dec2;          // an install's SAE victim freed in the same cycle
+    logic dec2;      // an install's SAE victim freed in the same cycle
     pid_t dec2_pid;
   } cb_occ_evt_t;
 
@@ -557,7 +557,7 @@ package cb_pkg;
     logic [MemIdW-1:0] id;
     line_addr_t        line;
     pid_t              pid;
-    logic              regulated;   // token bucket applies
+    logic              regulated;  // token bucket applies
   } cb_mem_rd_t;
 
   typedef struct packed {
@@ -604,38 +604,38 @@ package cb_pkg;
   } cb_cfg_regs_t;
 
   typedef struct packed {
-    logic              start;     // pulse
-    maint_op_e         op;
-    maint_scope_e      scope;
-    pid_t              pid;
-    line_addr_t        line;
+    logic                start;    // pulse
+    maint_op_e           op;
+    maint_scope_e        scope;
+    pid_t                pid;
+    line_addr_t          line;
     logic [ClusterW-1:0] cluster;
-    pid_t              new_pid;
+    pid_t                new_pid;
   } cb_maint_cmd_t;
 
   // SLICE -> REGISTERS
   typedef enum logic [2:0] {
-    ErrNone      = 3'd0,
-    ErrTag       = 3'd1,
-    ErrRptr      = 3'd2,
-    ErrData      = 3'd3,
-    ErrMemRead   = 3'd4,
-    ErrMemWrite  = 3'd5,
-    ErrPoisonWb  = 3'd6
+    ErrNone     = 3'd0,
+    ErrTag      = 3'd1,
+    ErrRptr     = 3'd2,
+    ErrData     = 3'd3,
+    ErrMemRead  = 3'd4,
+    ErrMemWrite = 3'd5,
+    ErrPoisonWb = 3'd6
   } err_kind_e;
 
   typedef struct packed {
     logic        valid;
     err_kind_e   kind;
-    logic [31:0] where;   // set/way, line index or line address bits
+    logic [31:0] where;  // set/way, line index or line address bits
   } cb_err_evt_t;
 
   typedef struct packed {
-    logic                hit;        // lookup hit or merge at K
+    logic                hit;           // lookup hit or merge at K
     pid_t                hit_pid;
-    logic                miss;       // allocating miss or read-through
+    logic                miss;          // allocating miss or read-through
     pid_t                miss_pid;
-    logic                wback;      // capacity or maintenance writeback issued
+    logic                wback;         // capacity or maintenance writeback issued
     pid_t                wback_pid;
     logic [NumParts-1:0] stall_quota;
     logic [NumParts-1:0] stall_hazard;
