@@ -1,0 +1,2 @@
+rtl/common/cb_rr_arb.sv
+dv/tests/common/tb_cb_rr_arb.sv

@@ -1,0 +1,2 @@
+rtl/common/cb_rst_sync.sv
+dv/tests/common/tb_cb_rst_sync.sv

@@ -1,0 +1,182 @@
+// Single-port RAM with registered read data that holds until the next read.
+module cb_ram_sp #(
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 64
+) (
+    input  logic                     clk_i,
+    input  logic                     req_i,
+    input  logic                     we_i,
+    input  logic [$clog2(Depth)-1:0] addr_i,
+    input  logic [        Width-1:0] wdata_i,
+    output logic [        Width-1:0] rdata_o
+);
+
+  localparam int unsigned AddrWidth = $clog2(Depth);
+
+  // MACRO TABLE
+  // Must match the instances in cb_ram_sp_macro. Areas are footprints with the 2 um
+  // placement halo, in 1/1000 um2, so that many small tiles are not preferred.
+  localparam int unsigned MacroCount = 8;
+
+  // These functions run only at elaboration, so they are left out of coverage.
+  // verilator coverage_off
+  function automatic int unsigned macro_depth(int unsigned macro);
+    case (macro)
+      0: return 2048;
+      1, 2, 3, 4, 5: return 256;
+      6: return 128;
+      default: return 512;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(int unsigned macro);
+    case (macro)
+      0: return 39;
+      1: return 256;
+      2: return 128;
+      3, 6: return 64;
+      4: return 34;
+      5: return 32;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic longint unsigned macro_area(int unsigned macro);
+    case (macro)
+      0: return 4150698;
+      1: return 3278000;
+      2: return 1823360;
+      3: return 953120;
+      4: return 594780;
+      5: return 568560;
+      6: return 530432;
+      default: return 376280;
+    endcase
+  endfunction
+
+  function automatic int unsigned tile_count(int unsigned macro);
+    int unsigned rows;
+    int unsigned cols;
+    rows = (Depth + macro_depth(macro) - 1) / macro_depth(macro);
+    cols = (Width + macro_width(macro) - 1) / macro_width(macro);
+    return rows * cols;
+  endfunction
+
+  function automatic longint unsigned tile_area(int unsigned macro);
+    return longint'(tile_count(macro)) * macro_area(macro);
+  endfunction
+
+  // Least total macro area, then fewest tiles.
+  function automatic int unsigned best_macro();
+    int unsigned best;
+    bit smaller;
+    bit as_small_fewer;
+    best = 0;
+    for (int unsigned macro = 1; macro < MacroCount; macro++) begin
+      smaller = tile_area(macro) < tile_area(best);
+      as_small_fewer = tile_area(macro) == tile_area(best) && tile_count(macro) < tile_count(best);
+      if (smaller || as_small_fewer) best = macro;
+    end
+    return best;
+  endfunction
+  // verilator coverage_on
+
+`ifdef CB_SYNTH_MACROS
+  localparam int unsigned FlopLimitBits = 4096;
+  localparam bit UseMacro = (Depth * Width > FlopLimitBits);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+
+    // MACRO TILES
+    localparam int unsigned Macro = best_macro();
+    localparam int unsigned TileDepth = macro_depth(Macro);
+    localparam int unsigned TileWidth = macro_width(Macro);
+    localparam int unsigned TileAddrWidth = $clog2(TileDepth);
+    localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
+    localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned RowSlots = 2 ** RowWidth;
+    localparam int unsigned LastRow = Rows - 1;
+
+    logic [Cols*TileWidth-1:0] wdata_padded;
+    logic [Cols*TileWidth-1:0] row_rdata    [RowSlots];
+    logic [ TileAddrWidth-1:0] tile_addr;
+    logic [      RowWidth-1:0] addr_row;
+    logic [      RowWidth-1:0] read_row_q;
+
+    assign wdata_padded = (Cols * TileWidth)'(wdata_i);
+
+    if (Rows > 1) begin : g_rows
+      assign tile_addr = addr_i[TileAddrWidth-1:0];
+      assign addr_row  = addr_i[AddrWidth-1:TileAddrWidth];
+    end else begin : g_one_row
+      assign tile_addr = TileAddrWidth'(addr_i);
+      assign addr_row  = '0;
+    end
+
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      for (genvar col = 0; col < Cols; col++) begin : g_col
+        cb_ram_sp_macro #(
+            .Macro    (Macro),
+            .TileDepth(TileDepth),
+            .TileWidth(TileWidth)
+        ) u_tile (
+            .clk_i  (clk_i),
+            .ce_i   (req_i && (addr_row == RowWidth'(row))),
+            .we_i   (we_i),
+            .addr_i (tile_addr),
+            .wdata_i(wdata_padded[col*TileWidth+:TileWidth]),
+            .rdata_o(row_rdata[row][col*TileWidth+:TileWidth])
+        );
+      end
+    end
+
+    // Spare rows repeat the last one, so a row index never leaves the array.
+    for (genvar row = Rows; row < RowSlots; row++) begin : g_spare_row
+      assign row_rdata[row] = row_rdata[LastRow];
+    end
+
+    // The row of the last read picks the output, so rdata_o holds like a single macro.
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        read_row_q <= addr_row;
+      end
+    end
+
+    assign rdata_o = row_rdata[read_row_q][Width-1:0];
+
+  end else begin : g_model
+
+    // SIMULATION MODEL
+    logic [Width-1:0] memory_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (req_i) begin
+        if (we_i) begin
+          memory_q[addr_i] <= wdata_i;
+        end else begin
+          rdata_q <= memory_q[addr_i];
+        end
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+  end
+
+  // ASSERTIONS
+  if (Depth < 2) begin : g_depth_check
+    $error("cb_ram_sp needs a depth of at least two");
+  end
+
+  address_in_range_a :
+  assert property (@(posedge clk_i) req_i |-> 32'(addr_i) < Depth);
+
+  known_controls_a :
+  assert property (@(posedge clk_i) req_i |-> !$isunknown({we_i, addr_i}));
+
+endmodule

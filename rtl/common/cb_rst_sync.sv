@@ -1,0 +1,27 @@
+// Reset synchronizer with asynchronous assertion.
+module cb_rst_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[1];
+
+  // ASSERTIONS
+  held_in_reset_a :
+  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+
+  two_cycle_release_a :
+  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, 1) && $past(rst_ni, 2));
+
+endmodule
