@@ -40,7 +40,7 @@ package cb_pkg;
   localparam int unsigned MaxWb = 16;
   localparam int unsigned RobTagW = 6;
   localparam int unsigned QSlotW = 5;
-  localparam int unsigned WSlotW = 3;
+  localparam int unsigned WSlotW = 5;
   localparam int unsigned GenW = 3;
   localparam int unsigned RandW = 32;
   localparam int unsigned KeyW = 128;
@@ -95,7 +95,7 @@ package cb_pkg;
       RobEntries: 64,
       PartQueueDepth: 24,
       IngressDepth: 4,
-      WdataSlots: 8,
+      WdataSlots: 16,
       RetQueueDepth: 4,
       RandFifoBlocks: 2
   };
@@ -601,6 +601,7 @@ package cb_pkg;
     logic                        rekey_start;    // pulse
     logic [ShareW-1:0]           rekey_share;
     logic [WayW-1:0]             rsv_ways;
+    logic [MaxClusters-1:0]      draining;       // clusters under REASSIGN
   } cb_cfg_regs_t;
 
   typedef struct packed {
