@@ -1,0 +1,141 @@
+// Way compare, load-aware install placement and SAE victim of one op.
+module cb_tag_sel
+  import cb_pkg::*;
+#(
+    parameter int unsigned BaseWays = 8,
+    parameter int unsigned ReserveWays = 6,
+    localparam int unsigned Ways = BaseWays + ReserveWays,
+    localparam int unsigned CountWidth = $clog2(Ways + 1),
+    localparam int unsigned CandWidth = $clog2(NumSkews * Ways + 1),
+    localparam int unsigned WayIndexWidth = $clog2(Ways)
+) (
+    input  cb_tag_entry_t [NumSkews-1:0][Ways-1:0] entry_i,
+    input  logic          [NumSkews-1:0][Ways-1:0] uncorr_i,
+    input  line_addr_t                             line_i,
+    input  logic                                   epoch_i,
+    input  logic          [    WayW-1:0]           rsv_ways_i,
+    input  logic                                   tie_i,
+    input  rand_t                                  draw_i,
+    output logic          [NumSkews-1:0][Ways-1:0] match_o,
+    output logic                                   hit_o,
+    output logic                                   hit_skew_o,
+    output way_t                                   hit_way_o,
+    output line_idx_t                              hit_line_o,
+    output logic                                   ins_skew_o,
+    output way_t                                   ins_way_o,
+    output logic                                   sae_o,
+    output line_addr_t                             sae_line_o,
+    output line_idx_t                              sae_dline_o
+);
+
+  // COMPARE
+  always_comb begin
+    for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        match_o[skew][way] = entry_i[skew][way].valid && !uncorr_i[skew][way] &&
+            entry_i[skew][way].epoch == epoch_i && entry_i[skew][way].line == line_i;
+      end
+    end
+  end
+
+  always_comb begin
+    hit_o      = 1'b0;
+    hit_skew_o = 1'b0;
+    hit_way_o  = '0;
+    hit_line_o = '0;
+    for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (match_o[skew][way]) begin
+          hit_o      = 1'b1;
+          hit_skew_o = skew[0];
+          hit_way_o  = WayW'(way);
+          hit_line_o = entry_i[skew][way].fwd;
+        end
+      end
+    end
+  end
+
+  // USABLE WAYS
+  logic [WayW-1:0] rsv_limit;
+  logic [  WayW:0] usable;
+  logic [Ways-1:0] usable_mask;
+
+  assign rsv_limit = (32'(rsv_ways_i) > ReserveWays) ? WayW'(ReserveWays) : rsv_ways_i;
+  assign usable    = (WayW + 1)'(BaseWays) + (WayW + 1)'(rsv_limit);
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      usable_mask[way] = ((WayW + 1)'(way) < usable);
+    end
+  end
+
+  // FREE WAYS
+  // An uncorrectable entry counts as free, so an install scrubs it.
+  logic [NumSkews-1:0][Ways-1:0] free;
+  logic [NumSkews-1:0][CountWidth-1:0] free_count;
+  logic [NumSkews-1:0][WayW-1:0] first_free;
+
+  always_comb begin
+    for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        free[skew][way] = usable_mask[way] && (!entry_i[skew][way].valid || uncorr_i[skew][way]);
+      end
+      free_count[skew] = CountWidth'($countones(free[skew]));
+      first_free[skew] = '0;
+      for (int way = Ways - 1; way >= 0; way--) begin
+        if (free[skew][way]) first_free[skew] = WayW'(way);
+      end
+    end
+  end
+
+  // SKEW CHOICE
+  logic place_skew;
+
+  always_comb begin
+    if (free_count[0] > free_count[1]) begin
+      place_skew = 1'b0;
+    end else if (free_count[1] > free_count[0]) begin
+      place_skew = 1'b1;
+    end else begin
+      place_skew = tie_i;
+    end
+  end
+
+  // SAE VICTIM
+  // Multiply-shift maps the draw onto the usable candidates of both skews,
+  // numbered skew 0 first.
+  logic [CandWidth-1:0] cand_count;
+  logic [RandW+CandWidth-1:0] scaled;
+  logic [CandWidth-1:0] victim;
+  logic victim_skew;
+  way_t victim_way;
+
+  assign cand_count = CandWidth'(usable) << 1;
+  assign scaled = (RandW + CandWidth)'(draw_i) * (RandW + CandWidth)'(cand_count);
+  assign victim = CandWidth'(scaled >> RandW);
+  assign victim_skew = (victim >= CandWidth'(usable));
+  assign victim_way = victim_skew ? WayW'(victim - CandWidth'(usable)) : WayW'(victim);
+
+  always_comb begin
+    sae_line_o  = '0;
+    sae_dline_o = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (victim_way == WayW'(way)) begin
+        sae_line_o  = entry_i[victim_skew][way].line;
+        sae_dline_o = entry_i[victim_skew][way].fwd;
+      end
+    end
+  end
+
+  // RESULT
+  assign sae_o = (free_count[0] == '0) && (free_count[1] == '0);
+  assign ins_skew_o = sae_o ? victim_skew : place_skew;
+  assign ins_way_o = sae_o ? victim_way : first_free[place_skew];
+
+  // ASSERTIONS
+  always_comb begin
+    assert final (32'(usable) <= Ways);
+    assert final (sae_o || free[ins_skew_o][WayIndexWidth'(ins_way_o)]);
+  end
+
+endmodule
