@@ -1,0 +1,11 @@
+rtl/cb_pkg.sv
+rtl/common/cb_fifo.sv
+rtl/common/cb_rr_arb.sv
+rtl/common/cb_ram_1r1w.sv
+rtl/cb_part_queue.sv
+rtl/cb_issue_arb.sv
+rtl/cb_xbar_wbuf.sv
+rtl/cb_xbar_slice.sv
+rtl/cb_xbar_ret.sv
+rtl/cb_xbar.sv
+dv/tests/arb/tb_cb_arb.sv

@@ -1,0 +1,128 @@
+// Crossbar between the upstream ports and the slices.
+module cb_xbar
+  import cb_pkg::*;
+#(
+    parameter cb_cfg_t Cfg = CbCfgFull
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    // ports
+    input  logic           [ NumPorts-1:0]               lreq_valid_i,
+    input  cb_lreq_t       [ NumPorts-1:0]               lreq_i,
+    input  line_t          [ NumPorts-1:0]               lreq_data_i,
+    output logic           [ NumPorts-1:0]               lreq_ready_o,
+    output logic           [ NumPorts-1:0]               rdrsp_valid_o,
+    output cb_rdrsp_t      [ NumPorts-1:0]               rdrsp_o,
+    output logic           [ NumPorts-1:0]               wrack_valid_o,
+    output cb_wrack_t      [ NumPorts-1:0]               wrack_o,
+    // configuration
+    input  cb_part_cfg_t   [ NumParts-1:0]               part_cfg_i,
+    input  logic           [   ShareW-1:0]               rekey_share_i,
+    // slices
+    output logic           [NumSlices-1:0]               issue_valid_o,
+    output cb_op_t         [NumSlices-1:0]               issue_op_o,
+    input  logic           [NumSlices-1:0]               issue_ready_i,
+    output gen_t           [NumSlices-1:0][NumParts-1:0] part_gen_o,
+    input  cb_commit_t     [NumSlices-1:0]               commit_i,
+    input  logic           [NumSlices-1:0][NumParts-1:0] wake_i,
+    input  cb_inst_offer_t [NumSlices-1:0][NumParts-1:0] inst_offer_i,
+    output logic           [NumSlices-1:0][NumParts-1:0] inst_take_o,
+    input  logic           [NumSlices-1:0]               svc_valid_i,
+    input  cb_op_t         [NumSlices-1:0]               svc_op_i,
+    output logic           [NumSlices-1:0]               svc_take_o,
+    input  cb_wd_rd_t      [NumSlices-1:0]               wd_rd_i,
+    output line_t          [NumSlices-1:0]               wd_rd_data_o,
+    input  logic           [NumSlices-1:0]               rsp_rd_valid_i,
+    input  cb_slc_rdrsp_t  [NumSlices-1:0]               rsp_rd_i,
+    output logic           [NumSlices-1:0]               rsp_rd_ready_o,
+    input  logic           [NumSlices-1:0]               rsp_wr_valid_i,
+    input  cb_slc_wrack_t  [NumSlices-1:0]               rsp_wr_i,
+    output logic           [NumSlices-1:0]               rsp_wr_ready_o,
+    output logic           [NumSlices-1:0][NumParts-1:0] stall_full_o
+);
+
+  // ROUTING
+  slice_id_t [ NumPorts-1:0]               target;
+  logic      [NumSlices-1:0][NumPorts-1:0] slice_valid;
+  logic      [NumSlices-1:0][NumPorts-1:0] slice_ready;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      target[port] = slice_of(lreq_i[port].line);
+      for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+        slice_valid[slice][port] = lreq_valid_i[port] && (target[port] == slice_id_t'(slice));
+      end
+      // Ready waits for valid, so an idle port's undriven fields never reach it.
+      lreq_ready_o[port] = lreq_valid_i[port] && slice_ready[target[port]][port];
+    end
+  end
+
+  // SLICES
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
+    cb_xbar_slice #(
+        .Cfg    (Cfg),
+        .SliceId(slice)
+    ) u_slice (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .lreq_valid_i (slice_valid[slice]),
+        .lreq_i       (lreq_i),
+        .lreq_data_i  (lreq_data_i),
+        .lreq_ready_o (slice_ready[slice]),
+        .part_cfg_i   (part_cfg_i),
+        .rekey_share_i(rekey_share_i),
+        .issue_valid_o(issue_valid_o[slice]),
+        .issue_op_o   (issue_op_o[slice]),
+        .issue_ready_i(issue_ready_i[slice]),
+        .part_gen_o   (part_gen_o[slice]),
+        .commit_i     (commit_i[slice]),
+        .wake_i       (wake_i[slice]),
+        .inst_offer_i (inst_offer_i[slice]),
+        .inst_take_o  (inst_take_o[slice]),
+        .svc_valid_i  (svc_valid_i[slice]),
+        .svc_op_i     (svc_op_i[slice]),
+        .svc_take_o   (svc_take_o[slice]),
+        .wd_rd_i      (wd_rd_i[slice]),
+        .wd_rd_data_o (wd_rd_data_o[slice]),
+        .stall_full_o (stall_full_o[slice])
+    );
+  end
+
+  // RETURN PATH
+  cb_xbar_ret #(
+      .Cfg(Cfg)
+  ) u_ret (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rsp_rd_valid_i(rsp_rd_valid_i),
+      .rsp_rd_i      (rsp_rd_i),
+      .rsp_rd_ready_o(rsp_rd_ready_o),
+      .rsp_wr_valid_i(rsp_wr_valid_i),
+      .rsp_wr_i      (rsp_wr_i),
+      .rsp_wr_ready_o(rsp_wr_ready_o),
+      .rdrsp_valid_o (rdrsp_valid_o),
+      .rdrsp_o       (rdrsp_o),
+      .wrack_valid_o (wrack_valid_o),
+      .wrack_o       (wrack_o)
+  );
+
+  // ASSERTIONS
+  logic [NumPorts-1:0] request_waits;
+
+  assign request_waits = lreq_valid_i & ~lreq_ready_o;
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_check
+    request_stable_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        request_waits[port] |=> lreq_valid_i[port] && $stable(
+        lreq_i[port]
+    ));
+
+    write_data_stable_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        request_waits[port] && lreq_i[port].write |=> $stable(
+        lreq_data_i[port]
+    ));
+  end
+
+endmodule
