@@ -28,14 +28,9 @@ module cb_mem
   // Accumulators count 1/256 line and hold at most one window's worth
   localparam int unsigned LineUnits = 256;
   localparam int unsigned AccW = TokenW + 8;
-  localparam int unsigned SkidDepth = 2;
+  localparam int unsigned SkidDepth = 4;
   localparam logic [2:0] LineSize = 3'd6;  // 64-byte beats
   localparam logic [3:0] CacheAttr = 4'b0011;  // normal, non-cacheable, bufferable
-
-  typedef struct packed {
-    cb_mem_ax_t aw;
-    cb_axi_w_t  w;
-  } write_t;
 
   // TOKEN BUCKETS
   logic [NumParts-1:0][AccW-1:0] rd_acc_q;
@@ -120,63 +115,78 @@ module cb_mem
   );
 
   // WRITE ADDRESS AND DATA
-  // AW and W of one write leave the same skid entry, each on its own handshake.
-  write_t wr_in;
-  write_t wr_head;
-  logic wr_full;
-  logic wr_empty;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(SkidDepth+1)-1:0] wr_count;  // full and empty suffice
-  // verilator lint_on UNUSEDSIGNAL
-  logic aw_done_q;
-  logic w_done_q;
+  // AW and W of one write enter separate skids together. A W beat leaves only
+  // after its AW, which memory models and many slaves expect.
+  localparam int unsigned CreditW = $clog2(SkidDepth + 1);
+
+  cb_mem_ax_t aw_in;
+  cb_mem_ax_t aw_head;
+  cb_axi_w_t w_in;
+  cb_axi_w_t w_head;
+  logic aw_full;
+  logic aw_empty;
+  logic w_full;
+  logic w_empty;
   logic aw_fire;
   logic w_fire;
-  logic wr_pop;
+  logic [CreditW-1:0] aw_ahead_q;  // AWs sent whose W has not left
+  // verilator lint_off UNUSEDSIGNAL
+  logic [$clog2(SkidDepth+1)-1:0] aw_count;  // full and empty suffice
+  logic [$clog2(SkidDepth+1)-1:0] w_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    wr_in = '0;
-    wr_in.aw.id = wr_i.id;
-    wr_in.aw.addr = {wr_i.line, {LineOffW{1'b0}}};
-    wr_in.aw.size = LineSize;
-    wr_in.aw.burst = BurstIncr;
-    wr_in.aw.cache = CacheAttr;
-    wr_in.w.data = wr_i.data;
-    wr_in.w.strb = wr_i.strb;
-    wr_in.w.last = 1'b1;
+    aw_in = '0;
+    aw_in.id = wr_i.id;
+    aw_in.addr = {wr_i.line, {LineOffW{1'b0}}};
+    aw_in.size = LineSize;
+    aw_in.burst = BurstIncr;
+    aw_in.cache = CacheAttr;
+    w_in.data = wr_i.data;
+    w_in.strb = wr_i.strb;
+    w_in.last = 1'b1;
   end
 
-  assign wr_ready_o = !wr_full && (!wr_i.regulated || wr_token_ok_o[wr_i.pid]);
+  assign wr_ready_o = !aw_full && !w_full && (!wr_i.regulated || wr_token_ok_o[wr_i.pid]);
   assign wr_take = wr_i.valid && wr_ready_o;
   assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
   assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
-  assign wr_pop = !wr_empty && (aw_done_q || aw_fire) && (w_done_q || w_fire);
 
   cb_fifo #(
-      .T    (write_t),
+      .T    (cb_mem_ax_t),
       .Depth(SkidDepth)
-  ) u_wr_skid (
+  ) u_aw_skid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (wr_take),
-      .data_i (wr_in),
-      .full_o (wr_full),
-      .pop_i  (wr_pop),
-      .data_o (wr_head),
-      .empty_o(wr_empty),
-      .count_o(wr_count)
+      .data_i (aw_in),
+      .full_o (aw_full),
+      .pop_i  (aw_fire),
+      .data_o (aw_head),
+      .empty_o(aw_empty),
+      .count_o(aw_count)
+  );
+
+  cb_fifo #(
+      .T    (cb_axi_w_t),
+      .Depth(SkidDepth)
+  ) u_w_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (wr_take),
+      .data_i (w_in),
+      .full_o (w_full),
+      .pop_i  (w_fire),
+      .data_o (w_head),
+      .empty_o(w_empty),
+      .count_o(w_count)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_done_q <= 1'b0;
-      w_done_q  <= 1'b0;
-    end else if (wr_pop) begin
-      aw_done_q <= 1'b0;
-      w_done_q  <= 1'b0;
+      aw_ahead_q <= '0;
     end else begin
-      if (aw_fire) aw_done_q <= 1'b1;
-      if (w_fire) w_done_q <= 1'b1;
+      aw_ahead_q <= aw_ahead_q + CreditW'(aw_fire) - CreditW'(w_fire);
     end
   end
 
@@ -185,10 +195,10 @@ module cb_mem
     axi_req_o = '0;
     axi_req_o.ar = ar_head;
     axi_req_o.ar_valid = !ar_empty;
-    axi_req_o.aw = wr_head.aw;
-    axi_req_o.aw_valid = !wr_empty && !aw_done_q;
-    axi_req_o.w = wr_head.w;
-    axi_req_o.w_valid = !wr_empty && !w_done_q;
+    axi_req_o.aw = aw_head;
+    axi_req_o.aw_valid = !aw_empty;
+    axi_req_o.w = w_head;
+    axi_req_o.w_valid = !w_empty && (aw_ahead_q != '0);
     axi_req_o.r_ready = 1'b1;
     axi_req_o.b_ready = 1'b1;
   end
@@ -224,6 +234,9 @@ module cb_mem
       axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(
       axi_req_o.w
   ));
+
+  w_after_aw_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.w_valid |-> aw_ahead_q != '0);
 
   single_beat_r_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.r_valid |-> axi_rsp_i.r.last);

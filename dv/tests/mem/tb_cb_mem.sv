@@ -128,8 +128,7 @@ module tb_cb_mem;
   logic r_pending_q;
   logic [MemIdW-1:0] b_id_q;
   logic b_pending_q;
-  logic aw_seen_q;
-  logic w_seen_q;
+  cb_mem_ax_t aw_sent[$];
   logic [2:0] ready_q;
 
   always @(posedge clk) begin
@@ -163,22 +162,26 @@ module tb_cb_mem;
       r_pending_q <= 1'b1;
       r_id_q <= axi_req.ar.id;
     end
-    if (rst_n && axi_req.aw_valid && axi_rsp.aw_ready) aw_seen_q <= 1'b1;
-    if (rst_n && axi_req.w_valid && axi_rsp.w_ready) w_seen_q <= 1'b1;
-    if (rst_n && (aw_seen_q || (axi_req.aw_valid && axi_rsp.aw_ready)) &&
-        (w_seen_q || (axi_req.w_valid && axi_rsp.w_ready))) begin
+    if (rst_n && axi_req.aw_valid && axi_rsp.aw_ready) aw_sent.push_back(axi_req.aw);
+    if (rst_n && axi_req.w_valid && axi_rsp.w_ready) begin
       cb_mem_wr_t expected;
+      cb_mem_ax_t aw;
       expected = wr_expected.pop_front();
-      if (axi_req.aw.id != expected.id || axi_req.aw.addr != {expected.line, 6'b0} ||
-          axi_req.w.data != expected.data || axi_req.w.strb != expected.strb || !axi_req.w.last) begin
-        $display("ERROR AW/W id %h addr %h, expected id %h line %h", axi_req.aw.id,
-                 axi_req.aw.addr, expected.id, expected.line);
+      if (aw_sent.size() == 0) begin
+        $display("ERROR W beat before its AW");
         errors++;
+      end else begin
+        aw = aw_sent.pop_front();
+        if (aw.id != expected.id || aw.addr != {expected.line, 6'b0} ||
+            axi_req.w.data != expected.data || axi_req.w.strb != expected.strb ||
+            !axi_req.w.last) begin
+          $display("ERROR AW/W id %h addr %h, expected id %h line %h", aw.id, aw.addr, expected.id,
+                   expected.line);
+          errors++;
+        end
       end
-      aw_seen_q <= 1'b0;
-      w_seen_q <= 1'b0;
       b_pending_q <= 1'b1;
-      b_id_q <= axi_req.aw.id;
+      b_id_q <= expected.id;
     end
     if (rst_n && rret.valid != r_pending_q) errors++;
     if (rst_n && bret.valid != b_pending_q) errors++;
@@ -237,8 +240,6 @@ module tb_cb_mem;
     next_id = '0;
     r_pending_q = 1'b0;
     b_pending_q = 1'b0;
-    aw_seen_q = 1'b0;
-    w_seen_q = 1'b0;
     part_cfg = '0;
     for (int unsigned i = 0; i < NumTested; i++) begin
       part_cfg[i].rd_tokens = TokenW'(rd_rate[i]);
@@ -279,7 +280,7 @@ module tb_cb_mem;
     end
     repeat (20) @(posedge clk);
 
-    if (rd_expected.size() > 2 || wr_expected.size() > 2) begin
+    if (rd_expected.size() > 4 || wr_expected.size() > 4) begin
       $display("ERROR requests left unsent: %0d reads, %0d writes", rd_expected.size(),
                wr_expected.size());
       errors++;
