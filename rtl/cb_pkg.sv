@@ -458,6 +458,13 @@ package cb_pkg;
     line_t               wdata;       // write data, or install data
   } cb_pipe_t;
 
+  // A request waiting in an MSHR for its answer
+  typedef struct packed {
+    logic     write;
+    port_id_t port;
+    rob_tag_t tag;
+  } cb_mshr_target_t;
+
   // XBAR <-> SLICE
   typedef struct packed {
     logic       valid;

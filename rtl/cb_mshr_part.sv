@@ -1,0 +1,142 @@
+// Per-partition MSHR quotas, retry blocking and wake-up of one slice.
+module cb_mshr_part
+  import cb_pkg::*;
+#(
+    parameter cb_cfg_t Cfg = CbCfgFull,
+    localparam int unsigned Entries = Cfg.NumMshr,
+    localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    input  cb_part_cfg_t [NumParts-1:0] part_cfg_i,        // quota fields only
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                        alloc_i,
+    input  pid_t                        alloc_pid_i,
+    input  logic         [ Entries-1:0] retire_i,
+    input  pid_t         [ Entries-1:0] entry_pid_i,
+    input  logic         [ Entries-1:0] entry_valid_i,
+    input  logic                        retry_i,
+    input  pid_t                        retry_pid_i,
+    input  retry_e                      retry_cause_i,
+    input  logic                        retry_wait_wb_i,
+    input  logic         [    IdxW-1:0] retry_wait_idx_i,
+    input  logic         [NumParts-1:0] rand_avail_i,
+    input  logic         [   MaxWb-1:0] wb_busy_i,
+    output logic         [NumParts-1:0] quota_ok_o,
+    output logic         [NumParts-1:0] wake_o,
+    output logic         [NumParts-1:0] stall_quota_o,
+    output logic         [NumParts-1:0] stall_hazard_o,
+    output logic         [NumParts-1:0] stall_rand_o
+);
+
+  localparam int unsigned CountW = $clog2(Entries + 1);
+
+  logic [NumParts-1:0][CountW-1:0] used_q;
+  logic [NumParts-1:0] blocked_q;
+  retry_e [NumParts-1:0] cause_q;
+  logic [NumParts-1:0] wait_wb_q;  // waits for a writeback entry, else an MSHR
+  logic [NumParts-1:0][IdxW-1:0] wait_idx_q;
+
+  // QUOTA
+  // Below MSHR_MAX, and below MSHR_MIN or leaving every other partition's
+  // unused minimum free.
+  logic [CountW-1:0] used_total;
+  logic [CountW-1:0] reserved_total;
+  logic [NumParts-1:0][CountW-1:0] reserved_part;
+
+  always_comb begin
+    used_total = '0;
+    reserved_total = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      logic [CountW-1:0] min_count;
+      min_count = CountW'(part_cfg_i[p].mshr_min);
+      reserved_part[p] = (used_q[p] < min_count) ? min_count - used_q[p] : '0;
+      used_total = used_total + used_q[p];
+      reserved_total = reserved_total + reserved_part[p];
+    end
+    for (int p = 0; p < NumParts; p++) begin
+      logic [CountW-1:0] max_count;
+      logic [  CountW:0] free_count;
+      logic [  CountW:0] others;
+      max_count = (part_cfg_i[p].mshr_max == '0) ? CountW'(Entries) :
+          CountW'(part_cfg_i[p].mshr_max);
+      free_count = (CountW + 1)'(Entries) - (CountW + 1)'(used_total);
+      others = (CountW + 1)'(reserved_total) - (CountW + 1)'(reserved_part[p]);
+      quota_ok_o[p] = (used_q[p] < max_count) && (free_count != '0) &&
+          ((used_q[p] < CountW'(part_cfg_i[p].mshr_min)) || (free_count > others));
+    end
+  end
+
+  // WAKE-UP
+  logic [NumParts-1:0] wait_over;
+  logic [NumParts-1:0][CountW-1:0] retire_count;
+
+  always_comb begin
+    retire_count = '0;
+    for (int i = 0; i < Entries; i++) begin
+      if (retire_i[i]) retire_count[entry_pid_i[i]] = retire_count[entry_pid_i[i]] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      unique case (cause_q[p])
+        RetryHazard: wait_over[p] = 1'b1;
+        RetryRand: wait_over[p] = rand_avail_i[p];
+        RetryQuota: wait_over[p] = quota_ok_o[p];
+        default:
+        wait_over[p] = wait_wb_q[p] ? !wb_busy_i[WbW'(wait_idx_q[p])] :
+            !entry_valid_i[wait_idx_q[p]];
+      endcase
+    end
+  end
+
+  assign wake_o = blocked_q & wait_over;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+      blocked_q <= '0;
+      for (int p = 0; p < NumParts; p++) cause_q[p] <= RetryNone;
+      wait_wb_q  <= '0;
+      wait_idx_q <= '0;
+    end else begin
+      for (int p = 0; p < NumParts; p++) begin
+        used_q[p] <= used_q[p] + CountW'(alloc_i && alloc_pid_i == pid_t'(p)) - retire_count[p];
+      end
+      blocked_q <= blocked_q & ~wake_o;
+      if (retry_i) begin
+        blocked_q[retry_pid_i] <= 1'b1;
+        cause_q[retry_pid_i] <= retry_cause_i;
+        wait_wb_q[retry_pid_i] <= retry_wait_wb_i;
+        wait_idx_q[retry_pid_i] <= retry_wait_idx_i;
+      end
+    end
+  end
+
+  // STALL CAUSES
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      stall_quota_o[p] = blocked_q[p] && cause_q[p] == RetryQuota;
+      stall_rand_o[p] = blocked_q[p] && cause_q[p] == RetryRand;
+      stall_hazard_o[p] = blocked_q[p] && (cause_q[p] == RetryLine || cause_q[p] == RetryHazard ||
+                                           cause_q[p] == RetryTargets);
+    end
+  end
+
+  // ASSERTIONS
+  for (genvar p = 0; p < NumParts; p++) begin : gen_part_assert
+    used_bound_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) used_q[p] <= CountW'(Entries));
+
+    allocation_allowed_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_i && alloc_pid_i == pid_t'(p) |-> quota_ok_o[p]);
+  end
+
+  one_partition_blocked_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retry_i |-> !blocked_q[retry_pid_i] || wake_o[retry_pid_i]);
+
+endmodule

@@ -1,0 +1,210 @@
+// Response merge of one slice: pipeline hits, acknowledgements at K and MSHR answers.
+module cb_mshr_rsp
+  import cb_pkg::*;
+#(
+    parameter cb_cfg_t Cfg = CbCfgFull,
+    localparam int unsigned Entries = Cfg.NumMshr,
+    localparam int unsigned Targets = Cfg.MshrTargets,
+    localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1,
+    localparam int unsigned TgtW = (Targets > 1) ? $clog2(Targets) : 1
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // answers owed by the MSHRs
+    input  logic            [Entries-1:0][Targets-1:0] due_i,
+    input  cb_mshr_target_t [Entries-1:0][Targets-1:0] target_i,
+    input  logic            [Entries-1:0][        1:0] rd_resp_i,
+    input  logic            [Entries-1:0][        1:0] wr_resp_i,
+    input  line_t           [Entries-1:0]              data_i,
+    // full-line write hits acknowledged at K
+    input  logic                                       ack_push_i,
+    input  cb_slc_wrack_t                              ack_i,
+    input  logic                                       ack_need_i,
+    // pipeline responses at D3
+    input  logic                                       rd_pending_i,
+    input  logic                                       wr_pending_i,
+    input  logic                                       d_rd_valid_i,
+    input  cb_slc_rdrsp_t                              d_rd_i,
+    input  logic                                       d_wr_valid_i,
+    input  cb_slc_wrack_t                              d_wr_i,
+    // slice outputs
+    output logic                                       rsp_rd_valid_o,
+    output cb_slc_rdrsp_t                              rsp_rd_o,
+    input  logic                                       rsp_rd_ready_i,
+    output logic                                       rsp_wr_valid_o,
+    output cb_slc_wrack_t                              rsp_wr_o,
+    input  logic                                       rsp_wr_ready_i,
+    output logic                                       rsp_hold_o,
+    // answers sent this cycle
+    output logic                                       rd_clear_o,
+    output logic            [   IdxW-1:0]              rd_clear_idx_o,
+    output logic            [   TgtW-1:0]              rd_clear_tgt_o,
+    output logic                                       wr_clear_o,
+    output logic            [   IdxW-1:0]              wr_clear_idx_o,
+    output logic            [   TgtW-1:0]              wr_clear_tgt_o
+);
+
+  localparam int unsigned AckDepth = 4;
+
+  // ACKNOWLEDGEMENTS AT K
+  logic ack_full;
+  logic ack_pop;
+  logic ack_empty;
+  cb_slc_wrack_t ack_head;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [$clog2(AckDepth+1)-1:0] ack_count;  // full and empty suffice
+  // verilator lint_on UNUSEDSIGNAL
+
+  cb_fifo #(
+      .T    (cb_slc_wrack_t),
+      .Depth(AckDepth)
+  ) u_ack_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (ack_push_i),
+      .data_i (ack_i),
+      .full_o (ack_full),
+      .pop_i  (ack_pop),
+      .data_o (ack_head),
+      .empty_o(ack_empty),
+      .count_o(ack_count)
+  );
+
+  // ANSWERS OWED
+  logic [Entries-1:0] rd_due_any;
+  logic [Entries-1:0] wr_due_any;
+  logic [Entries-1:0][Targets-1:0] rd_due;
+  logic [Entries-1:0][Targets-1:0] wr_due;
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_due
+    for (genvar t = 0; t < Targets; t++) begin : gen_target
+      assign rd_due[i][t] = due_i[i][t] && !target_i[i][t].write;
+      assign wr_due[i][t] = due_i[i][t] && target_i[i][t].write;
+    end
+    assign rd_due_any[i] = |rd_due[i];
+    assign wr_due_any[i] = |wr_due[i];
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic [Entries-1:0] rd_gnt;  // the index is used
+  logic [Entries-1:0] wr_gnt;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [IdxW-1:0] rd_idx;
+  logic [IdxW-1:0] wr_idx;
+  logic [TgtW-1:0] rd_tgt;
+  logic [TgtW-1:0] wr_tgt;
+  logic mshr_rd_any;
+  logic mshr_wr_any;
+  logic mshr_rd_take;
+  logic mshr_wr_take;
+
+  cb_rr_arb #(
+      .N(Entries)
+  ) u_rd_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rd_due_any),
+      .take_i   (mshr_rd_take),
+      .gnt_o    (rd_gnt),
+      .gnt_idx_o(rd_idx),
+      .valid_o  (mshr_rd_any)
+  );
+
+  cb_rr_arb #(
+      .N(Entries)
+  ) u_wr_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (wr_due_any),
+      .take_i   (mshr_wr_take),
+      .gnt_o    (wr_gnt),
+      .gnt_idx_o(wr_idx),
+      .valid_o  (mshr_wr_any)
+  );
+
+  always_comb begin
+    rd_tgt = '0;
+    for (int t = Targets - 1; t >= 0; t--) begin
+      if (rd_due[rd_idx][t]) rd_tgt = TgtW'(t);
+    end
+    wr_tgt = '0;
+    for (int t = Targets - 1; t >= 0; t--) begin
+      if (wr_due[wr_idx][t]) wr_tgt = TgtW'(t);
+    end
+  end
+
+  // MERGE
+  // The pipeline's response at D3 and the other answers alternate when both
+  // wait, so neither side can starve the other. The pipeline is held while the
+  // channel is not its own; the hold depends on registers only.
+  logic rd_turn_q;  // the MSHRs go next on the read channel
+  logic wr_turn_q;
+  logic other_wr_any;
+  logic rd_hold;
+  logic wr_hold;
+
+  assign other_wr_any = !ack_empty || mshr_wr_any;
+  assign rd_hold = rd_pending_i && (!rsp_rd_ready_i || (rd_turn_q && mshr_rd_any));
+  assign wr_hold = wr_pending_i && (!rsp_wr_ready_i || (wr_turn_q && other_wr_any));
+  assign rsp_hold_o = rd_hold || wr_hold || (ack_full && ack_need_i);
+
+  always_comb begin
+    rsp_rd_valid_o = d_rd_valid_i || mshr_rd_any;
+    rsp_rd_o = d_rd_i;
+    if (!d_rd_valid_i) begin
+      rsp_rd_o.port = target_i[rd_idx][rd_tgt].port;
+      rsp_rd_o.tag  = target_i[rd_idx][rd_tgt].tag;
+      rsp_rd_o.resp = rd_resp_i[rd_idx];
+      rsp_rd_o.data = data_i[rd_idx];
+    end
+    rsp_wr_valid_o = d_wr_valid_i || other_wr_any;
+    rsp_wr_o = d_wr_i;
+    if (!d_wr_valid_i) begin
+      if (!ack_empty) begin
+        rsp_wr_o = ack_head;
+      end else begin
+        rsp_wr_o.port = target_i[wr_idx][wr_tgt].port;
+        rsp_wr_o.tag  = target_i[wr_idx][wr_tgt].tag;
+        rsp_wr_o.resp = wr_resp_i[wr_idx];
+      end
+    end
+  end
+
+  assign mshr_rd_take = !d_rd_valid_i && mshr_rd_any && rsp_rd_ready_i;
+  assign ack_pop = !d_wr_valid_i && !ack_empty && rsp_wr_ready_i;
+  assign mshr_wr_take = !d_wr_valid_i && ack_empty && mshr_wr_any && rsp_wr_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_turn_q <= 1'b0;
+      wr_turn_q <= 1'b0;
+    end else begin
+      if (d_rd_valid_i && rsp_rd_ready_i) rd_turn_q <= mshr_rd_any;
+      else if (mshr_rd_take) rd_turn_q <= 1'b0;
+      if (d_wr_valid_i && rsp_wr_ready_i) wr_turn_q <= other_wr_any;
+      else if (ack_pop || mshr_wr_take) wr_turn_q <= 1'b0;
+    end
+  end
+
+  assign rd_clear_o = mshr_rd_take;
+  assign rd_clear_idx_o = rd_idx;
+  assign rd_clear_tgt_o = rd_tgt;
+  assign wr_clear_o = mshr_wr_take;
+  assign wr_clear_idx_o = wr_idx;
+  assign wr_clear_tgt_o = wr_tgt;
+
+  // ASSERTIONS
+  pipe_read_has_channel_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d_rd_valid_i |-> rsp_rd_ready_i);
+
+  pipe_write_has_channel_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d_wr_valid_i |-> rsp_wr_ready_i);
+
+  ack_not_lost_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_push_i |-> !ack_full);
+
+  rd_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_rd_valid_o && !rsp_rd_ready_i |=> rsp_rd_valid_o);
+
+endmodule

@@ -1,0 +1,165 @@
+// Writeback buffer for lines that belong to no miss: SAE victims and maintenance.
+module cb_mshr_wb
+  import cb_pkg::*;
+#(
+    parameter cb_cfg_t Cfg = CbCfgFull
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // reservation for installs in flight
+    output logic free_any_o,
+    output wb_id_t free_id_o,
+    input logic reserve_i,
+    input wb_id_t reserve_id_i,
+    // install at K: the reserved entry either takes an SAE victim or is released
+    input logic resolve_i,
+    input wb_id_t resolve_id_i,
+    input logic resolve_sae_i,
+    input line_addr_t resolve_line_i,
+    // victim data from the data unit
+    // verilator lint_off UNUSEDSIGNAL
+    input cb_victim_t victim_i,  // MSHR fields belong to the other kinds
+    // verilator lint_on UNUSEDSIGNAL
+    // address match for lookups at K0
+    input line_addr_t match_line_i,
+    output logic match_o,
+    output wb_id_t match_id_o,
+    output logic [MaxWb-1:0] busy_o,
+    // memory write
+    output logic wr_valid_o,
+    output cb_mem_wr_t wr_o,
+    input logic wr_take_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input cb_mem_bret_t bret_i,  // errors are logged by the MSHR file
+    // verilator lint_on UNUSEDSIGNAL
+    output logic poison_o,  // a victim with an uncorrectable word was written back
+    output line_addr_t poison_line_o
+);
+
+  localparam int unsigned Entries = Cfg.NumWb;
+
+  typedef enum logic [2:0] {
+    WbFree     = 3'd0,
+    WbReserved = 3'd1,
+    WbWaitData = 3'd2,
+    WbSend     = 3'd3,
+    WbWaitB    = 3'd4
+  } wb_state_e;
+
+  wb_state_e [Entries-1:0] state_q;
+  line_addr_t [Entries-1:0] line_q;
+  line_t [Entries-1:0] data_q;
+
+  // FREE ENTRY
+  always_comb begin
+    free_any_o = 1'b0;
+    free_id_o  = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (state_q[i] == WbFree) begin
+        free_any_o = 1'b1;
+        free_id_o  = wb_id_t'(i);
+      end
+    end
+  end
+
+  // MATCH
+  always_comb begin
+    match_o = 1'b0;
+    match_id_o = '0;
+    busy_o = '0;
+    for (int i = 0; i < Entries; i++) begin
+      busy_o[i] = state_q[i] != WbFree;
+      if ((state_q[i] == WbWaitData || state_q[i] == WbSend || state_q[i] == WbWaitB) &&
+          line_q[i] == match_line_i) begin
+        match_o = 1'b1;
+        match_id_o = wb_id_t'(i);
+      end
+    end
+  end
+
+  // SEND
+  logic [Entries-1:0] send_req;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [Entries-1:0] send_gnt;  // the index is used
+  // verilator lint_on UNUSEDSIGNAL
+  logic [$clog2(Entries)-1:0] send_idx;
+  logic send_any;
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_send_req
+    assign send_req[i] = state_q[i] == WbSend;
+  end
+
+  cb_rr_arb #(
+      .N(Entries)
+  ) u_send_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (send_req),
+      .take_i   (wr_take_i),
+      .gnt_o    (send_gnt),
+      .gnt_idx_o(send_idx),
+      .valid_o  (send_any)
+  );
+
+  always_comb begin
+    wr_o = '0;
+    wr_o.valid = send_any;
+    wr_o.id = MemIdWbBase + MemIdW'(send_idx);
+    wr_o.line = line_q[send_idx];
+    wr_o.regulated = 1'b0;
+    wr_o.data = data_q[send_idx];
+    wr_o.strb = '1;
+  end
+  assign wr_valid_o = send_any;
+
+  // STATE
+  logic b_here;
+  logic [$clog2(Entries)-1:0] b_idx;
+
+  assign b_here = bret_i.valid && (bret_i.id >= MemIdWbBase) &&
+      (bret_i.id < MemIdWbBase + MemIdW'(Entries));
+  assign b_idx = $clog2(Entries)'(bret_i.id - MemIdWbBase);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= '{default: WbFree};
+      poison_o <= 1'b0;
+    end else begin
+      poison_o <= 1'b0;
+      if (reserve_i) state_q[reserve_id_i] <= WbReserved;
+      if (resolve_i) state_q[resolve_id_i] <= resolve_sae_i ? WbWaitData : WbFree;
+      if (victim_i.valid && victim_i.kind == VictimSae) begin
+        state_q[victim_i.wb] <= victim_i.dirty ? WbSend : WbFree;
+        poison_o <= victim_i.dirty && victim_i.uncorr;
+      end
+      if (wr_take_i) state_q[send_idx] <= WbWaitB;
+      if (b_here) state_q[b_idx] <= WbFree;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (resolve_i && resolve_sae_i) line_q[resolve_id_i] <= resolve_line_i;
+    if (victim_i.valid && victim_i.kind == VictimSae) data_q[victim_i.wb] <= victim_i.data;
+    if (victim_i.valid && victim_i.kind == VictimSae) poison_line_o <= line_q[victim_i.wb];
+  end
+
+  // ASSERTIONS
+  reserve_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reserve_i |-> state_q[reserve_id_i] == WbFree);
+
+  resolve_reserved_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      resolve_i |-> state_q[resolve_id_i] == WbReserved);
+
+  victim_waited_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_i.valid && victim_i.kind == VictimSae |-> state_q[victim_i.wb] == WbWaitData);
+
+  b_expected_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_here |-> state_q[b_idx] == WbWaitB);
+
+  take_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_take_i |-> send_any);
+
+endmodule
