@@ -752,7 +752,12 @@ module cb_mshr
         end
         if (act == ActMerge && !alloc_new) begin
           tgt_valid_q[match_idx][next_target] <= 1'b1;
-          if (merge_read && filled_q[match_idx]) tgt_due_q[match_idx][next_target] <= 1'b1;
+          // A merge in the cycle its fill arrives counts as filled, since the
+          // fill's own pass over the targets does not see the new one.
+          if ((merge_read && (filled_q[match_idx] || (r_here && r_idx == match_idx))) ||
+              (merge_write && r_here && r_idx == match_idx && mem_rret_i.resp != RespOkay)) begin
+            tgt_due_q[match_idx][next_target] <= 1'b1;
+          end
         end
         if (alloc_new) begin
           valid_q[new_idx] <= 1'b1;
