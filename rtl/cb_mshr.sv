@@ -277,7 +277,8 @@ module cb_mshr
     end else if (op.kind == OpInstall) begin
       // Installs never retry; a line that is gone makes the install a drop
       inst_drop = !k1_line_ok_q || taken_q[inst_idx] ||
-          (k_o.valid && k_o.act == ActAlloc && k_o.aline == dline_q[inst_idx]);
+          (k_o.valid && k_o.act == ActAlloc && k_o.aline == dline_q[inst_idx] &&
+           k_o.kmshr != mshr_id_t'(inst_idx));
       act = inst_drop ? ActDrop : ActInstall;
     end else if (!is_request) begin
       // Walker and maintenance ops have no engine yet and are dropped
@@ -308,7 +309,8 @@ module cb_mshr
     end else if (any_fill_match) begin
       if (kind_q[match_idx] != KindInstall || taken_q[match_idx] ||
           (resp_q[match_idx] != RespOkay && filled_q[match_idx]) ||
-          (k_o.valid && k_o.act == ActAlloc && k_o.aline == dline_q[match_idx])) begin
+          (k_o.valid && k_o.act == ActAlloc && k_o.aline == dline_q[match_idx] &&
+           k_o.kmshr != mshr_id_t'(match_idx))) begin
         act = ActRetry;
         retry_cause = RetryLine;
         retry_wait_idx = match_idx;
@@ -388,8 +390,8 @@ module cb_mshr
     if (advance) begin
       k_payload_q <= k1_q;
       k_payload_q.retry <= retry_cause;
-      k_payload_q.kmshr <= mshr_id_t'(alloc_new ? new_idx :
-                                      (op.kind == OpInstall ? inst_idx : match_idx));
+      k_payload_q.kmshr <= alloc_new ? mshr_id_t'(new_idx) :
+          (op.kind == OpInstall ? mshr_id_t'(inst_idx) : mshr_id_t'(match_idx));
       k_payload_q.aline <= alloc_rsp_i.line;
       k_payload_q.avictim <= alloc_rsp_i.victim;
       k_payload_q.ack_at_k <= ack_now;
@@ -725,7 +727,7 @@ module cb_mshr
 
       // victims of allocating misses
       if (victim_i.valid && victim_i.kind == VictimMiss) begin
-        vic_q[victim_i.mshr] <= victim_i.dirty ? VicSend : VicNone;
+        vic_q[IdxW'(victim_i.mshr)] <= victim_i.dirty ? VicSend : VicNone;
       end
 
       // installs taken by the issue arbiter
@@ -799,9 +801,9 @@ module cb_mshr
     if (b_here && vic_q[b_idx] != VicWaitB) wr_resp_q[b_idx] <= mem_bret_i.resp;
     if (r_here && mem_rret_i.resp != RespOkay) wr_resp_q[r_idx] <= RespSlvErr;
     if (victim_i.valid && victim_i.kind == VictimMiss) begin
-      vic_line_q[victim_i.mshr]   <= victim_i.line;
-      vic_data_q[victim_i.mshr]   <= victim_i.data;
-      vic_poison_q[victim_i.mshr] <= victim_i.uncorr;
+      vic_line_q[IdxW'(victim_i.mshr)]   <= victim_i.line;
+      vic_data_q[IdxW'(victim_i.mshr)]   <= victim_i.data;
+      vic_poison_q[IdxW'(victim_i.mshr)] <= victim_i.uncorr;
     end
     if (commit_k1 && act == ActMerge && !alloc_new) begin
       tgt_q[match_idx][next_target] <= '{write: merge_write, port: op.port, tag: op.tag};
