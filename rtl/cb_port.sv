@@ -1,0 +1,439 @@
+// Upstream AXI4 port that splits bursts into line requests.
+module cb_port #(
+    parameter cb_pkg::cb_cfg_t Cfg = cb_pkg::CbCfgFull,
+    // verilator lint_off UNUSEDPARAM
+    // Every port is built the same. The number only names the instance.
+    parameter int unsigned PortId = 0
+    // verilator lint_on UNUSEDPARAM
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               ready_i,
+    input  cb_pkg::cb_up_req_t axi_req_i,
+    output cb_pkg::cb_up_rsp_t axi_rsp_o,
+    output logic               lreq_valid_o,
+    output cb_pkg::cb_lreq_t   lreq_o,
+    output cb_pkg::line_t      lreq_data_o,
+    input  logic               lreq_ready_i,
+    input  logic               rdrsp_valid_i,
+    input  cb_pkg::cb_rdrsp_t  rdrsp_i,
+    input  logic               wrack_valid_i,
+    input  cb_pkg::cb_wrack_t  wrack_i
+);
+
+  import cb_pkg::*;
+
+  localparam int unsigned PageW = 12;  // a legal burst stays in one 4 KiB page
+  localparam int unsigned BeatsW = 9;  // 1 .. 256 beats
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned LineBytes = StrbW;
+  localparam logic [2:0] MaxSize = 3'(LineOffW);
+
+  typedef logic [PageW-1:0] page_off_t;
+  typedef logic [BeatsW-1:0] beats_t;
+
+  typedef struct packed {
+    cb_lreq_t req;
+    line_t    data;
+  } lreq_entry_t;
+
+  // BURST ARITHMETIC
+  function automatic page_off_t size_mask(logic [2:0] size);
+    return page_off_t'((PageW'(1) << size) - 1'b1);
+  endfunction
+
+  function automatic page_off_t size_bytes(logic [2:0] size);
+    return page_off_t'(PageW'(1) << size);
+  endfunction
+
+  // Container of a WRAP burst minus one. Legal lengths are powers of two.
+  function automatic page_off_t wrap_mask(logic [3:0] len, logic [2:0] size);
+    return page_off_t'((page_off_t'(len) << size) | size_mask(size));
+  endfunction
+
+  // Reserved burst type, a beat wider than the bus, or a WRAP of a length
+  // other than 2, 4, 8 or 16 beats or from an unaligned start.
+  function automatic logic burst_bad(logic [1:0] burst, logic [2:0] size, logic [7:0] len,
+                                     logic [LineOffW-1:0] offset);
+    logic wrap_ok;
+    wrap_ok = ((len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15)) &&
+        ((offset & LineOffW'(size_mask(size))) == '0);
+    return (burst == BurstReserved) || (size > MaxSize) || ((burst == BurstWrap) && !wrap_ok);
+  endfunction
+
+  // ADDRESS QUEUES
+  // verilator lint_off UNUSEDSIGNAL
+  // Lock, cache, protection, QoS and region are accepted and not used.
+  cb_up_ax_t ar_head;
+  cb_up_ax_t aw_head;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      ar_empty;
+  logic      ar_full;
+  logic      ar_pop;
+  logic      aw_empty;
+  logic      aw_full;
+  logic      aw_pop;
+  logic      ar_ready;
+  logic      aw_ready;
+
+  assign ar_ready = ready_i && !ar_full;
+  assign aw_ready = ready_i && !aw_full;
+
+  // verilator lint_off PINCONNECTEMPTY
+  // The queue counts are not needed.
+  cb_fifo #(
+      .T    (cb_up_ax_t),
+      .Depth(QueueDepth)
+  ) u_ar_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (axi_req_i.ar_valid && ar_ready),
+      .data_i (axi_req_i.ar),
+      .full_o (ar_full),
+      .pop_i  (ar_pop),
+      .data_o (ar_head),
+      .empty_o(ar_empty),
+      .count_o()
+  );
+
+  cb_fifo #(
+      .T    (cb_up_ax_t),
+      .Depth(QueueDepth)
+  ) u_aw_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (axi_req_i.aw_valid && aw_ready),
+      .data_i (axi_req_i.aw),
+      .full_o (aw_full),
+      .pop_i  (aw_pop),
+      .data_o (aw_head),
+      .empty_o(aw_empty),
+      .count_o()
+  );
+
+  // LINE REQUEST QUEUE
+  logic        lreq_full;
+  logic        lreq_empty;
+  logic        rd_push;
+  logic        wr_push;
+  lreq_entry_t lreq_in;
+  lreq_entry_t lreq_head;
+
+  cb_fifo #(
+      .T    (lreq_entry_t),
+      .Depth(QueueDepth)
+  ) u_lreq_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rd_push || wr_push),
+      .data_i (lreq_in),
+      .full_o (lreq_full),
+      .pop_i  (lreq_valid_o && lreq_ready_i),
+      .data_o (lreq_head),
+      .empty_o(lreq_empty),
+      .count_o()
+  );
+
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign lreq_valid_o = !lreq_empty;
+  assign lreq_o       = lreq_head.req;
+  assign lreq_data_o  = lreq_head.data;
+
+  // READ SPLIT
+  // The head of the AR queue is split in place, one line per cycle. Every
+  // line takes a reorder-buffer entry, and a bad burst takes one entry for
+  // all its beats and sends nothing.
+  logic            rd_started_q;
+  page_off_t       rd_addr_q;
+  beats_t          rd_left_q;
+  page_off_t       rd_addr;
+  beats_t          rd_left;
+  logic            rd_bad;
+  logic      [5:0] rd_offset;
+  logic      [6:0] rd_to_end;
+  logic            rd_spans;
+  beats_t          rd_beats;
+  logic            rd_last_line;
+  page_off_t       rd_line_start;
+  page_off_t       rd_wrap_mask;
+  page_off_t       rd_next;
+  logic            rob_ready;
+  rob_tag_t        rob_tag;
+  logic            rd_want;
+  logic            rd_grant;
+  logic            rd_go;
+
+  assign rd_addr = rd_started_q ? rd_addr_q : ar_head.addr[PageW-1:0];
+  assign rd_left = rd_started_q ? rd_left_q : BeatsW'(ar_head.len) + 1'b1;
+  assign rd_bad = burst_bad(ar_head.burst, ar_head.size, ar_head.len, ar_head.addr[LineOffW-1:0]);
+  assign rd_offset = rd_addr[LineOffW-1:0] & ~LineOffW'(size_mask(ar_head.size));
+  assign rd_to_end = 7'((7'(LineBytes) - {1'b0, rd_offset}) >> ar_head.size);
+  assign rd_wrap_mask = wrap_mask(ar_head.len[3:0], ar_head.size);
+  assign rd_spans      = !rd_bad && ((ar_head.burst == BurstIncr) ||
+      ((ar_head.burst == BurstWrap) && (rd_wrap_mask[PageW-1:LineOffW] != '0)));
+  assign rd_beats = (rd_spans && (BeatsW'(rd_to_end) < rd_left)) ? BeatsW'(rd_to_end) : rd_left;
+  assign rd_last_line = (rd_beats == rd_left);
+  assign rd_line_start = {rd_addr[PageW-1:LineOffW], LineOffW'(0)};
+  assign rd_next       = (ar_head.burst == BurstWrap) ?
+      ((rd_line_start & ~rd_wrap_mask) | ((rd_line_start + PageW'(LineBytes)) & rd_wrap_mask)) :
+      (rd_line_start + PageW'(LineBytes));
+
+  assign rd_want = !ar_empty && rob_ready && !rd_bad;
+  assign rd_go = !ar_empty && rob_ready && (rd_bad || rd_grant);
+  assign rd_push = rd_go && !rd_bad;
+  assign ar_pop = rd_go && rd_last_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_started_q <= 1'b0;
+      rd_addr_q    <= '0;
+      rd_left_q    <= '0;
+    end else if (rd_go) begin
+      rd_started_q <= !rd_last_line;
+      rd_addr_q    <= rd_next;
+      rd_left_q    <= rd_left - rd_beats;
+    end
+  end
+
+  // WRITE MERGE
+  // W beats of the burst at the head of the AW queue are merged into a line
+  // image. A line leaves with the beat that closes it, so a W beat that
+  // closes a line is taken only with a free line-request slot.
+  logic      wr_started_q;
+  page_off_t wr_addr_q;
+  beats_t    wr_left_q;
+  rob_tag_t  wr_tag_q;
+  line_t     acc_data_q;
+  strb_t     acc_mask_q;
+  page_off_t wr_addr;
+  beats_t    wr_left;
+  rob_tag_t  wr_tag;
+  logic      wr_bad;
+  page_off_t wr_aligned;
+  page_off_t wr_wrap_mask;
+  page_off_t wr_incr;
+  page_off_t wr_next;
+  logic      wr_last_beat;
+  logic      wr_closes;
+  strb_t     wr_lanes;
+  strb_t     beat_mask;
+  line_t     merged_data;
+  strb_t     merged_mask;
+  logic      wtrack_ready;
+  rob_tag_t  wtrack_tag;
+  logic      wr_can_take;
+  logic      wr_want;
+  logic      wr_grant;
+  logic      w_ready;
+  logic      w_take;
+
+  assign wr_addr = wr_started_q ? wr_addr_q : aw_head.addr[PageW-1:0];
+  assign wr_left = wr_started_q ? wr_left_q : BeatsW'(aw_head.len) + 1'b1;
+  assign wr_tag = wr_started_q ? wr_tag_q : wtrack_tag;
+  assign wr_bad = burst_bad(aw_head.burst, aw_head.size, aw_head.len, aw_head.addr[LineOffW-1:0]);
+  assign wr_aligned = wr_addr & ~size_mask(aw_head.size);
+  assign wr_wrap_mask = wrap_mask(aw_head.len[3:0], aw_head.size);
+  assign wr_incr = wr_aligned + size_bytes(aw_head.size);
+
+  always_comb begin
+    unique case (aw_head.burst)
+      BurstFixed: wr_next = wr_addr;
+      BurstWrap:  wr_next = (wr_aligned & ~wr_wrap_mask) | (wr_incr & wr_wrap_mask);
+      default:    wr_next = wr_incr;
+    endcase
+  end
+
+  assign wr_last_beat = (wr_left == BeatsW'(1));
+  assign wr_closes    = wr_last_beat || (wr_next[PageW-1:LineOffW] != wr_addr[PageW-1:LineOffW]);
+
+  // Lanes from the beat address up to the end of its aligned beat
+  always_comb begin
+    for (int unsigned lane = 0; lane < LineBytes; lane++) begin
+      wr_lanes[lane] = (7'(lane) >= {1'b0, wr_addr[LineOffW-1:0]}) &&
+          (7'(lane) < ({1'b0, wr_aligned[LineOffW-1:0]} + 7'(size_bytes(aw_head.size))));
+    end
+  end
+
+  assign beat_mask   = axi_req_i.w.strb & wr_lanes;
+  assign merged_mask = acc_mask_q | beat_mask;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LineBytes; lane++) begin
+      merged_data[lane*8+:8] = beat_mask[lane] ? axi_req_i.w.data[lane*8+:8] : acc_data_q[lane*8+:8];
+    end
+  end
+
+  assign wr_can_take = ready_i && !aw_empty && (wr_started_q || wtrack_ready);
+  assign wr_want     = wr_can_take && axi_req_i.w_valid && wr_closes && !wr_bad;
+  assign w_ready     = wr_can_take && (!wr_closes || wr_bad || wr_grant);
+  assign w_take      = w_ready && axi_req_i.w_valid;
+  assign wr_push     = w_take && wr_closes && !wr_bad && (merged_mask != '0);
+  assign aw_pop      = w_take && wr_last_beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_started_q <= 1'b0;
+      wr_addr_q    <= '0;
+      wr_left_q    <= '0;
+      wr_tag_q     <= '0;
+      acc_mask_q   <= '0;
+    end else if (w_take) begin
+      wr_started_q <= !wr_last_beat;
+      wr_addr_q    <= wr_next;
+      wr_left_q    <= wr_left - 1'b1;
+      wr_tag_q     <= wr_tag;
+      acc_mask_q   <= wr_closes ? '0 : merged_mask;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_take) begin
+      acc_data_q <= merged_data;
+    end
+  end
+
+  // REQUEST ARBITRATION
+  // Reads and writes take turns when both have a line ready.
+  logic prio_write_q;
+
+  assign wr_grant = !lreq_full && wr_want && (!rd_want || prio_write_q);
+  assign rd_grant = !lreq_full && rd_want && !wr_grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prio_write_q <= 1'b0;
+    end else if (rd_want && wr_want && !lreq_full) begin
+      prio_write_q <= !prio_write_q;
+    end
+  end
+
+  always_comb begin
+    lreq_in.req.write = wr_push;
+    lreq_in.req.stash = wr_push && aw_head.user[PidW];
+    lreq_in.req.pid = wr_push ? aw_head.user[PidW-1:0] : ar_head.user[PidW-1:0];
+    lreq_in.req.line  = wr_push ? {aw_head.addr[AddrW-1:PageW], wr_addr[PageW-1:LineOffW]} :
+        {ar_head.addr[AddrW-1:PageW], rd_addr[PageW-1:LineOffW]};
+    lreq_in.req.mask = wr_push ? merged_mask : '0;
+    lreq_in.req.tag = wr_push ? wr_tag : rob_tag;
+    lreq_in.data = merged_data;
+  end
+
+  // REORDER BUFFER AND WRITE TRACKER
+  cb_up_r_t r_beat;
+  logic     r_valid;
+  cb_up_b_t b_resp;
+  logic     b_valid;
+
+  cb_port_rob #(
+      .Cfg(Cfg)
+  ) u_rob (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_i      (rd_go),
+      .alloc_id_i   (ar_head.id),
+      .alloc_beats_i(8'(rd_beats - 1'b1)),
+      .alloc_last_i (rd_last_line),
+      .alloc_err_i  (rd_bad),
+      .alloc_ready_o(rob_ready),
+      .alloc_tag_o  (rob_tag),
+      .rdrsp_valid_i(rdrsp_valid_i),
+      .rdrsp_i      (rdrsp_i),
+      .r_valid_o    (r_valid),
+      .r_o          (r_beat),
+      .r_ready_i    (axi_req_i.r_ready)
+  );
+
+  cb_port_wtrack #(
+      .Cfg(Cfg)
+  ) u_wtrack (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_i      (w_take && !wr_started_q),
+      .alloc_id_i   (aw_head.id),
+      .alloc_err_i  (wr_bad),
+      .alloc_ready_o(wtrack_ready),
+      .alloc_tag_o  (wtrack_tag),
+      .sent_i       (wr_push),
+      .closed_i     (w_take && wr_last_beat),
+      .burst_tag_i  (wr_tag),
+      .wrack_valid_i(wrack_valid_i),
+      .wrack_i      (wrack_i),
+      .b_valid_o    (b_valid),
+      .b_o          (b_resp),
+      .b_ready_i    (axi_req_i.b_ready)
+  );
+
+  // AXI RESPONSE
+  always_comb begin
+    axi_rsp_o          = '0;
+    axi_rsp_o.aw_ready = aw_ready;
+    axi_rsp_o.w_ready  = w_ready;
+    axi_rsp_o.b        = b_resp;
+    axi_rsp_o.b_valid  = b_valid;
+    axi_rsp_o.ar_ready = ar_ready;
+    axi_rsp_o.r        = r_beat;
+    axi_rsp_o.r_valid  = r_valid;
+  end
+
+  // ASSERTIONS
+
+  // Upstream handshakes
+  aw_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_i.aw_valid && !aw_ready |=> axi_req_i.aw_valid && $stable(
+      axi_req_i.aw
+  ));
+
+  w_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_i.w_valid && !w_ready |=> axi_req_i.w_valid && $stable(
+      axi_req_i.w
+  ));
+
+  ar_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_i.ar_valid && !ar_ready |=> axi_req_i.ar_valid && $stable(
+      axi_req_i.ar
+  ));
+
+  no_ready_behind_reset_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ready_i |-> !aw_ready && !w_ready && !ar_ready);
+
+  wlast_matches_len_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_take |-> axi_req_i.w.last == wr_last_beat);
+
+  // Line requests
+  lreq_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lreq_valid_o && !lreq_ready_i |=> lreq_valid_o && $stable(
+      lreq_o
+  ) && $stable(
+      lreq_data_o
+  ));
+
+  one_push_per_cycle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_push && wr_push));
+
+  push_has_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_push || wr_push |-> !lreq_full);
+
+  write_mask_nonzero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lreq_valid_o && lreq_o.write |-> lreq_o.mask != '0);
+
+  read_line_beats_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_go |-> rd_beats != '0 && rd_beats <= rd_left);
+
+  read_progress_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_started_q |-> !ar_empty && rd_left_q != '0);
+
+  write_progress_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_started_q |-> !aw_empty && wr_left_q != '0);
+
+endmodule

@@ -1,0 +1,264 @@
+// Read reorder buffer of one upstream port, with the R channel.
+module cb_port_rob #(
+    parameter cb_pkg::cb_cfg_t Cfg = cb_pkg::CbCfgFull,
+    localparam int unsigned Entries = Cfg.RobEntries,
+    localparam int unsigned IdxWidth = $clog2(Entries)
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    // allocation, one line of a burst
+    input  logic                                  alloc_i,
+    input  logic              [cb_pkg::UpIdW-1:0] alloc_id_i,
+    input  logic              [              7:0] alloc_beats_i,  // beats of the line minus one
+    input  logic                                  alloc_last_i,   // last line of its burst
+    input  logic                                  alloc_err_i,    // answered SLVERR, never sent
+    output logic                                  alloc_ready_o,
+    output cb_pkg::rob_tag_t                      alloc_tag_o,
+    // line responses
+    input  logic                                  rdrsp_valid_i,
+    input  cb_pkg::cb_rdrsp_t                     rdrsp_i,
+    // R channel
+    output logic                                  r_valid_o,
+    output cb_pkg::cb_up_r_t                      r_o,
+    input  logic                                  r_ready_i
+);
+
+  import cb_pkg::*;
+
+  localparam int unsigned OutDepth = 2;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+
+  typedef logic [IdxWidth-1:0] index_t;
+  typedef logic [UpIdW-1:0] id_t;
+
+  // ENTRY POOL
+  logic                            release_valid;
+  index_t                          release_idx;
+  index_t                          alloc_idx;
+  logic   [Entries-1:0]            entry_valid;
+  logic   [Entries-1:0]            entry_head;
+  logic   [Entries-1:0][UpIdW-1:0] entry_id;
+
+  cb_port_order #(
+      .Entries(Entries),
+      .IdWidth(UpIdW)
+  ) u_order (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_i      (alloc_i),
+      .alloc_id_i   (alloc_id_i),
+      .free_o       (alloc_ready_o),
+      .alloc_idx_o  (alloc_idx),
+      .release_i    (release_valid),
+      .release_idx_i(release_idx),
+      .valid_o      (entry_valid),
+      .head_o       (entry_head),
+      .id_o         (entry_id)
+  );
+
+  assign alloc_tag_o = RobTagW'(alloc_idx);
+
+  // ENTRY STATE
+  logic   [Entries-1:0]      done_q;
+  logic   [Entries-1:0]      last_q;
+  logic   [Entries-1:0]      nodata_q;
+  logic   [Entries-1:0][1:0] resp_q;
+  logic   [Entries-1:0][7:0] beats_q;
+  index_t                    rsp_idx;
+
+  assign rsp_idx = index_t'(rdrsp_i.tag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q   <= '0;
+      last_q   <= '0;
+      nodata_q <= '0;
+      resp_q   <= '0;
+      beats_q  <= '0;
+    end else begin
+      if (release_valid) begin
+        done_q[release_idx] <= 1'b0;
+      end
+      if (rdrsp_valid_i) begin
+        done_q[rsp_idx] <= 1'b1;
+        resp_q[rsp_idx] <= (rdrsp_i.resp == RespExOkay) ? RespOkay : rdrsp_i.resp;
+      end
+      if (alloc_i) begin
+        done_q[alloc_idx]   <= alloc_err_i;
+        resp_q[alloc_idx]   <= alloc_err_i ? RespSlvErr : RespOkay;
+        nodata_q[alloc_idx] <= alloc_err_i;
+        last_q[alloc_idx]   <= alloc_last_i;
+        beats_q[alloc_idx]  <= alloc_beats_i;
+      end
+    end
+  end
+
+  // LINE DATA
+  logic   read_enable;
+  index_t read_idx;
+  line_t  read_data;
+
+  cb_ram_1r1w #(
+      .Depth(Entries),
+      .Width(DataW)
+  ) u_data (
+      .clk_i  (clk_i),
+      .we_i   (rdrsp_valid_i),
+      .waddr_i(rsp_idx),
+      .wdata_i(rdrsp_i.data),
+      .re_i   (read_enable),
+      .raddr_i(read_idx),
+      .rdata_o(read_data)
+  );
+
+  // BEAT SEQUENCER
+  // One beat per cycle. A line with several beats keeps the sequencer until
+  // its last beat, and other IDs may take the next line slot.
+  logic   [Entries-1:0] ready_entries;
+  logic   [Entries-1:0] grant;
+  index_t               grant_idx;
+  logic                 grant_valid;
+  logic                 cur_active_q;
+  index_t               cur_idx_q;
+  logic   [        7:0] cur_left_q;
+  logic                 credit;
+  logic                 issue;
+  logic   [        7:0] beats_left;
+  logic                 entry_done;
+
+  assign ready_entries = entry_valid & entry_head & done_q;
+
+  cb_rr_arb #(
+      .N(Entries)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ready_entries),
+      .take_i   (issue && !cur_active_q),
+      .gnt_o    (grant),
+      .gnt_idx_o(grant_idx),
+      .valid_o  (grant_valid)
+  );
+
+  logic [OutCountWidth-1:0] out_count;
+  logic                     read_pending_q;
+
+  assign credit        = (32'(out_count) + 32'(read_pending_q)) < OutDepth;
+  assign read_idx      = cur_active_q ? cur_idx_q : grant_idx;
+  assign beats_left    = cur_active_q ? cur_left_q : beats_q[grant_idx];
+  assign issue         = credit && (cur_active_q || grant_valid);
+  assign read_enable   = issue;
+  assign entry_done    = (beats_left == '0);
+
+  assign release_valid = issue && entry_done;
+  assign release_idx   = read_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_active_q <= 1'b0;
+      cur_idx_q    <= '0;
+      cur_left_q   <= '0;
+    end else if (issue) begin
+      cur_active_q <= !entry_done;
+      cur_idx_q    <= read_idx;
+      cur_left_q   <= beats_left - 8'd1;
+    end
+  end
+
+  // READ PIPE
+  logic       read_nodata_q;
+  id_t        read_id_q;
+  logic [1:0] read_resp_q;
+  logic       read_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= 1'b0;
+    end else begin
+      read_pending_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      read_nodata_q <= nodata_q[read_idx];
+      read_id_q     <= entry_id[read_idx];
+      read_resp_q   <= resp_q[read_idx];
+      read_last_q   <= last_q[read_idx] && entry_done;
+    end
+  end
+
+  // OUTPUT SKID
+  // A beat goes straight out when the skid is empty and is caught there
+  // otherwise, so R holds its payload under backpressure.
+  cb_up_r_t read_beat;
+  cb_up_r_t skid_head;
+  logic     skid_empty;
+  logic     skid_push;
+  logic     skid_pop;
+
+  always_comb begin
+    read_beat.id   = read_id_q;
+    read_beat.data = read_nodata_q ? '0 : read_data;
+    read_beat.resp = read_resp_q;
+    read_beat.last = read_last_q;
+  end
+
+  assign skid_push = read_pending_q && !(skid_empty && r_ready_i);
+  assign skid_pop  = !skid_empty && r_ready_i;
+
+  // verilator lint_off PINCONNECTEMPTY
+  // The skid is kept from filling by the credit check, so its full flag is not needed.
+  cb_fifo #(
+      .T    (cb_up_r_t),
+      .Depth(OutDepth)
+  ) u_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (skid_push),
+      .data_i (read_beat),
+      .full_o (),
+      .pop_i  (skid_pop),
+      .data_o (skid_head),
+      .empty_o(skid_empty),
+      .count_o(out_count)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign r_valid_o = !skid_empty || read_pending_q;
+  assign r_o       = skid_empty ? read_beat : skid_head;
+
+  // ASSERTIONS
+  rsp_to_waiting_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rdrsp_valid_i |-> entry_valid[rsp_idx] && !done_q[rsp_idx] && !nodata_q[rsp_idx]);
+
+  rsp_tag_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rdrsp_valid_i |-> 32'(rdrsp_i.tag) < Entries);
+
+  rsp_not_to_new_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rdrsp_valid_i && alloc_i |-> rsp_idx != alloc_idx);
+
+  current_entry_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cur_active_q |-> ready_entries[cur_idx_q]);
+
+  grant_one_hot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
+
+  skid_never_overflows_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(out_count) + 32'(read_pending_q) <= OutDepth);
+
+  r_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_valid_o && !r_ready_i |=> r_valid_o && $stable(
+      r_o
+  ));
+
+  r_never_exokay_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_o |-> r_o.resp != RespExOkay);
+
+endmodule
