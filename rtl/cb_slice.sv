@@ -1,0 +1,368 @@
+// One cache slice: cipher, tags, MSHRs, data, eviction and memory port.
+module cb_slice
+  import cb_pkg::*;
+#(
+    parameter cb_cfg_t     Cfg     = CbCfgFull,
+    parameter int unsigned SliceId = 0
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // crossbar
+    input  logic                            issue_valid_i,
+    input  cb_op_t                          issue_op_i,
+    output logic                            issue_ready_o,
+    input  gen_t             [NumParts-1:0] part_gen_i,
+    output cb_commit_t                      commit_o,
+    output logic             [NumParts-1:0] wake_o,
+    output cb_inst_offer_t   [NumParts-1:0] inst_offer_o,
+    input  logic             [NumParts-1:0] inst_take_i,
+    output logic                            svc_valid_o,
+    output cb_op_t                          svc_op_o,
+    input  logic                            svc_take_i,
+    output cb_wd_rd_t                       wd_rd_o,
+    input  line_t                           wd_rd_data_i,
+    output logic                            rsp_rd_valid_o,
+    output cb_slc_rdrsp_t                   rsp_rd_o,
+    input  logic                            rsp_rd_ready_i,
+    output logic                            rsp_wr_valid_o,
+    output cb_slc_wrack_t                   rsp_wr_o,
+    input  logic                            rsp_wr_ready_i,
+    // registers
+    // verilator lint_off UNUSEDSIGNAL
+    // The walker that takes rekey_start is not built, and the crossbar takes rekey_share.
+    input  cb_cfg_regs_t                    cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    // verilator lint_off UNUSEDSIGNAL
+    // Maintenance has no engine in the slice yet.
+    input  cb_maint_cmd_t                   maint_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output cb_slice_evt_t                   evt_o,
+    output cb_slice_status_t                status_o,
+    // memory
+    output cb_mem_req_t                     axi_req_o,
+    input  cb_mem_rsp_t                     axi_rsp_i
+);
+
+  // PIPELINE
+  cb_pipe_t c11;
+  cb_pipe_t t3;
+  cb_pipe_t k_stage;
+  // verilator lint_off UNUSEDSIGNAL
+  // The D3 register is visible for debug and tests only.
+  cb_pipe_t d3;
+  // verilator lint_on UNUSEDSIGNAL
+  logic     hold_front;
+  logic     rsp_hold;
+  logic     data_hold;
+  logic     hold_back;
+
+  assign hold_back     = rsp_hold || data_hold;
+  assign issue_ready_o = !hold_front;
+
+  // RANDOMNESS
+  logic         [NumStreams-1:0] rand_avail;
+  rand_t        [NumStreams-1:0] rand_head;
+  logic                          part_pop;
+  pid_t                          part_pop_pid;
+  logic                          sys_pop;
+  cb_rand_pop_t                  rand_pop;
+  logic         [  NumParts-1:0] stream_en;
+
+  assign rand_pop = '{part_pop: part_pop, part_pid: part_pop_pid, sys_pop: sys_pop};
+
+  always_comb begin
+    for (int unsigned part = 0; part < NumParts; part++) begin
+      stream_en[part] = |cfg_i.part[part].clusters;
+    end
+  end
+
+  // REKEY AND MAINTENANCE TIE-OFFS
+  // The rekey walker and maintenance engine are not built, so their controls are tied off.
+  localparam logic NoRekey = 1'b0;
+
+  assign svc_valid_o = 1'b0;
+  assign svc_op_o    = '0;
+
+  // CIPHER
+  cb_cipher #(
+      .Cfg(Cfg)
+  ) u_cipher (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hold_front_i   (hold_front),
+      .issue_valid_i  (issue_valid_i),
+      .issue_op_i     (issue_op_i),
+      .c11_o          (c11),
+      .key_load_i     (1'b0),
+      .key_i          ('0),
+      .next_load_i    (1'b0),
+      .next_key_i     (cfg_i.key_next),
+      .rekey_mode_i   (NoRekey),
+      .rand_key_load_i(cfg_i.rand_key_load),
+      .rand_key_i     (cfg_i.rand_key),
+      .stream_en_i    (stream_en),
+      .rand_pop_i     (rand_pop),
+      .rand_avail_o   (rand_avail),
+      .rand_head_o    (rand_head),
+      .rand_slot_i    (1'b0)
+  );
+
+  // TAGS
+  cb_tinv_req_t tinv_req;
+  cb_tinv_rsp_t tinv_rsp;
+  logic         tag_init_done;
+  logic         tag_sae;
+  cb_err_evt_t  tag_err;
+  logic         tag_ecc_corr;
+
+  cb_tag #(
+      .Cfg(Cfg)
+  ) u_tag (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .c11_i       (c11),
+      .hold_back_i (hold_back),
+      .hold_front_o(hold_front),
+      .t3_o        (t3),
+      .rsv_ways_i  (cfg_i.rsv_ways),
+      .epoch_i     (NoRekey),
+      .rekey_mode_i(NoRekey),
+      .sys_avail_i (rand_avail[SysStream]),
+      .sys_draw_i  (rand_head[SysStream]),
+      .sys_pop_o   (sys_pop),
+      .tinv_req_i  (tinv_req),
+      .tinv_rsp_o  (tinv_rsp),
+      .init_done_o (tag_init_done),
+      .sae_o       (tag_sae),
+      .err_o       (tag_err),
+      .ecc_corr_o  (tag_ecc_corr)
+  );
+
+  // MSHRS
+  cb_alloc_req_t                alloc_req;
+  cb_alloc_rsp_t                alloc_rsp;
+  logic                         decl_hit;
+  logic                         line_ok;
+  cb_victim_t                   victim;
+  logic                         d_rd_valid;
+  cb_slc_rdrsp_t                d_rd;
+  logic                         d_wr_valid;
+  cb_slc_wrack_t                d_wr;
+  logic                         d_rd_pending;
+  logic                         d_wr_pending;
+  cb_mem_rd_t                   mem_rd;
+  logic                         mem_rd_ready;
+  cb_mem_wr_t                   mem_wr;
+  logic                         mem_wr_ready;
+  cb_mem_rret_t                 mem_rret;
+  cb_mem_bret_t                 mem_bret;
+  logic          [NumParts-1:0] rd_token_ok;
+  logic          [NumParts-1:0] wr_token_ok;
+  logic          [NumParts-1:0] rd_wait;
+  logic          [NumParts-1:0] wr_wait;
+  logic                         stat_hit;
+  pid_t                         stat_hit_pid;
+  logic                         stat_miss;
+  pid_t                         stat_miss_pid;
+  logic                         stat_wback;
+  pid_t                         stat_wback_pid;
+  logic          [NumParts-1:0] stall_quota;
+  logic          [NumParts-1:0] stall_hazard;
+  logic          [NumParts-1:0] stall_rand;
+  logic                         mem_err;
+  cb_err_evt_t                  mshr_err;
+
+  cb_mshr #(
+      .Cfg(Cfg)
+  ) u_mshr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .t3_i          (t3),
+      .hold_back_i   (hold_back),
+      .rsp_hold_o    (rsp_hold),
+      .k_o           (k_stage),
+      .part_gen_i    (part_gen_i),
+      .part_cfg_i    (cfg_i.part),
+      .commit_o      (commit_o),
+      .wake_o        (wake_o),
+      .inst_offer_o  (inst_offer_o),
+      .inst_take_i   (inst_take_i),
+      .wd_rd_o       (wd_rd_o),
+      .wd_rd_data_i  (wd_rd_data_i),
+      .rand_avail_i  (rand_avail),
+      .rand_head_i   (rand_head),
+      .part_pop_o    (part_pop),
+      .part_pop_pid_o(part_pop_pid),
+      .alloc_req_o   (alloc_req),
+      .alloc_rsp_i   (alloc_rsp),
+      .decl_hit_i    (decl_hit),
+      .line_ok_i     (line_ok),
+      .victim_i      (victim),
+      .d_rd_valid_i  (d_rd_valid),
+      .d_rd_i        (d_rd),
+      .d_wr_valid_i  (d_wr_valid),
+      .d_wr_i        (d_wr),
+      .rd_pending_i  (d_rd_pending),
+      .wr_pending_i  (d_wr_pending),
+      .rsp_rd_valid_o(rsp_rd_valid_o),
+      .rsp_rd_o      (rsp_rd_o),
+      .rsp_rd_ready_i(rsp_rd_ready_i),
+      .rsp_wr_valid_o(rsp_wr_valid_o),
+      .rsp_wr_o      (rsp_wr_o),
+      .rsp_wr_ready_i(rsp_wr_ready_i),
+      .mem_rd_o      (mem_rd),
+      .mem_rd_ready_i(mem_rd_ready),
+      .mem_wr_o      (mem_wr),
+      .mem_wr_ready_i(mem_wr_ready),
+      .mem_rret_i    (mem_rret),
+      .mem_bret_i    (mem_bret),
+      .rd_token_ok_i (rd_token_ok),
+      .wr_token_ok_i (wr_token_ok),
+      .rd_wait_o     (rd_wait),
+      .wr_wait_o     (wr_wait),
+      .hit_o         (stat_hit),
+      .hit_pid_o     (stat_hit_pid),
+      .miss_o        (stat_miss),
+      .miss_pid_o    (stat_miss_pid),
+      .wback_o       (stat_wback),
+      .wback_pid_o   (stat_wback_pid),
+      .stall_quota_o (stall_quota),
+      .stall_hazard_o(stall_hazard),
+      .stall_rand_o  (stall_rand),
+      .mem_err_o     (mem_err),
+      .err_o         (mshr_err)
+  );
+
+  // DATA
+  cb_free_cand_t [NumParts-1:0] free_cand;
+  logic          [NumParts-1:0] free_any;
+  logic                         claim;
+  cb_occ_evt_t                  occ_evt;
+  logic                         data_init_done;
+  logic                         data_ecc_corr;
+  logic                         data_ecc_uncorr;
+  cb_err_evt_t                  data_err;
+
+  // A free line is claimed in the cycle its miss leaves K with a line that
+  // holds nothing, so the next miss at K already sees the following free line.
+  assign claim = alloc_req.valid && alloc_rsp.ok && !alloc_rsp.victim && !hold_back;
+
+  cb_data #(
+      .Cfg(Cfg)
+  ) u_data (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .k_i          (k_stage),
+      .hold_back_i  (hold_back),
+      .d3_o         (d3),
+      .part_cfg_i   (cfg_i.part),
+      .draining_i   (cfg_i.draining),
+      .free_cand_o  (free_cand),
+      .free_any_o   (free_any),
+      .claim_i      (claim),
+      .claim_line_i (alloc_rsp.line),
+      .k_hit_line_i (t3.hit_line),
+      .decl_hit_o   (decl_hit),
+      .k_inst_line_i(t3.op.dline),
+      .k_inst_pid_i (t3.op.pid),
+      .k_inst_mshr_i(t3.op.mshr),
+      .line_ok_o    (line_ok),
+      .tinv_req_o   (tinv_req),
+      .tinv_rsp_i   (tinv_rsp),
+      .victim_o     (victim),
+      .rd_valid_o   (d_rd_valid),
+      .rd_o         (d_rd),
+      .wr_valid_o   (d_wr_valid),
+      .wr_o         (d_wr),
+      .rd_pending_o (d_rd_pending),
+      .wr_pending_o (d_wr_pending),
+      .occ_o        (occ_evt),
+      .hold_o       (data_hold),
+      .init_done_o  (data_init_done),
+      .ecc_corr_o   (data_ecc_corr),
+      .ecc_uncorr_o (data_ecc_uncorr),
+      .err_o        (data_err)
+  );
+
+  // EVICTION
+  logic [NumParts-1:0][OccW-1:0] occupancy;
+
+  cb_evict #(
+      .Cfg(Cfg)
+  ) u_evict (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .part_cfg_i (cfg_i.part),
+      .draining_i (cfg_i.draining),
+      .free_cand_i(free_cand),
+      .free_any_i (free_any),
+      .alloc_req_i(alloc_req),
+      .alloc_rsp_o(alloc_rsp),
+      .occ_i      (occ_evt),
+      .occ_o      (occupancy)
+  );
+
+  // MEMORY
+  logic [NumParts-1:0] stall_token;
+
+  cb_mem #(
+      .Cfg(Cfg)
+  ) u_mem (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .part_cfg_i   (cfg_i.part),
+      .rd_i         (mem_rd),
+      .rd_ready_o   (mem_rd_ready),
+      .wr_i         (mem_wr),
+      .wr_ready_o   (mem_wr_ready),
+      .rd_token_ok_o(rd_token_ok),
+      .wr_token_ok_o(wr_token_ok),
+      .rd_wait_i    (rd_wait),
+      .wr_wait_i    (wr_wait),
+      .rret_o       (mem_rret),
+      .bret_o       (mem_bret),
+      .axi_req_o    (axi_req_o),
+      .axi_rsp_i    (axi_rsp_i),
+      .stall_token_o(stall_token)
+  );
+
+  // EVENTS AND STATUS
+  // Errors of one cycle are logged tag first, then data, then MSHR. The
+  // partition-queue stalls are the crossbar's and are added at the top.
+  always_comb begin
+    evt_o              = '0;
+    evt_o.hit          = stat_hit;
+    evt_o.hit_pid      = stat_hit_pid;
+    evt_o.miss         = stat_miss;
+    evt_o.miss_pid     = stat_miss_pid;
+    evt_o.wback        = stat_wback;
+    evt_o.wback_pid    = stat_wback_pid;
+    evt_o.stall_quota  = stall_quota;
+    evt_o.stall_hazard = stall_hazard;
+    evt_o.stall_token  = stall_token;
+    evt_o.stall_rand   = stall_rand;
+    evt_o.sae          = tag_sae;
+    evt_o.ecc_corr     = tag_ecc_corr || data_ecc_corr;
+    evt_o.ecc_uncorr   = tag_err.valid || data_ecc_uncorr;
+    evt_o.mem_err      = mem_err;
+    evt_o.err          = tag_err.valid ? tag_err : (data_err.valid ? data_err : mshr_err);
+  end
+
+  always_comb begin
+    status_o           = '0;
+    status_o.init_done = tag_init_done && data_init_done;
+    status_o.occ       = occupancy;
+  end
+
+  // ASSERTIONS
+  claim_is_free_line_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> !alloc_rsp.no_cluster);
+
+  no_service_ops_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !svc_take_i);
+
+  if (SliceId >= NumSlices) begin : g_slice_check
+    $error("cb_slice: SliceId out of range");
+  end
+
+endmodule

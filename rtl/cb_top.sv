@@ -1,0 +1,195 @@
+// Cache top level: four upstream ports, crossbar, four slices and registers.
+module cb_top
+  import cb_pkg::*;
+#(
+    parameter cb_cfg_t Cfg = CbCfgFull
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  cb_up_req_t  [ NumPorts-1:0] up_req_i,
+    output cb_up_rsp_t  [ NumPorts-1:0] up_rsp_o,
+    output cb_mem_req_t [NumSlices-1:0] mem_req_o,
+    input  cb_mem_rsp_t [NumSlices-1:0] mem_rsp_i,
+    input  cb_apb_req_t                 apb_req_i,
+    output cb_apb_rsp_t                 apb_rsp_o,
+    output logic                        irq_o
+);
+
+  // RESET
+  logic rst_n;
+
+  cb_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // REGISTERS
+  cb_cfg_regs_t                     cfg;
+  cb_maint_cmd_t                    maint;
+  cb_slice_evt_t    [NumSlices-1:0] slice_evt;
+  cb_slice_evt_t    [NumSlices-1:0] evt;
+  cb_slice_status_t [NumSlices-1:0] status;
+  logic                             ready;
+
+  always_comb begin
+    ready = 1'b1;
+    for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      ready &= status[slice].init_done;
+    end
+  end
+
+  cb_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .apb_req_i(apb_req_i),
+      .apb_rsp_o(apb_rsp_o),
+      .ready_i  (ready),
+      .cfg_o    (cfg),
+      .maint_o  (maint),
+      .evt_i    (evt),
+      .status_i (status),
+      .irq_o    (irq_o)
+  );
+
+  // UPSTREAM PORTS
+  logic      [NumPorts-1:0] lreq_valid;
+  cb_lreq_t  [NumPorts-1:0] lreq;
+  line_t     [NumPorts-1:0] lreq_data;
+  logic      [NumPorts-1:0] lreq_ready;
+  logic      [NumPorts-1:0] rdrsp_valid;
+  cb_rdrsp_t [NumPorts-1:0] rdrsp;
+  logic      [NumPorts-1:0] wrack_valid;
+  cb_wrack_t [NumPorts-1:0] wrack;
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    cb_port #(
+        .Cfg   (Cfg),
+        .PortId(port)
+    ) u_port (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_n),
+        .ready_i      (ready),
+        .axi_req_i    (up_req_i[port]),
+        .axi_rsp_o    (up_rsp_o[port]),
+        .lreq_valid_o (lreq_valid[port]),
+        .lreq_o       (lreq[port]),
+        .lreq_data_o  (lreq_data[port]),
+        .lreq_ready_i (lreq_ready[port]),
+        .rdrsp_valid_i(rdrsp_valid[port]),
+        .rdrsp_i      (rdrsp[port]),
+        .wrack_valid_i(wrack_valid[port]),
+        .wrack_i      (wrack[port])
+    );
+  end
+
+  // CROSSBAR
+  logic           [NumSlices-1:0]               issue_valid;
+  cb_op_t         [NumSlices-1:0]               issue_op;
+  logic           [NumSlices-1:0]               issue_ready;
+  gen_t           [NumSlices-1:0][NumParts-1:0] part_gen;
+  cb_commit_t     [NumSlices-1:0]               commit;
+  logic           [NumSlices-1:0][NumParts-1:0] wake;
+  cb_inst_offer_t [NumSlices-1:0][NumParts-1:0] inst_offer;
+  logic           [NumSlices-1:0][NumParts-1:0] inst_take;
+  logic           [NumSlices-1:0]               svc_valid;
+  cb_op_t         [NumSlices-1:0]               svc_op;
+  logic           [NumSlices-1:0]               svc_take;
+  cb_wd_rd_t      [NumSlices-1:0]               wd_rd;
+  line_t          [NumSlices-1:0]               wd_rd_data;
+  logic           [NumSlices-1:0]               rsp_rd_valid;
+  cb_slc_rdrsp_t  [NumSlices-1:0]               rsp_rd;
+  logic           [NumSlices-1:0]               rsp_rd_ready;
+  logic           [NumSlices-1:0]               rsp_wr_valid;
+  cb_slc_wrack_t  [NumSlices-1:0]               rsp_wr;
+  logic           [NumSlices-1:0]               rsp_wr_ready;
+  logic           [NumSlices-1:0][NumParts-1:0] stall_full;
+
+  cb_xbar #(
+      .Cfg(Cfg)
+  ) u_xbar (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .lreq_valid_i  (lreq_valid),
+      .lreq_i        (lreq),
+      .lreq_data_i   (lreq_data),
+      .lreq_ready_o  (lreq_ready),
+      .rdrsp_valid_o (rdrsp_valid),
+      .rdrsp_o       (rdrsp),
+      .wrack_valid_o (wrack_valid),
+      .wrack_o       (wrack),
+      .part_cfg_i    (cfg.part),
+      .rekey_share_i (cfg.rekey_share),
+      .issue_valid_o (issue_valid),
+      .issue_op_o    (issue_op),
+      .issue_ready_i (issue_ready),
+      .part_gen_o    (part_gen),
+      .commit_i      (commit),
+      .wake_i        (wake),
+      .inst_offer_i  (inst_offer),
+      .inst_take_o   (inst_take),
+      .svc_valid_i   (svc_valid),
+      .svc_op_i      (svc_op),
+      .svc_take_o    (svc_take),
+      .wd_rd_i       (wd_rd),
+      .wd_rd_data_o  (wd_rd_data),
+      .rsp_rd_valid_i(rsp_rd_valid),
+      .rsp_rd_i      (rsp_rd),
+      .rsp_rd_ready_o(rsp_rd_ready),
+      .rsp_wr_valid_i(rsp_wr_valid),
+      .rsp_wr_i      (rsp_wr),
+      .rsp_wr_ready_o(rsp_wr_ready),
+      .stall_full_o  (stall_full)
+  );
+
+  // SLICES
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
+    cb_slice #(
+        .Cfg    (Cfg),
+        .SliceId(slice)
+    ) u_slice (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .issue_valid_i (issue_valid[slice]),
+        .issue_op_i    (issue_op[slice]),
+        .issue_ready_o (issue_ready[slice]),
+        .part_gen_i    (part_gen[slice]),
+        .commit_o      (commit[slice]),
+        .wake_o        (wake[slice]),
+        .inst_offer_o  (inst_offer[slice]),
+        .inst_take_i   (inst_take[slice]),
+        .svc_valid_o   (svc_valid[slice]),
+        .svc_op_o      (svc_op[slice]),
+        .svc_take_i    (svc_take[slice]),
+        .wd_rd_o       (wd_rd[slice]),
+        .wd_rd_data_i  (wd_rd_data[slice]),
+        .rsp_rd_valid_o(rsp_rd_valid[slice]),
+        .rsp_rd_o      (rsp_rd[slice]),
+        .rsp_rd_ready_i(rsp_rd_ready[slice]),
+        .rsp_wr_valid_o(rsp_wr_valid[slice]),
+        .rsp_wr_o      (rsp_wr[slice]),
+        .rsp_wr_ready_i(rsp_wr_ready[slice]),
+        .cfg_i         (cfg),
+        .maint_i       (maint),
+        .evt_o         (slice_evt[slice]),
+        .status_o      (status[slice]),
+        .axi_req_o     (mem_req_o[slice]),
+        .axi_rsp_i     (mem_rsp_i[slice])
+    );
+  end
+
+  // Full partition queues are seen in the crossbar, not in the slice.
+  always_comb begin
+    evt = slice_evt;
+    for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      evt[slice].stall_full = stall_full[slice];
+    end
+  end
+
+  // ASSERTIONS
+  ready_stays_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) ready |=> ready);
+
+endmodule
