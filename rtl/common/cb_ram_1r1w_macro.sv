@@ -66,4 +66,11 @@ module cb_ram_1r1w_macro #(
     end
   endcase
 
+  // ASSERTIONS
+  known_write_a :
+  assert property (@(posedge clk_i) we_i |-> !$isunknown(waddr_i));
+
+  known_read_a :
+  assert property (@(posedge clk_i) re_i |-> !$isunknown(raddr_i));
+
 endmodule

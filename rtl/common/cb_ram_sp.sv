@@ -154,7 +154,33 @@ module cb_ram_sp #(
     logic [Width-1:0] memory_q[Depth];
     logic [Width-1:0] rdata_q;
 
+`ifndef SYNTHESIS
+    // ERROR INJECTION
+    // A testbench calls inject_error to flip stored bits, as a soft error would. The
+    // flip lands at the next clock edge, after any read in that cycle, and a write to
+    // the word in that cycle overwrites it. The two counters start equal by their
+    // initial values, which exist in simulation only.
+    // verilator lint_off PROCASSINIT
+    int unsigned                 inject_requests = 0;
+    int unsigned                 inject_applied_q = 0;
+    // verilator lint_on PROCASSINIT
+    logic        [AddrWidth-1:0] inject_addr;
+    logic        [    Width-1:0] inject_mask;
+
+    task automatic inject_error(input logic [AddrWidth-1:0] addr, input logic [Width-1:0] mask);
+      inject_addr = addr;
+      inject_mask = mask;
+      inject_requests++;
+    endtask
+`endif
+
     always_ff @(posedge clk_i) begin
+`ifndef SYNTHESIS
+      if (inject_applied_q != inject_requests) begin
+        memory_q[inject_addr] <= memory_q[inject_addr] ^ inject_mask;
+        inject_applied_q <= inject_requests;
+      end
+`endif
       if (req_i) begin
         if (we_i) begin
           memory_q[addr_i] <= wdata_i;

@@ -121,4 +121,8 @@ module cb_ram_sp_macro #(
     end
   endcase
 
+  // ASSERTIONS
+  known_access_a :
+  assert property (@(posedge clk_i) ce_i |-> !$isunknown({we_i, addr_i}));
+
 endmodule

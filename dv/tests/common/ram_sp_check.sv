@@ -28,10 +28,11 @@ module ram_sp_check #(
       .rdata_o(rdata)
   );
 
-  logic [Width-1:0] model     [Depth];
-  bit               written   [Depth];
-  logic [Width-1:0] expected;
-  bit               have_read;
+  logic        [Width-1:0] model     [Depth];
+  bit                      written   [Depth];
+  logic        [Width-1:0] expected;
+  bit                      have_read;
+  int unsigned             injected;
 
   function automatic logic [Width-1:0] random_word();
     logic [Width-1:0] word;
@@ -45,6 +46,7 @@ module ram_sp_check #(
     done_o    = 1'b0;
     errors_o  = 0;
     have_read = 1'b0;
+    injected  = 0;
     req       = 1'b0;
     we        = 1'b0;
     addr      = '0;
@@ -77,8 +79,31 @@ module ram_sp_check #(
         model[addr]   = wdata;
         written[addr] = 1'b1;
       end
+
+`ifndef CB_SYNTH_MACROS
+      // SOFT ERROR
+      // The flip lands at the next edge, after this cycle's read, and a write of the
+      // same word in this cycle overwrites it.
+      if (op % 97 == 50 && op < Ops) begin
+        logic [$clog2(Depth)-1:0] flip_addr;
+        logic [        Width-1:0] flip_mask;
+        flip_addr = $clog2(Depth)'($urandom_range(Depth - 1));
+        flip_mask = random_word();
+        if (written[flip_addr]) begin
+          u_dut.g_model.inject_error(flip_addr, flip_mask);
+          if (!(req && we && addr == flip_addr)) model[flip_addr] ^= flip_mask;
+          injected++;
+        end
+      end
+`endif
     end
 
+`ifndef CB_SYNTH_MACROS
+    if (injected == 0) begin
+      errors_o++;
+      $display("ram_sp_check %0dx%0d: no error was injected", Depth, Width);
+    end
+`endif
     done_o = 1'b1;
   end
 

@@ -105,7 +105,7 @@ module tb_cb_ram;
     total = 0;
     foreach (errors[index]) total += errors[index];
     if (total != 0) begin
-      $display("FAIL %s: %0d read mismatches", test_name, total);
+      $display("FAIL %s: %0d checks failed", test_name, total);
       $fatal(1);
     end
     $display("PASS %s", test_name);
