@@ -519,8 +519,10 @@ package cb_pkg;
   typedef struct packed {
     logic        valid;
     cb_tag_loc_t loc;
-    line_idx_t   line;       // expected forward pointer
-    logic        force_inv;  // invalidate even if fwd differs
+    line_idx_t   line;        // expected forward pointer
+    logic        force_inv;   // invalidate even if fwd differs
+    logic        check_addr;  // also require the entry's line address
+    line_addr_t  addr;
   } cb_tinv_req_t;
 
   typedef struct packed {

@@ -125,7 +125,9 @@ module cb_tag
       if (tinv_read) begin
         tinv_q.loc       <= tinv_req_i.loc;
         tinv_q.line      <= tinv_req_i.line;
-        tinv_q.force_inv <= tinv_req_i.force_inv;
+        tinv_q.force_inv  <= tinv_req_i.force_inv;
+        tinv_q.check_addr <= tinv_req_i.check_addr;
+        tinv_q.addr       <= tinv_req_i.addr;
       end
     end
   end
@@ -213,7 +215,8 @@ module cb_tag
   assign tinv_entry = wbuf_find_hit ? wbuf_find_entry : tinv_ram_entry;
   assign tinv_uncorr = !wbuf_find_hit && tinv_ram_uncorr;
   assign tinv_corr = !wbuf_find_hit && tinv_ram_corr;
-  assign tinv_match = !tinv_uncorr && tinv_entry.valid && tinv_entry.fwd == tinv_q.line;
+  assign tinv_match = !tinv_uncorr && tinv_entry.valid && tinv_entry.fwd == tinv_q.line &&
+      (!tinv_q.check_addr || tinv_entry.line == tinv_q.addr);
   assign tinv_write  = tinv_q.valid &&
       (tinv_uncorr || (tinv_entry.valid && (tinv_match || tinv_q.force_inv)));
 
@@ -496,6 +499,8 @@ module cb_tag
   line_idx_t sel_sae_dline;
   logic t2_install;
 
+  // The tie bit is gated because a bubble's payload is not reset and may be
+  // unknown, which would reach the placement check.
   cb_tag_sel #(
       .BaseWays   (Cfg.BaseWays),
       .ReserveWays(Cfg.ReserveWays)
@@ -505,7 +510,7 @@ module cb_tag
       .line_i     (t2_q.op.line),
       .epoch_i    (epoch_i),
       .rsv_ways_i (rsv_ways_i),
-      .tie_i      (t2_q.op.tie),
+      .tie_i      (t2_install && t2_q.op.tie),
       .draw_i     (draw_head),
       .match_o    (sel_match),
       .hit_o      (sel_hit),

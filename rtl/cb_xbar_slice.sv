@@ -71,8 +71,8 @@ module cb_xbar_slice
   logic           [NumPorts-1:0]             wbuf_read;
   line_t          [NumPorts-1:0]             wbuf_data;
   strb_t          [NumPorts-1:0]             wbuf_mask;
-  wslot_t                                    granted_slot;
-  wslot_t                                    release_slot;
+  logic           [WbufSlotW-1:0]            granted_slot;
+  logic           [WbufSlotW-1:0]            release_slot;
   logic                                      commit_release;
   port_id_t                                  commit_release_port;
   port_id_t                                  read_port_q;
@@ -151,10 +151,10 @@ module cb_xbar_slice
         .alloc_i       (wbuf_alloc[port]),
         .alloc_data_i  (lreq_data_i[port]),
         .alloc_mask_i  (lreq_i[port].mask),
-        .mask_slot_i   (granted_slot[WbufSlotW-1:0]),
+        .mask_slot_i   (granted_slot),
         .mask_o        (wbuf_mask[port]),
         .release_i     (wbuf_release[port]),
-        .release_slot_i(release_slot[WbufSlotW-1:0]),
+        .release_slot_i(release_slot),
         .read_i        (wbuf_read[port]),
         .read_slot_i   (wd_rd_i.slot[WbufSlotW-1:0]),
         .read_data_o   (wbuf_data[port])
@@ -255,7 +255,7 @@ module cb_xbar_slice
   assign committed_kind      = queue_commit_entry[commit_i.pid].kind;
   assign commit_release      = commit_i.valid && !commit_i.retry && (committed_kind != OpRead);
   assign commit_release_port = queue_commit_entry[commit_i.pid].port;
-  assign release_slot        = queue_commit_entry[commit_i.pid].wslot;
+  assign release_slot        = queue_commit_entry[commit_i.pid].wslot[WbufSlotW-1:0];
 
   // ISSUE ARBITER
   logic           [NumParts-1:0]              eligible;
@@ -298,7 +298,7 @@ module cb_xbar_slice
   // A partition offers its install ahead of its queued requests.
   assign granted_offer = inst_offer_i[part_grant_idx];
   assign granted_entry = queue_issue_entry[part_grant_idx];
-  assign granted_slot  = granted_entry.wslot;
+  assign granted_slot  = granted_entry.wslot[WbufSlotW-1:0];
   assign grant_install = granted_offer.valid;
   assign inst_take_o   = part_grant & {NumParts{grant_install}};
   assign queue_issue   = part_grant & {NumParts{!grant_install}};

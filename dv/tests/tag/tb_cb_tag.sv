@@ -154,6 +154,7 @@ module tb_cb_tag;
   int unsigned n_tinv_match;
   int unsigned n_tinv_force;
   int unsigned n_tinv_miss;
+  int unsigned n_tinv_addr;  // pointer agrees, address does not
   int unsigned n_tinv_uncorr;
   int unsigned n_tinv_forward;
   int unsigned n_corr_op;
@@ -465,6 +466,10 @@ module tb_cb_tag;
       repeat (skip) void'(line_loc.next(line));
       req.loc  = loc_of(line_loc[line]);
       req.line = slot_at(line_loc[line]).entry.fwd;
+      if (pick < 30) begin
+        req.check_addr = 1'b1;
+        req.addr = (pick < 20) ? line : ~line;
+      end
       if (pick >= 45) begin
         req.line = ~req.line;
         req.force_inv = 1'($urandom);
@@ -488,7 +493,8 @@ module tb_cb_tag;
     key = key_of(req.loc.skew, req.loc.set, req.loc.way);
     slot = slot_at(key);
     uncorr = (slot.flips >= 2);
-    match = !uncorr && slot.entry.valid && slot.entry.fwd == req.line;
+    match = !uncorr && slot.entry.valid && slot.entry.fwd == req.line &&
+        (!req.check_addr || slot.entry.line == req.addr);
     want.due = cycle + 2;
     want.rsp = '0;
     want.rsp.valid = 1'b1;
@@ -499,6 +505,8 @@ module tb_cb_tag;
     if (slot.flips == 1) corr_wanted++;
     if (uncorr) n_tinv_uncorr++;
     if (match) n_tinv_match++;
+    if (!uncorr && slot.entry.valid && slot.entry.fwd == req.line && req.check_addr &&
+        slot.entry.line != req.addr) n_tinv_addr++;
     else if (slot.entry.valid && req.force_inv && !uncorr) n_tinv_force++;
     else n_tinv_miss++;
     if (uncorr || (slot.entry.valid && (match || req.force_inv))) begin
@@ -593,7 +601,7 @@ module tb_cb_tag;
           if (burst_mode && tinv_script.size() == 0) begin
             repeat (4)
             tinv_script.push_back('{valid: 1'b1, loc: t3.ins_loc, line: t3.op.dline,
-                                  force_inv: 1'b0});
+                                  force_inv: 1'b0, check_addr: 1'b0, addr: '0});
           end
           model_write(key_of(t3.ins_loc.skew, t3.ins_loc.set, t3.ins_loc.way),
                       '{valid: 1'b1, epoch: epoch, line: t3.op.line, fwd: t3.op.dline});
@@ -796,7 +804,7 @@ module tb_cb_tag;
       int unsigned key;
       key = injected_keys.pop_front();
       tinv_script.push_back('{valid: 1'b1, loc: loc_of(key), line: slot_at(key).entry.fwd,
-                            force_inv: 1'b0});
+                            force_inv: 1'b0, check_addr: 1'b0, addr: '0});
     end
   endtask
 
@@ -967,6 +975,7 @@ module tb_cb_tag;
              n_sae);
     $display("invalidations: match %0d forced %0d no-op %0d uncorrectable %0d forwarded %0d",
              n_tinv_match, n_tinv_force, n_tinv_miss, n_tinv_uncorr, n_tinv_forward);
+    $display("invalidations refused on the address: %0d", n_tinv_addr);
     $display("ECC ops: corrected %0d uncorrectable %0d", n_corr_op, n_uncorr_op);
     $display("stalls: bank %0d declared %0d pending %0d invalidation %0d draw %0d buffer %0d",
              n_stall_bank, n_stall_declared, n_stall_pending, n_stall_tinv, n_stall_draw,
@@ -977,7 +986,8 @@ module tb_cb_tag;
     if (n_hit == 0 || n_miss == 0 || n_install == 0 || n_tie == 0)
       fail("lookup or install case not reached");
     if (!n_sae_rsv.exists(0) || n_sae_rsv[0] == 0) fail("no SAE at zero reserve ways");
-    if (n_tinv_match == 0 || n_tinv_force == 0 || n_tinv_miss == 0 || n_tinv_uncorr == 0)
+    if (n_tinv_match == 0 || n_tinv_force == 0 || n_tinv_miss == 0 || n_tinv_uncorr == 0 ||
+        n_tinv_addr == 0)
       fail("invalidation case not reached");
     if (n_corr_op == 0 || n_uncorr_op == 0) fail("ECC case not reached");
     if (n_stall_bank == 0) fail("no stall on a busy bank");
