@@ -1,0 +1,110 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+OUT ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+# Checks of one list that run at once
+PARALLEL ?= $(JOBS)
+export OUT SEED JOBS PARALLEL
+
+# SHIPPED BUILDS
+# A build is the file list rtl/<name>.f with its top module TOP_<name>. Until that top
+# has landed, every module of the list that nothing instantiates is checked as a top.
+BUILDS ?= cb_top
+TOP_cb_top ?= cb_top
+
+# One build from the command line, e.g. make lint FLIST=rtl/x.f TOP="cb_a cb_b"
+ifneq ($(FLIST),)
+ifeq ($(filter sim,$(MAKECMDGOALS)),)
+BUILDS := custom
+FLIST_custom := $(FLIST)
+TOP_custom := $(TOP)
+endif
+endif
+FLIST_of = $(or $(FLIST_$(1)),rtl/$(1).f)
+
+# The synthesis view of a build maps large RAMs to the PDK's macros.
+MACRO_DEFINE := CB_SYNTH_MACROS
+MACRO_FLIST := rtl/macros.f
+MACRO_MODELS := dv/models/asap7_macros.f
+
+# TESTS AND MUTANTS
+# CI runs the lists of TEST_LIST, with Verilator at reduced sizes and the second
+# simulator at full size. FULL_LIST holds the full-size Verilator runs, which only
+# coverage adds.
+TEST_LIST ?= dv/tests/tests.list
+FULL_LIST ?= dv/tests/full.list
+# Tests that fail for a known reason, which CI reports without failing
+KNOWN_LIST ?= dv/tests/known_fail.list
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+# Units whose own tests pass, so their mutants run in CI
+CI_MUTANT_UNITS ?=
+RUN_LIST := dv/run_list.sh
+
+include tools/tools.mk
+
+.PHONY: lint test elab model mutants coverage ci file-lists
+
+# Every RTL file must be in a build, or lint and elaboration never see it.
+file-lists:
+	@missing=$$(comm -23 <(find rtl -name '*.sv' | sort) \
+	  <(cat rtl/*.f | sed -e 's/#.*//' -e 's|//.*||' | grep -E '\.sv$$' | sort -u)); \
+	if [ -n "$$missing" ]; then echo "FAIL file-lists: not in any rtl/*.f:" $$missing; exit 1; fi
+
+lint:
+	@mkdir -p $(OUT)
+	@$(MAKE) -s --no-print-directory lint-list > $(OUT)/lint.list
+	@$(RUN_LIST) $(OUT)/lint.list $(OUT)/lint
+
+test:
+	@mkdir -p $(OUT) && cat $(TEST_LIST) > $(OUT)/test.list
+	@NEED_PASS_LINE=1 KNOWN_FAILS=$(KNOWN_LIST) $(RUN_LIST) $(OUT)/test.list $(OUT)/test
+
+elab:
+	@mkdir -p $(OUT)
+	@$(MAKE) -s --no-print-directory elab-list > $(OUT)/elab.list
+	@$(RUN_LIST) $(OUT)/elab.list $(OUT)/elab
+
+mutants:
+	@test -n "$(UNITS)" || { echo "FAIL mutants: name the units, e.g. UNITS=\"cb_fifo\""; exit 1; }
+	@mkdir -p $(OUT) && cat $(TEST_LIST) > $(OUT)/mutant-tests.list
+	@python3 dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(OUT)/mutant-tests.list \
+	  --units "$(UNITS)" --out $(OUT)/mutants --jobs $(JOBS)
+
+# Line and branch coverage of rtl/ over the Verilator runs of both lists, in a build
+# folder of its own. It is not part of CI yet.
+COVERAGE_MIN ?= 90
+
+coverage:
+	@mkdir -p $(OUT)/coverage
+	@cat $(TEST_LIST) $(FULL_LIST) | grep -v 'SIM=alt' > $(OUT)/coverage/coverage.list
+	@tests=0; $(MAKE) -s --no-print-directory test OUT=$(OUT)/coverage COVERAGE=1 \
+	  TEST_LIST=$(OUT)/coverage/coverage.list || tests=1; \
+	$(MAKE) -s --no-print-directory coverage-report OUT=$(OUT)/coverage; \
+	if [ $$tests -ne 0 ]; then echo "FAIL coverage: a test failed"; exit 1; fi
+
+ifneq ($(wildcard model/model.mk),)
+include model/model.mk
+else
+model:
+	@echo "FAIL model: model/model.mk is missing"; exit 1
+endif
+
+# Every stage runs even when an earlier one fails, and the last line counts them all.
+ci:
+	@mkdir -p $(OUT) && rm -f $(OUT)/ci.results
+	@export RESULTS=$(abspath $(OUT))/ci.results; \
+	echo "== lint"; $(MAKE) -s --no-print-directory lint || true; \
+	echo "== test"; $(MAKE) -s --no-print-directory test || true; \
+	echo "== elab"; $(MAKE) -s --no-print-directory elab || true; \
+	if [ -n "$(strip $(CI_MUTANT_UNITS))" ]; then \
+	  echo "== mutants"; $(MAKE) -s --no-print-directory mutants UNITS="$(CI_MUTANT_UNITS)" || true; \
+	fi
+	@passed=$$(grep -c '^PASS' $(OUT)/ci.results || true); \
+	failed=$$(grep -c '^FAIL' $(OUT)/ci.results || true); \
+	known=$$(grep -c '^KNOWN' $(OUT)/ci.results || true); \
+	echo "$$known known failures"; \
+	echo "$$passed passed, $$failed failed"; \
+	test "$$failed" -eq 0 -a "$$passed" -gt 0

@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+SKIPPED = {".git", "build"}
+# Only a check of the test kills: its FAIL line, which the cycle watchdog prints
+# too, or a failed assertion after the simulation has started. A build error or a
+# time-out is no kill.
+RUN_MARK = "RUN "
+KILL_PATTERNS = [
+    re.compile(r"^FAIL\b", re.M),
+    re.compile(r"Assertion failed|assertion .*fail|failed assertion", re.I | re.M),
+]
+
+
+def read_table(path):
+    rows = []
+    for line in open(path):
+        if line.startswith("#") or line.startswith("id\t") or not line.strip():
+            continue
+        fields = line.rstrip("\n").split("\t")
+        if len(fields) != 7:
+            sys.exit(f"run.py: {path}: a row needs 7 fields: {line!r}")
+        rows.append(dict(zip(["id", "unit", "file", "line", "old", "new", "test"], fields)))
+    return rows
+
+
+def read_tests(path):
+    tests = {}
+    for line in open(path):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        name, command = line.strip().split(None, 1)
+        tests[name] = command
+    return tests
+
+
+def apply_fault(tree, row):
+    """Puts the row's new text on its line; False when the line has changed."""
+    path = os.path.join(tree, row["file"])
+    lines = open(path).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines):
+        return False
+    text = lines[index]
+    code = re.sub(r"//.*", "", text).strip()
+    if code != row["old"]:
+        return False
+    indent = text[: len(text) - len(text.lstrip())]
+    lines[index] = indent + row["new"]
+    open(path, "w").write("\n".join(lines))
+    return True
+
+
+def run_row(row, tests, out, timeout, repo, keep):
+    """Returns (killed, how), and removes the copy unless asked to keep it."""
+    tree = os.path.join(out, row["id"])
+    try:
+        return check_row(row, tests, out, timeout, repo, tree)
+    finally:
+        if not keep:
+            shutil.rmtree(tree, ignore_errors=True)
+
+
+def check_row(row, tests, out, timeout, repo, tree):
+    shutil.rmtree(tree, ignore_errors=True)
+    os.makedirs(tree)
+    for item in sorted(set(os.listdir(repo)) - SKIPPED):
+        source = os.path.join(repo, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(tree, item), symlinks=True)
+        elif os.path.exists(source):
+            shutil.copy2(source, os.path.join(tree, item))
+    if row["test"] not in tests:
+        return False, f"test {row['test']} is not in the test list"
+    if not apply_fault(tree, row):
+        return False, f"{row['file']}:{row['line']} no longer holds the old text"
+
+    env = dict(os.environ)
+    for name in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS", "RESULTS"):
+        env.pop(name, None)
+    env["OUT"] = os.path.join(tree, "build")
+    env["TEST"] = row["test"]
+    env.setdefault("CCACHE_DIR", os.path.join(out, "ccache"))
+    log_path = os.path.join(out, f"{row['id']}.log")
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run(["bash", "-c", tests[row["test"]]], cwd=tree, env=env,
+                                    stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, timeout=timeout)
+            status = result.returncode
+        except subprocess.TimeoutExpired:
+            return False, f"time-out after {timeout} s (not a kill)"
+    text = open(log_path, errors="replace").read()
+    started = re.search(r"^" + RUN_MARK, text, re.M)
+    if not started:
+        return False, f"does not build (exit {status}), see {log_path}"
+    after_start = text[started.start():]
+    for pattern in KILL_PATTERNS:
+        match = pattern.search(after_start)
+        if match:
+            line = after_start[match.start():].split("\n", 1)[0]
+            return True, line.strip()[:120]
+    if re.search(r"^NOBUILD ", text, re.M):
+        return False, f"does not build, see {log_path}"
+    if status != 0:
+        return False, f"test exited {status} without a check failing, see {log_path}"
+    return False, "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Runs each mutant of the named units on a copy of the repository.")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--tests", default="dv/tests/tests.list")
+    parser.add_argument("--units", required=True)
+    parser.add_argument("--out", default="build/mutants")
+    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--keep", action="store_true", help="keep each mutant's copy")
+    args = parser.parse_args()
+
+    repo = os.getcwd()
+    out = os.path.abspath(args.out)
+    os.makedirs(out, exist_ok=True)
+    if not os.path.exists(args.table):
+        print(f"FAIL mutants: {args.table} not found")
+        sys.exit(1)
+    units = set(args.units.replace(",", " ").split())
+    rows = [row for row in read_table(args.table) if row["unit"] in units]
+    tests = read_tests(args.tests)
+    results = os.environ.get("RESULTS")
+
+    killed = survived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcomes = pool.map(
+            lambda row: run_row(row, tests, out, args.timeout, repo, args.keep), rows)
+        for row, (was_killed, how) in zip(rows, outcomes):
+            if was_killed:
+                verdict = (f"PASS mutant.{row['id']} ({row['unit']}, killed by {row['test']}: "
+                           f"{how})")
+                killed += 1
+            else:
+                verdict = f"FAIL mutant.{row['id']}: {row['unit']}, {how}"
+                survived += 1
+            print(verdict, flush=True)
+            if results:
+                with open(results, "a") as handle:
+                    handle.write(verdict + "\n")
+    if not rows:
+        verdict = f"FAIL mutants: no rows for {' '.join(sorted(units))}"
+        print(verdict)
+        if results:
+            with open(results, "a") as handle:
+                handle.write(verdict + "\n")
+    if not results:
+        print(f"{killed} passed, {survived} failed")
+    sys.exit(0 if rows and survived == 0 else 1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,108 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+if [[ $# -ne 2 ]]; then
+  echo "usage: dv/run_list.sh LIST LOG_DIR" >&2
+  exit 2
+fi
+list=$1
+log_dir=$2
+timeout_s=${CHECK_TIMEOUT:-600}
+need_pass=${NEED_PASS_LINE:-0}
+
+if [[ ! -r $list ]]; then
+  echo "FAIL $(basename "$list"): list not found"
+  [[ -n ${RESULTS:-} ]] && echo "FAIL $(basename "$list"): list not found" >>"$RESULTS"
+  exit 1
+fi
+mkdir -p "$log_dir"
+
+parallel=${PARALLEL:-1}
+known_list=${KNOWN_FAILS:-}
+
+# A listed known failure is reported as KNOWN and counted apart, and a listed test
+# that passes says so, so that the list can be cleaned.
+known_reason() {
+  [[ -n $known_list && -r $known_list ]] || return 1
+  awk -v name="$1" '$1 == name { $1 = ""; sub(/^ +/, ""); print; found = 1 } END { exit !found }' \
+    "$known_list"
+}
+
+run_check() {
+  local name=$1 command=$2
+  local log=$log_dir/$name.log
+  local start status seconds reason verdict
+
+  start=$(date +%s)
+  TEST=$name timeout --kill-after=10 "$timeout_s" bash -c "$command" >"$log" 2>&1 </dev/null
+  status=$?
+  seconds=$(($(date +%s) - start))
+
+  # VERDICT
+  # A check passes on exit 0 with no FAIL line, and with NEED_PASS_LINE=1 also
+  # needs a PASS line.
+  reason=""
+  if [[ $status -eq 124 || $status -eq 137 ]]; then
+    reason="time-out after $timeout_s s"
+  elif grep -q '^FAIL' "$log"; then
+    reason=$(grep -m1 '^FAIL' "$log" | sed -E 's/^FAIL[^:]*: ?//')
+  elif [[ $status -ne 0 ]]; then
+    reason=$(grep -m1 -E '%Error|[Ee]rror:|ERROR' "$log" | cut -c1-160)
+    reason="exit status $status${reason:+, $reason}"
+  elif [[ $need_pass == 1 ]] && ! grep -q '^PASS' "$log"; then
+    reason="no PASS line"
+  fi
+
+  local listed
+  if listed=$(known_reason "$name"); then
+    if [[ -z $reason ]]; then
+      verdict="PASS $name (listed as known failure)"
+    else
+      verdict="KNOWN $name: $listed"
+    fi
+  elif [[ -z $reason ]]; then
+    verdict="PASS $name"
+  else
+    verdict="FAIL $name: $reason"
+  fi
+  echo "$verdict" >"$log_dir/$name.verdict"
+  echo "$verdict (${seconds} s)"
+  if [[ -n ${RESULTS:-} ]]; then echo "$verdict" >>"$RESULTS"; fi
+}
+
+# Up to PARALLEL checks run at once, and each prints its verdict when it ends.
+names=()
+while IFS= read -r line || [[ -n $line ]]; do
+  [[ -z ${line//[[:space:]]/} || $line =~ ^[[:space:]]*# ]] && continue
+  name=$(awk '{ print $1 }' <<<"$line")
+  command=$(sed -E 's/^[[:space:]]*[^[:space:]]+[[:space:]]+//' <<<"$line")
+  names+=("$name")
+  rm -f "$log_dir/$name.verdict"
+  run_check "$name" "$command" &
+  while (($(jobs -rp | wc -l) >= parallel)); do wait -n; done
+done <"$list"
+wait
+
+passed=0
+failed=0
+known=0
+for name in "${names[@]}"; do
+  if grep -q '^PASS' "$log_dir/$name.verdict" 2>/dev/null; then
+    passed=$((passed + 1))
+  elif grep -q '^KNOWN' "$log_dir/$name.verdict" 2>/dev/null; then
+    known=$((known + 1))
+  else
+    failed=$((failed + 1))
+    if [[ ! -f $log_dir/$name.verdict ]]; then
+      echo "FAIL $name: no verdict"
+      if [[ -n ${RESULTS:-} ]]; then echo "FAIL $name: no verdict" >>"$RESULTS"; fi
+    fi
+  fi
+done
+
+# A caller that collects RESULTS prints the count itself.
+if [[ -z ${RESULTS:-} ]]; then
+  [[ -n $known_list ]] && echo "$known known failures"
+  echo "$passed passed, $failed failed"
+fi
+[[ $failed -eq 0 && $((passed + known)) -gt 0 ]]
