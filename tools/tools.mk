@@ -1,0 +1,127 @@
+VERILATOR ?= verilator
+SLANG ?= slang
+GATESYN ?= gatesyn
+POPPY ?= poppy
+
+# TOOL CHECK
+# The four tools of the team's flow and the open tools that the targets call.
+.PHONY: tools-check
+tools-check:
+	@missing=""; \
+	for tool in $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) verilator_coverage; do \
+	  command -v $$tool >/dev/null 2>&1 || missing="$$missing $$tool"; \
+	done; \
+	if [ -n "$$missing" ]; then echo "FAIL tools-check: not on PATH:$$missing"; exit 1; fi
+
+# LINT
+# SYNCASYNCNET is waived because Verilator takes the reset of an assertion's
+# disable iff for a synchronous use of it.
+# MULTITOP is waived because a build whose top has not landed is linted with every
+# module that nothing instantiates as a top, all in one run.
+VERILATOR_LINT = $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET -Wno-MULTITOP
+
+# Arguments that name a build's sources: $(1) build, $(2) 1 for the synthesis view
+build_args = $(if $(filter 1,$(2)),+define+$(MACRO_DEFINE)) -f $(call FLIST_of,$(1)) \
+  $(if $(filter 1,$(2)),-f $(MACRO_FLIST))
+build_tops = $(shell tools/tops.sh "$(TOP_$(1))" $(call build_args,$(1),0))
+
+# The synthesis view is linted with the macro models so the tiles resolve.
+.PHONY: lint-list lint-verilator lint-slang
+lint-list:
+	@echo "lint.file-lists $(MAKE) -s --no-print-directory file-lists"
+	@$(foreach build,$(BUILDS),\
+	  echo "lint.$(build).verilator $(MAKE) -s --no-print-directory lint-verilator B=$(build) V=0";\
+	  echo "lint.$(build).slang $(MAKE) -s --no-print-directory lint-slang B=$(build) V=0";\
+	  echo "lint.$(build).macros.verilator $(MAKE) -s --no-print-directory lint-verilator B=$(build) V=1";\
+	  echo "lint.$(build).macros.slang $(MAKE) -s --no-print-directory lint-slang B=$(build) V=1";)
+
+lint-verilator:
+	@tops="$(call build_tops,$(B))"; test -n "$$tops"; echo "lint $(B) tops: $$tops"; \
+	if [ $$(wc -w <<< "$$tops") -eq 1 ]; then top_args="--top-module $$tops"; else top_args=""; fi; \
+	$(VERILATOR_LINT) $(call build_args,$(B),$(V)) $(if $(filter 1,$(V)),-f $(MACRO_MODELS)) $$top_args
+
+lint-slang:
+	@tops="$(call build_tops,$(B))"; test -n "$$tops"; \
+	$(SLANG) $(call build_args,$(B),$(V)) $(if $(filter 1,$(V)),-f $(MACRO_MODELS)) \
+	  $$(for top in $$tops; do echo --top $$top; done)
+
+# ELABORATION
+# The synthesis tool reads the synthesis view of each top and refuses latches,
+# combinational loops, and undriven or multiply driven nets. Only the first top of a
+# call is checked on built logic, so every top gets its own call. The macro models
+# only declare the macros, which stay black boxes.
+MACRO_MODEL_FILES = $(shell sed -e 's/\#.*//' $(MACRO_MODELS))
+MACRO_NAMES = $(basename $(notdir $(filter dv/models/fake%,$(MACRO_MODEL_FILES))))
+
+.PHONY: elab-list elab-top
+elab-list:
+	@$(foreach build,$(BUILDS),\
+	  for top in $(call build_tops,$(build)); do \
+	    echo "elab.$(build).$$top $(MAKE) -s --no-print-directory elab-top B=$(build) T=$$top"; \
+	  done;)
+
+elab-top:
+	$(GATESYN) lint --top $(T) --rules chip --no-latches \
+	  $(addprefix --ours ,$(MACRO_MODEL_FILES)) $(addprefix --blackbox ,$(MACRO_NAMES)) \
+	  -D $(MACRO_DEFINE) -f $(call FLIST_of,$(B)) -f $(MACRO_FLIST)
+
+# SIMULATION
+# A build that fails prints NOBUILD and the run prints RUN first, so that the mutant
+# runner can tell a fault that does not build from one that a test catches.
+# make sim TB=top FLIST=file.f|SOURCES="a.sv b.sv" [CSRC=model.c] [LIBS=-lcrypto] [MACROS=1]
+#   [DEFINES=NAME] [PLUSARGS=+x] [SIM=alt] [COVERAGE=1]
+# Verilator is the default because it also measures coverage (COVERAGE=1). SIM=alt is
+# the second simulator, Poppy.
+SIM ?= verilator
+TEST ?= $(TB)
+SIM_DIR = $(OUT)/sim/$(TEST).$(SIM)
+SIM_SOURCES = $(if $(filter 1,$(MACROS)),+define+$(MACRO_DEFINE) -f $(MACRO_MODELS) -f $(MACRO_FLIST)) \
+  $(addprefix +define+,$(DEFINES)) $(addprefix -f ,$(FLIST)) $(SOURCES)
+
+VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
+  --x-initial unique -j $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) \
+  $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE))
+
+# Tests share the compiled simulator runtime through ccache where it is installed.
+CCACHE := $(shell command -v ccache)
+export CCACHE_DIR ?= $(abspath $(OUT))/ccache
+
+# C models for the simulator are built as a shared library against the standard DPI header.
+DPI_INCLUDE ?= $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
+
+.PHONY: sim
+sim:
+	@test -n "$(TB)" -a -n "$(FLIST)$(SOURCES)" || { echo "FAIL $(TEST): sim needs TB and sources"; exit 1; }
+	@rm -rf $(SIM_DIR) && mkdir -p $(SIM_DIR)
+ifeq ($(SIM),verilator)
+	$(VERILATOR_SIM) $(SIM_SOURCES) $(CSRC) $(if $(LIBS),-LDFLAGS "$(LIBS)") \
+	  --top-module $(TB) -Mdir $(SIM_DIR) -o $(TB) > $(SIM_DIR)/build.log 2>&1 \
+	  || { tail -20 $(SIM_DIR)/build.log; echo "NOBUILD $(TEST)"; exit 1; }
+	@echo "RUN $(TEST)"
+	$(SIM_DIR)/$(TB) +test=$(TEST) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(SIM_DIR)/coverage.dat) $(PLUSARGS)
+else ifeq ($(SIM),alt)
+	$(if $(CSRC),gcc -shared -fPIC -O2 -I$(DPI_INCLUDE) -o $(SIM_DIR)/dpi.so $(CSRC) $(LIBS))
+	$(POPPY) sim --lint-only $(SIM_SOURCES) --top $(TB) || { echo "NOBUILD $(TEST)"; exit 1; }
+	@echo "RUN $(TEST)"
+	$(POPPY) sim $(SIM_SOURCES) --top $(TB) --seed $(SEED) \
+	  $(if $(CSRC),-sv_lib $(SIM_DIR)/dpi) +test=$(TEST) $(PLUSARGS)
+else
+	@echo "FAIL $(TEST): unknown simulator $(SIM)"; exit 1
+endif
+
+# COVERAGE
+# Verilator writes one database a test, which lcov merges and sums for rtl/ alone.
+# Exclusions are coverage_off pragmas in the RTL, each with its reason.
+.PHONY: coverage-report
+coverage-report:
+	@data=$$(find $(OUT)/sim -name coverage.dat 2>/dev/null); \
+	test -n "$$data" || { echo "FAIL coverage: no coverage data in $(OUT)/sim"; exit 1; }; \
+	verilator_coverage --write-info $(OUT)/all.info $$data; \
+	lcov -q --extract $(OUT)/all.info '*rtl/*' -o $(OUT)/rtl.info --branch-coverage \
+	  --ignore-errors unused; \
+	lcov --summary $(OUT)/rtl.info --branch-coverage 2>&1 | tee $(OUT)/summary.txt; \
+	awk -v least=$(COVERAGE_MIN) '/^ *(lines|branches)\.+:/ { found++; value = $$2 + 0; \
+	    if (value < least) { print "FAIL coverage: " $$1 " " $$2 " is under " least "%"; bad = 1 } } \
+	  END { if (found != 2) { print "FAIL coverage: summary not read"; exit 1 } exit bad }' \
+	  $(OUT)/summary.txt
