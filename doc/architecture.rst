@@ -1,0 +1,545 @@
+Cutbank-SLC architecture
+========================
+
+Cutbank-SLC is built from four identical slices behind a 4x4 crossbar. Each
+slice owns a quarter of the line addresses (by a fixed XOR hash), one memory
+port and 4 MiB of data. Tags sit in two skews indexed by AES-128 of the line
+address, with reserve ways so that an install almost always finds an invalid
+tag. Data lines are placed anywhere in the requesting partition's own clusters
+and evicted uniformly at random from them. Everything a partition does in a
+slice (issue share, MSHRs, random bits, memory tokens) is accounted to that
+partition alone. What the ports and registers show is specified in
+*Cutbank-SLC interface specification*. The message and pipeline models, and
+the three rules their counterexamples added to this design (the writeback
+hazard of a CLEAN, the D1 bypass and the lifetime of a declared line), are in
+*Cutbank-SLC protocol models*.
+
+::
+
+   AXI up0..3 --> cb_port x4 --> cb_xbar: route by hash, ingress FIFOs,
+                  (split, ROB)   partition queues, DRR issue per slice
+                      ^                  |
+                      |                  v               cb_slice x4
+                      |   +--------------------------------------------+
+                      |   | cb_cipher -> cb_tag -> cb_mshr -> cb_data  |
+                      +---| (2 x AES)   (2 skews)  (K, MSHRs)  (banks)  |
+          responses via   | cb_evict   cb_rekey   cb_maint   cb_mem ---|--> AXI mem0..3
+          cb_xbar return  +--------------------------------------------+
+   APB --> cb_regs: configuration, keys, maintenance, counters --> irq
+
+``cb_top`` and ``cb_slice`` only connect units. Every unit takes the one
+configuration struct ``cb_cfg_t`` as a parameter, and every interface between
+units is a struct from ``cb_pkg``. One clock drives the whole block. The reset
+input is asserted asynchronously and its release is synchronized once in
+``cb_top``.
+
+Design basis
+------------
+
+We follow the fully associative randomized design described in the Computer
+Architecture Today article on the arms race in randomized caches (section
+"A Brief History of Randomized Cache Defenses and Attacks", Third Wave).
+
+- Reserve tags and the load-aware choice between two skews come from that
+  design, and so does global random eviction, here bounded by partition.
+- The index uses AES-128, because the same article (closing paragraph of its
+  history section) asks for a standardized, analyzed cipher rather than a
+  home-made hash.
+- Rekeying is defense in depth only (Takeaway-3), so an SAE triggers it but
+  isolation never depends on how often it runs.
+- The article warns that occupancy and contention attacks survive such a
+  cache (Third Wave, Attack). The per-partition clusters, quotas, queues and
+  random streams here close those channels, and the interface specification
+  lists what remains shared.
+- Random eviction that is independent of access history has no
+  history-dependent pathological case (*Using Randomized Caches in
+  Probabilistic Real-Time Systems*, Section III).
+
+Request path
+------------
+
+Port
+~~~~
+
+``cb_port`` is the AXI4 slave of one upstream port. It splits each burst into
+line requests (the beats in one line form one request, with a byte mask for
+writes), decodes partition and stash from the user bits, and returns
+responses in AXI order. A read line request leaves only after it holds one of
+the port's 64 reorder-buffer entries, so every response has a place to land
+and a slow slice never blocks a fast one's responses. The reorder buffer takes
+one write and one read per cycle, because each read line is written once and
+read once and a single-port array would cap the port at half a line per
+cycle. A write burst is tracked until every line has been acknowledged, and
+its B carries the worst response. Reserved or malformed bursts are answered
+SLVERR inside the port.
+
+Crossbar and partition queues
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cb_xbar`` routes each line request to its slice by the hash. At each slice,
+every port has a small ingress FIFO and a set of write-data slots. Each cycle
+the slice moves up to one request from every port's FIFO into the partition
+queues, with at most one enqueue per partition queue per cycle. Ports aiming at
+the same partition take turns in round-robin order. We enqueue per port rather
+than once per slice so that a partition's queueing delay does not depend on
+other ports' traffic to other partitions.
+
+Each partition has a queue of 24 entries per slice with three pointers: write,
+issue and commit. An entry is freed only when its request commits at K, which
+is what makes a retry cheap (the issue pointer rewinds to the commit pointer).
+Write data stays in the crossbar's slot until commit. The slice reads it by
+slot, with the address at T3 and the data at K.
+
+Issue
+~~~~~
+
+The issue arbiter is the only entry into the slice pipeline and issues at most
+one op per cycle. It runs deficit round robin over the 16 partitions with a
+quantum of ``WEIGHT`` ops (0 is served as 1). A partition offers its own
+installs ahead of its oldest queued request, so its fills are charged to its
+own share. The rekey walker and maintenance take ``REKEY_SHARE`` of every 16
+slots when they have work, and any slot they leave goes back to the
+partitions.
+
+A partition is skipped while it is blocked after a retry, until the event it
+waits for (a wake from K) is seen. Its installs are never blocked by a retry.
+An install is offered only once its reserved resources are there (its
+writeback entry), because an MSHR cannot retire before its install.
+
+Return path
+~~~~~~~~~~~
+
+Each slice has one read-response and one write-acknowledge output with a
+small queue per destination port. Each port takes one read response and one
+write acknowledge per cycle, round robin over the slices. A full destination
+queue holds the slice's whole pipeline (``hold_back``), which is the only way a
+port can slow a slice.
+
+Slice pipeline
+--------------
+
+Every op passes through the same in-order pipeline. One struct, ``cb_pipe_t``,
+travels from I to D3, and each unit fills its own fields. A stage with
+``valid`` low is a bubble.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Stage
+     - Unit
+     - Work
+   * - I
+     - cb_xbar
+     - DRR issue, queue header read
+   * - C1 to C11
+     - cb_cipher
+     - AES-128, one round per stage, round keys in registers
+   * - T1
+     - cb_tag
+     - Read both candidate sets (both epochs during a rekey)
+   * - T2
+     - cb_tag
+     - SECDED check and correct
+   * - T3
+     - cb_tag
+     - Compare, hit way, invalid counts, install placement, SAE detection
+   * - K0, K1
+     - cb_mshr
+     - K0 captures the op and reads the write data and the MSHR match
+       logic. K1 commits (merge, allocate, hit or retry) and chooses a miss's
+       data line
+   * - D1 to D3
+     - cb_data
+     - Reverse-pointer and data read, merge and re-encode, writes
+
+The op kinds are read, write, stash, install, walk-read and relocation (rekey),
+and maintenance by address or by data line.
+
+Two hold signals stop the pipeline, and an op held in place repeats none of its
+side effects:
+
+- ``hold_front`` comes from ``cb_tag``. It freezes I to T1 and sends a bubble into
+  T2. Its causes are a read of a declared tag set, a tag bank conflict, the
+  init walk, and an empty system stream at an SAE.
+- ``hold_back`` is the OR of the response hold of ``cb_mshr`` (a D3 response
+  that the return queue cannot take) and ``hold_o`` of ``cb_data`` (a bank write
+  that must take a frozen cycle). It freezes every stage from I to D3.
+  ``cb_data``'s hold is a function of registers only, so the OR has no loop.
+
+Hazards
+~~~~~~~
+
+Indices are random, so collisions between ops in flight are rare, and we
+stall rather than forward. Three rules keep tags, reverse pointers and data
+consistent.
+
+- An op declares every tag set it will write (install placement, relocation
+  source and target) when it reads the tag array. A younger op that reads a
+  declared set holds at T1 until the write is done.
+- An op that will evict, invalidate or move a data line declares the line as
+  soon as it knows it. A capacity victim is known at K (the line is chosen
+  there), a maintenance op by line and a relocation know it at issue, and a
+  write hit or a maintenance op by address know it at T3. A younger lookup
+  whose hit lands on a declared line retries, and a younger relocation is
+  dropped, because the tag it read is stale.
+- An op reads a line's reverse pointer and data at D1, after every older write
+  to that line, dirty bit included. D1 takes the line from the D2 and D3
+  writes of older ops before the bank's pending entry and the bank itself. The
+  victim's tag location and dirty bit therefore come from the D1 read, and
+  the victim's tag is invalidated at D3.
+- A declared line stays declared until every younger op that read the tags
+  before the declaring op's D3 write has passed K, because such an op can
+  still hold the stale tag.
+- A write hit to a line whose CLEAN writeback sits in the writeback buffer
+  retries until that entry's B. The entry may not have sent its AW yet, so
+  waiting only for writes already in flight would let the older data land
+  last.
+
+Tag writes are posted to a 24-entry in-order buffer and retire one per cycle.
+Each tag bank serves, in priority order, the init walk, a tag-invalidation read,
+a posted write and a lookup read, and a lookup that loses its bank holds the
+front of the pipeline for a cycle. Data and reverse-pointer banks are
+single-port with no write mask. Each keeps a one-entry pending write that retires in
+the bank's next idle cycle and forwards to D1 reads, and a full-line write skips
+the data read.
+
+Commit and retry
+~~~~~~~~~~~~~~~~
+
+K is where a queued request commits or retries.
+
+- A hit commits. A full-line write hit is acknowledged at K, because every
+  later op to the line is ordered behind it. A partial write hit is
+  acknowledged after D2 has checked the words it merges, so an uncorrectable
+  word can turn the acknowledgement into SLVERR.
+- A miss commits if it merges into an MSHR or allocates one. An allocating
+  miss that will install pops one 32-bit draw of its partition's stream and
+  chooses its data line at K (see Data placement).
+- Otherwise the request retries. The partition's issue pointer rewinds to its
+  commit pointer, its generation count is bumped, and K drops every younger op
+  of that partition whose generation is stale, before any side effect. The
+  partition's queued requests are skipped until a wake from K says the awaited
+  event happened (an MSHR of its own or of the pool freed, or the entry it met
+  retired). Installs and service ops are never squashed.
+
+A retry touches only the retrying partition's queue and share. The queue depth
+of 24 covers the issue-to-commit latency of about 17 cycles, so one partition
+alone can issue every cycle.
+
+Tags
+----
+
+Each skew has 4,096 sets of 14 ways (8 base, 6 reserve) in 16 banks selected
+by the low set bits. Each way is its own single-port RAM, so one way writes
+without touching the others. A tag entry holds valid, epoch, the 42-bit line
+address and the 16-bit forward pointer to the data line, under SECDED. A lookup
+compares the full line address, so a line matches in at most one place.
+
+An install reads both candidate sets and goes to the skew whose set has more
+invalid ways among the ways in use (``8 + CTRL.RSV_WAYS``). A tie is broken by
+the tie bit that the miss drew at K, which every allocating miss draws whether
+or not it is needed. If the bit were drawn only on a tie, another partition's
+tags in the two sets would decide whether p's stream advanced.
+
+If neither set has an invalid way, the slice takes an SAE. It pops one draw of
+the system stream, evicts one of the candidate tags with it, frees the victim's
+data line, sends a dirty victim to the writeback buffer, counts the event,
+raises the interrupt and starts a rekey of the slice. An SAE is the only
+crossing between partitions in the data store.
+
+Data placement and eviction
+---------------------------
+
+``cb_data`` holds 64 clusters of 1,024 lines, one single-port bank per cluster,
+with SECDED per 64-bit word. A reverse-pointer RAM per cluster holds valid,
+dirty and the tag location (skew, set, way) under SECDED. Free bitmaps, one
+word per 32 lines with summary bits, offer each partition a free-line
+candidate without a search loop, and the candidates of one partition refill
+independently of other partitions' claims. The owner map and the draining
+mask come from ``cb_regs``.
+
+The data line of a miss is chosen when the miss commits at K, in the
+partition's own commit order, from its own random draw:
+
+- a free line of the partition's usable (owned, not draining) clusters if it
+  has one
+- otherwise a uniform victim over all its usable lines. The draw's 21-bit
+  cluster field is scaled by multiply-shift to an index k (the formula is in
+  the interface specification, Allocation and eviction), a prefix-count tree
+  finds the k-th usable cluster, and 10 line bits select the line. With 21
+  bits each cluster's probability is within 2^-21 of 1/n for n usable
+  clusters.
+
+The line is reserved for the fill at once. The victim's tag is invalidated at
+D3 of the same op, and a dirty victim's data moves into the MSHR's victim
+buffer and is written back by that MSHR, which retires only after both its
+install and the victim's B. Capacity writebacks therefore count against the
+partition's own MSHRs and tokens. Choosing at K, and not when the fill
+arrives, keeps the choice independent of memory latency, which other
+partitions' traffic affects.
+
+A reserved line belongs to its miss from K on. When a later miss of the same
+partition draws it as victim before the older install has run, the later miss
+takes the line, and the older install finds its line gone at K. An install
+whose line is gone or no longer usable does not install: an MSHR holding
+written bytes writes them to memory with strobes for those bytes only and
+acknowledges its merged writes with that B, and a clean MSHR simply retires.
+The same rule covers an install whose cluster started draining after its miss.
+
+An op that frees a line which an in-flight allocation has already reserved
+leaves its free bit clear, and the allocating op keeps the line.
+
+At D1 of every hit and relocation, the line's reverse pointer must be valid and
+name the tag location that hit. On a mismatch or an uncorrectable reverse
+pointer the tag is invalidated, the error is logged with an interrupt, and the
+request gets SLVERR, so a corrupted forward pointer can never return another
+line's data.
+
+``cb_evict`` keeps each partition's occupancy from install and eviction events
+and does the victim arithmetic. A partition that owns no usable cluster in a
+slice does not allocate there: its misses read through or write around.
+
+MSHRs, writebacks and memory
+----------------------------
+
+``cb_mshr`` has 64 MSHRs per slice, each with a line buffer (512 data bits and
+a 64-bit written mask), a victim buffer and up to 4 targets. A line has at
+most one MSHR in its miss phase and at most one write to memory in flight. At
+K:
+
+- a read that finds an allocating read miss of its line merges as a target,
+  and if the fill has arrived it is answered from the line buffer at once
+- a write that finds one merges its bytes into the line buffer (the fill
+  fills only the unwritten bytes) and is acknowledged after the install
+- anything else that meets an MSHR or writeback entry of its line retries and
+  waits for that entry to retire
+- a read miss allocates a read MSHR, a non-stash write miss allocates a
+  write-around MSHR, and a stash miss allocates an install (a full-line stash
+  skips the memory read)
+- allocation for p follows the ``MSHR_MIN`` and ``MSHR_MAX`` rule of the
+  interface specification (MSHRs and merges), which keeps every partition's
+  unused minimum free for it.
+
+An install reads its MSHR's line buffer at D3 rather than at issue, because a
+write from an older lookup can still merge into the filled MSHR after the
+install has issued. An MSHR has one memory write in flight at a time on its
+ID, its victim's writeback first.
+
+The 16-entry writeback buffer takes the writebacks that belong to no miss: SAE
+victims, maintenance and CLEAN. A memory read or write of a line that already
+has a write in flight waits for that write's B, because AXI does not order
+writes with different IDs.
+
+``cb_mem`` is the AXI4 master of its slice. ARID and AWID name the MSHR (0 to 63)
+or the writeback entry (64 to 79), and every transaction is one beat. It keeps
+a token bucket per partition and direction, as an accumulator in 1/256 line
+capped at one window of ``RD_TOKENS`` or ``WR_TOKENS`` lines. A partition out
+of tokens waits without blocking others. Writeback-buffer traffic is not
+regulated.
+
+Cipher and randomness
+---------------------
+
+``cb_cipher`` has two AES-128 datapaths of 11 stages that advance with the
+pipeline. Datapath A indexes every op under the current key. Datapath B
+indexes under the next key during a rekey, and otherwise encrypts counter
+blocks ``{stream, counter}`` under ``RAND_KEY`` for the 16 partition streams
+and the system stream. Round keys for every key in use are expanded when the
+key is loaded and held in registers, and a key select travels with each op.
+
+Refill follows a fixed rotation over the streams of partitions that own a
+cluster in the slice, plus the system stream. A slot whose stream FIFO is full
+is not given to another stream, so refill times never depend on demand.
+During a rekey every lookup and install needs datapath B, so randomness is
+made in the walker's reserved slots, whose walk-reads and relocations leave
+datapath A free. That keeps a floor under the supply that no tenant's load
+can remove. One 128-bit block serves four allocating misses of 32 bits each.
+
+Rekey
+-----
+
+``CTRL.REKEY`` starts a rekey in every slice under ``KEY_NEXT``, and an SAE
+starts one in its own slice under a key taken from the system stream.
+``cb_rekey`` walks both skews' old-epoch sets in order at ``REKEY_SHARE``. A
+walk-read returns a set's old-epoch tags, and each becomes a relocation op,
+which re-checks the old entry at T1 (dropped if it changed), installs the tag
+in the new epoch by the load-aware rule, invalidates the old entry and
+rewrites the reverse pointer. Data never moves.
+
+During a rekey every lookup probes both epochs in every pass, and every
+install goes to the new epoch. Skipping the old-epoch probe for a set the
+walker has passed is not safe, because a tag's relocation can still be waiting
+for a slot after the walker has read its set.
+
+Relocations empty old sets in order while new tags land everywhere, so the
+unwalked sets fill up toward the end of a walk (about 12 of 14 ways). A
+relocation whose two new candidate sets both hold 12 or more valid tags leaves
+the tag in its old set, and the walker makes further passes over the old
+epoch until none remains. The third pass does not defer. When the walk ends
+the slice drains its pipeline, flips its epoch, loads the new key into
+datapath A and returns datapath B to randomness. An SAE during a rekey is
+counted and queues one more rekey.
+
+Maintenance and reassignment
+----------------------------
+
+``cb_regs`` broadcasts ``MAINT`` to ``cb_maint`` in every slice and holds
+``STATUS.MAINT_BUSY`` until all slices report idle. ADDR scope runs in the one
+slice that owns the address. PARTITION and ALL scopes walk the data lines of
+the selected clusters, skipping empty lines through the free bitmaps, and
+issue one op per line in the service slots.
+
+The owner map and the draining mask live in ``cb_regs``. REASSIGN sets the
+cluster's draining bit (no installs or victims in it from then on), lets every
+slice clean and invalidate the cluster's lines under traffic and wait for the
+writebacks' B responses, and then changes the map and clears the draining bit
+in the same clock edge, so the cluster never reopens to its old owner. A
+cluster without an owner is always empty.
+
+Registers, statistics and interrupts
+------------------------------------
+
+``cb_regs`` is the APB4 completer. It holds the configuration and keys, checks
+every write against the refusal rules, and drives ``cb_cfg_regs_t`` and
+``cb_maint_cmd_t`` to the slices. It registers the four slices' per-cycle
+event structs once and adds them into 32-bit counters (up to four events per
+counter per cycle). Occupancy is summed from the slices' levels when it is
+read. Read data is formed in the setup phase and registered, so the access
+phase drives ``PRDATA`` from a flop. ``PREADY`` is held low until the cycle
+after every slice has finished its init walk.
+
+Errors and reset
+----------------
+
+Tags, reverse pointers and data carry SECDED. A single-bit error is corrected in
+flight and counted. An uncorrectable error is always counted, logged if the log
+is free, and interrupts. An uncorrectable data word or reverse pointer also
+returns SLVERR to the request that meets it. An uncorrectable tag entry cannot
+be tied to a request, because the bits that name its line are what is broken, so
+it simply never matches and counts as a free way, and the next install into its
+set scrubs it. Answering SLVERR to every lookup of the set instead would fail
+unrelated lines, and since those requests install nothing, the set would never
+be scrubbed. A partial write into an uncorrectable word stores the merged word
+with a poison check pattern, so later reads still fail. A writeback of a
+poisoned line is logged with an interrupt, since the memory port cannot carry
+poison.
+
+After reset each slice clears its tag valid bits, reverse pointers and free
+bitmaps with a hardware walk (about 1,024 cycles at full size). No upstream or
+APB access completes until the walk ends, and the memory ports start idle.
+Every partition starts with no cluster, so the cache passes traffic to memory
+until firmware assigns clusters.
+
+RAMs and banks
+--------------
+
+All arrays sit behind the RAM wrappers (``cb_ram_sp``, ``cb_ram_1r1w``), which
+map arrays over 4,096 bits to the PDK's SRAM macros and keep smaller ones in
+flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Array (per slice)
+     - Organization
+     - Ports
+   * - Tags
+     - 2 skews x 16 banks x 14 ways, 256 rows each
+     - Single port per way
+   * - Data
+     - 64 banks of 1,024 x 576 bits
+     - Single port, one pending write each
+   * - Reverse pointers
+     - 64 banks of 1,024 entries
+     - Single port, one pending write each
+   * - Free bitmaps, cluster map
+     - Flops
+     - Any
+   * - MSHR line and victim buffers
+     - 64 entries
+     - Flops or 1R1W
+   * - Reorder buffer (per port)
+     - 64 x 512 bits
+     - 1R1W
+
+Isolation
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Shared resource
+     - How it is split
+   * - Data capacity
+     - Clusters owned exclusively, victims only from the partition's own
+       clusters, data line chosen at K in the partition's own order
+   * - Tag sets
+     - Shared. Reserve ways and load-aware placement leave the SAE as the
+       only crossing, and it is counted and interrupts
+   * - Randomness
+     - Per-partition AES-CTR streams and FIFOs with demand-independent refill
+   * - Slice issue
+     - Per-partition queues and DRR, with installs charged to their own
+       partition and retries confined to it
+   * - Enqueue
+     - Per port, per partition queue, round robin only within one partition
+   * - MSHRs
+     - Per-partition minimum and maximum, capacity writebacks in the
+       partition's own MSHRs
+   * - Memory bandwidth
+     - Per-partition token buckets
+
+The interface specification lists the channels that remain shared.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Budget
+   * - Hit latency, AR accept to first R beat
+     - Port 2, crossbar and queue 2, issue 1, cipher 11, tag 3, commit 1,
+       data read and ECC 2, return and reorder buffer 3: 25 cycles against a
+       target of 28. As built, the crossbar takes one more cycle from the
+       port handshake to issue and K takes two cycles, for 27.
+   * - Issue rate
+     - One op per cycle per slice
+   * - Lookups per cycle, four-port all-hit random stream
+     - Target 0.9. One tag read per skew per op, no tag writes
+   * - Lookups per cycle during a rekey
+     - Target 0.75. Walker at 2 of 16 slots, two reads per skew per lookup over
+       16 banks, about 0.12 stall cycles per op, about 0.79 expected
+   * - First rekey pass at ``REKEY_SHARE`` = 2
+     - About 690,000 cycles at full occupancy, stalls included (8,192
+       walk-reads and up to 65,536 relocations)
+   * - Randomness
+     - Four allocating misses per block. One block per cycle outside a rekey,
+       one per walker slot during a rekey, shared by the configured streams
+   * - Reorder buffer
+     - One write and one read per cycle per port
+   * - Tag RAM
+     - 114,688 entries per slice in 2 x 16 banks, per-way write
+   * - Data RAM
+     - 65,536 x 576 bits per slice in 64 banks
+   * - Stage logic
+     - One AES round, one 42-bit compare with way select, or one 32-bit add
+       per stage
+
+Build status
+------------
+
+The first build has no rekey walker (``cb_rekey``) and no maintenance engine
+(``cb_maint``). Their interfaces exist and are tied off in ``cb_slice``, and
+``HW_FEATURES`` reads 0. ``cb_regs`` refuses ``CTRL.REKEY`` and every
+``MAINT_CMD`` write with ``PSLVERR``, because a command accepted and then
+skipped would be worse than none (a REASSIGN without its drain would hand the
+old owner's lines to the new one). An SAE is counted and interrupts but
+starts no rekey, the index key stays all zeros, and datapath B of
+``cb_cipher`` makes randomness all the time. The formal proofs are not built
+either.

@@ -1,0 +1,163 @@
+Cutbank-SLC design review
+=========================
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second review followed.
+Each row gives the failing case they showed, its severity, the fix now in
+*Cutbank-SLC architecture*, and the test or run that covers it. Test names are
+those of the top-level testbench. Where the covering test is not written, or
+cannot pass in the first build, the row says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A partition at ``MSHR_MAX`` retries and is blocked, and its fills'
+       installs are blocked with it. An MSHR retires only after its install,
+       so the partition deadlocks. Squashed installs were never re-offered.
+     - High
+     - A retry blocks and squashes queued requests only. Installs are always
+       eligible once their reserved resources are there.
+     - ``r1_mshr_max``. The progress proof is not built.
+   * - 2
+     - A capacity victim's tag was learned at D1. A write issued three cycles
+       behind the install hits the victim's still-valid tag, is
+       acknowledged, and then merges into the new line. The write is lost and
+       the new line corrupted.
+     - High
+     - Ops declare the data lines they evict, invalidate or move. A younger
+       hit on a declared line retries (a relocation is dropped). Victim state
+       is read at D1 after every older write.
+     - ``r2_victim_hazard``. The bijection proof is not built.
+   * - 3
+     - A maintenance op by data line had the same gap: a write to the line's
+       old address, issued one cycle later, hits and writes into the freed
+       line.
+     - High
+     - The declared-line rule, with the line known at issue.
+     - ``s2_reassign_under_traffic`` is written but cannot pass until the
+       maintenance engine is built.
+   * - 4
+     - During a rekey, a lookup skipped the old-epoch probe of a set the
+       walker had passed while a relocation from it was still pending. It
+       missed, refetched stale data and installed a second copy.
+     - High
+     - Every lookup probes both epochs for the whole rekey.
+     - ``d_rekey`` (rekey under traffic, every line read back) is written but
+       cannot pass until the rekey walker is built. The no-double-residency
+       proof is not built.
+   * - 5
+     - A read merged into an MSHR after its fill had arrived but before its
+       install, and was never answered.
+     - High
+     - An MSHR has a filled state, and a read that merges there is answered
+       from the line buffer at once.
+     - ``r5_merge_after_fill``
+   * - 6
+     - During a rekey, randomness came only from bubbles, so one tenant's
+       hit rate set another's install rate.
+     - High
+     - Randomness is made in the walker's reserved slots with a fixed stream
+       rotation, and a miss uses at most 32 bits.
+     - Not yet written (the rekey walker is not built).
+   * - 7
+     - The rekey walk fills the unwalked sets toward 12 of 14 ways, and the
+       fullest overflow into SAEs, each queuing another rekey.
+     - High
+     - A relocation whose new sets both hold 12 or more tags is deferred to
+       a later pass, with no deferral on the third pass.
+     - Run not yet written: full-size slice at full occupancy, rekeyed under
+       random installs, expecting zero SAEs.
+   * - 8
+     - With 8 tag banks, dual-epoch probes and relocation writes cut lookups
+       during a rekey to about 0.69 per cycle.
+     - High
+     - 16 banks per skew (about 0.79 per cycle).
+     - Run not yet written (the rekey walker is not built).
+   * - 9
+     - A single-port reorder buffer allows half a line per cycle per port
+       against the 0.9 needed.
+     - High
+     - A 1R1W reorder buffer.
+     - ``r9_port_bandwidth``, ``m_all_hit``
+   * - 10
+     - A partial write into an uncorrectable word re-encoded it with valid
+       check bits, so the bytes it did not write came back later as good data.
+     - High
+     - The merged word is stored with a poison pattern, and a writeback of a
+       poisoned line is logged with an interrupt.
+     - ``r10_poison`` is written but fails until it injects the error
+       through the RAM model's task (interface specification, Errors).
+   * - 11
+     - A CLEAN writeback and a later eviction of the same line were both in
+       flight with different AWIDs, and memory kept the older data.
+     - Medium
+     - A memory read or write of a line with a write in flight waits for its
+       B.
+     - ``r11_write_order``
+   * - 12
+     - Write hits read and write single-port data banks and collide with the
+       op two behind in the same cluster, capping an 8-cluster partition at
+       about 0.89 lookups per cycle.
+     - Medium
+     - A one-entry pending write per bank with forwarding, and no data read
+       for a full-line write.
+     - ``r12_write_hit_throughput``
+   * - 13
+     - A tie bit drawn only on a tie lets a neighbour's tags decide whether a
+       partition's stream advances, and so shift its later victims.
+     - High
+     - One bit is drawn per allocating miss, used or not.
+     - ``s3_noninterference``. The noninterference proof is not built.
+
+Second review
+-------------
+
+The six cases of the second review and their resolutions follow.
+
+1. **A freed line taken twice.** A miss reserves line L as its victim. Before
+   its install, an SAE or an invalidation frees L and sets its free bit, and a
+   second miss takes L as a free line, so two installs write one line. Now a
+   free of a reserved line leaves the free bit clear, and every claim clears
+   it. The message model confirms the rule (*Cutbank-SLC protocol models*).
+   Test: ``s1_sae_forced`` frees lines by SAE under traffic and checks every
+   line's data. A directed case is not yet written.
+2. **An install with nowhere to go.** A miss reserves a line in a cluster that
+   REASSIGN then drains. Its merged writes wait for an install that cannot
+   happen. Now an MSHR with written bytes writes them to memory with their
+   strobes and acknowledges its writes with that B, and a clean MSHR retires
+   without installing. The same rule covers a reserved line taken over by a
+   later miss of the partition. Test: ``s2_reassign_under_traffic`` (cannot
+   pass until the maintenance engine is built).
+3. **Victims chosen at fill time.** Fill order follows memory latency, which
+   other tenants' traffic changes, so a partition's victims, and with them its
+   later hits and misses, depended on its neighbours. Now the line is chosen
+   when the miss commits, in the partition's own order and from its own
+   stream, and reserved for the fill. A merge counts as a hit, and a partition
+   without random bits retries. Test: ``s3_noninterference``. The proof with
+   several requests outstanding is not built.
+4. **A corrupted forward pointer.** A hit used its tag's forward pointer
+   without checking the reverse pointer, so a bad pointer could return another
+   line's data, possibly another tenant's, as good data. Now every hit and
+   relocation checks the reverse pointer at D1, and a mismatch invalidates the
+   tag, logs, interrupts and returns SLVERR. Test: not yet written (the error
+   can be injected through the RAM model's task).
+5. **One enqueue per slice.** Four ports shared a single enqueue per cycle at
+   each slice, so one port's traffic delayed another port's requests for a
+   different partition. Now every port enqueues each cycle, with ports aimed
+   at the same partition taking turns. Test: ``s5_enqueue_fair``.
+6. **A partial write acknowledged too early.** A partial write hit was
+   acknowledged at K, before the D-stage check could find an uncorrectable
+   word, so the writer got OKAY for a write that poisoned the line. Now a
+   partial write hit is acknowledged after the check, and a full-line write
+   hit is still acknowledged at K. Test: ``r10_poison`` (fails until it uses
+   the RAM model's injection task).
