@@ -289,6 +289,13 @@ module cb_mshr
       if (decl_now) begin
         act = ActRetry;
         retry_cause = RetryHazard;
+      end else if (op.kind != OpRead && wb_match_now) begin
+        // A write to a resident line whose copy is on its way to memory (a CLEAN)
+        // waits for that B, so two writes of the line are never in flight together.
+        act = ActRetry;
+        retry_cause = RetryLine;
+        retry_wait_wb = 1'b1;
+        retry_wait_idx = IdxW'(k1_wb_match_id_q);
       end else if (op.kind == OpRead) begin
         act = ActReadHit;
       end else begin
@@ -878,10 +885,19 @@ module cb_mshr
       .wr_take_i     (wb_wr_take),
       .bret_i        (mem_bret_i),
       .poison_o      (wb_poison),
-      .poison_line_o (wb_poison_line)
+      .poison_line_o (wb_poison_line),
+      .b_line_o      (wb_b_line)
   );
 
   // STATISTICS AND ERRORS
+  // verilator lint_off UNUSEDSIGNAL
+  line_addr_t b_line;  // low bits go to the error log
+  line_addr_t wb_b_line;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign b_line = !b_here ? wb_b_line :
+      (vic_q[b_idx] == VicWaitB ? vic_line_q[b_idx] : line_q[b_idx]);
+
   always_comb begin
     hit_o = commit_k1 && is_request && !stale && (act == ActReadHit || act == ActWriteHit ||
                                                  (act == ActMerge && !alloc_new));
@@ -896,7 +912,7 @@ module cb_mshr
     if (r_here && mem_rret_i.resp != RespOkay) begin
       err_o = '{valid: 1'b1, kind: ErrMemRead, where: line_q[r_idx][31:0]};
     end else if (mem_bret_i.valid && mem_bret_i.resp != RespOkay) begin
-      err_o = '{valid: 1'b1, kind: ErrMemWrite, where: 32'(mem_bret_i.id)};
+      err_o = '{valid: 1'b1, kind: ErrMemWrite, where: b_line[31:0]};
     end else if (wb_poison) begin
       err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: wb_poison_line[31:0]};
     end else if (wr_take && wr_is_victim && vic_poison_q[wr_idx]) begin

@@ -33,7 +33,8 @@ module cb_mshr_wb
     input cb_mem_bret_t bret_i,  // errors are logged by the MSHR file
     // verilator lint_on UNUSEDSIGNAL
     output logic poison_o,  // a victim with an uncorrectable word was written back
-    output line_addr_t poison_line_o
+    output line_addr_t poison_line_o,
+    output line_addr_t b_line_o  // line of the entry a B answers
 );
 
   localparam int unsigned Entries = Cfg.NumWb;
@@ -119,6 +120,7 @@ module cb_mshr_wb
   assign b_here = bret_i.valid && (bret_i.id >= MemIdWbBase) &&
       (bret_i.id < MemIdWbBase + MemIdW'(Entries));
   assign b_idx = $clog2(Entries)'(bret_i.id - MemIdWbBase);
+  assign b_line_o = line_q[b_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
