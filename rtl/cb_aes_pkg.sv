@@ -280,20 +280,12 @@ package cb_aes_pkg;
     return SBox[value];
   endfunction
 
-  function automatic logic [7:0] xtime(logic [7:0] value);
-    return {value[6:0], 1'b0} ^ (value[7] ? 8'h1b : 8'h00);
-  endfunction
-
-  function automatic logic [7:0] get_byte(state_t state, int unsigned index);
-    return state[127-8*index-:8];
-  endfunction
-
   // SubBytes and ShiftRows; byte index is 4 * column + row
   function automatic state_t sub_shift(state_t state);
     state_t result;
     for (int unsigned col = 0; col < 4; col++) begin
       for (int unsigned row = 0; row < 4; row++) begin
-        result[127-8*(4*col+row)-:8] = sub_byte(get_byte(state, 4 * ((col + row) % 4) + row));
+        result[127-8*(4*col+row)-:8] = SBox[state[127-8*(4*((col+row)%4)+row)-:8]];
       end
     end
     return result;
@@ -301,15 +293,17 @@ package cb_aes_pkg;
 
   function automatic logic [31:0] mix_column(logic [31:0] column);
     logic [7:0] b0, b1, b2, b3;
+    logic [7:0] x0, x1, x2, x3;
     b0 = column[31:24];
     b1 = column[23:16];
     b2 = column[15:8];
     b3 = column[7:0];
+    x0 = {b0[6:0], 1'b0} ^ ({8{b0[7]}} & 8'h1b);
+    x1 = {b1[6:0], 1'b0} ^ ({8{b1[7]}} & 8'h1b);
+    x2 = {b2[6:0], 1'b0} ^ ({8{b2[7]}} & 8'h1b);
+    x3 = {b3[6:0], 1'b0} ^ ({8{b3[7]}} & 8'h1b);
     return {
-      xtime(b0) ^ xtime(b1) ^ b1 ^ b2 ^ b3,
-      b0 ^ xtime(b1) ^ xtime(b2) ^ b2 ^ b3,
-      b0 ^ b1 ^ xtime(b2) ^ xtime(b3) ^ b3,
-      xtime(b0) ^ b0 ^ b1 ^ b2 ^ xtime(b3)
+      x0 ^ x1 ^ b1 ^ b2 ^ b3, b0 ^ x1 ^ x2 ^ b2 ^ b3, b0 ^ b1 ^ x2 ^ x3 ^ b3, x0 ^ b0 ^ b1 ^ b2 ^ x3
     };
   endfunction
 
