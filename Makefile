@@ -47,11 +47,15 @@ include tools/tools.mk
 
 .PHONY: lint test elab model mutants coverage ci file-lists
 
-# Every RTL file must be in a build, or lint and elaboration never see it.
+# Every RTL file must be in a build, or lint and elaboration never see it, and every
+# listed file must exist.
 file-lists:
-	@missing=$$(comm -23 <(find rtl -name '*.sv' | sort) \
-	  <(cat rtl/*.f | sed -e 's/#.*//' -e 's|//.*||' | grep -E '\.sv$$' | sort -u)); \
-	if [ -n "$$missing" ]; then echo "FAIL file-lists: not in any rtl/*.f:" $$missing; exit 1; fi
+	@listed=$$(cat rtl/*.f | sed -e 's/#.*//' -e 's|//.*||' | grep -E '\.sv$$' | sort -u); \
+	unlisted=$$(comm -23 <(find rtl -name '*.sv' | sort) <(echo "$$listed")); \
+	absent=$$(for file in $$listed; do [ -f $$file ] || echo $$file; done); \
+	if [ -n "$$unlisted" ]; then echo "FAIL file-lists: not in any rtl/*.f:" $$unlisted; fi; \
+	if [ -n "$$absent" ]; then echo "FAIL file-lists: listed but missing:" $$absent; fi; \
+	[ -z "$$unlisted$$absent" ]
 
 lint:
 	@mkdir -p $(OUT)

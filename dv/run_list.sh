@@ -83,6 +83,7 @@ while IFS= read -r line || [[ -n $line ]]; do
 done <"$list"
 wait
 
+
 passed=0
 failed=0
 known=0
@@ -99,6 +100,13 @@ for name in "${names[@]}"; do
     fi
   fi
 done
+
+# A list without checks is a check that could not run.
+if ((${#names[@]} == 0)); then
+  failed=1
+  echo "FAIL $(basename "$list"): no checks in the list"
+  if [[ -n ${RESULTS:-} ]]; then echo "FAIL $(basename "$list"): no checks in the list" >>"$RESULTS"; fi
+fi
 
 # A caller that collects RESULTS prints the count itself.
 if [[ -z ${RESULTS:-} ]]; then
