@@ -54,9 +54,14 @@ MACRO_MODEL_FILES = $(shell sed -e 's/\#.*//' $(MACRO_MODELS))
 MACRO_NAMES = $(basename $(notdir $(filter dv/models/fake%,$(MACRO_MODEL_FILES))))
 
 .PHONY: elab-list elab-top
+# A build without a top still gets a check, which fails with the reason.
 elab-list:
 	@$(foreach build,$(BUILDS),\
-	  for top in $(call build_tops,$(build)); do \
+	  tops="$(call build_tops,$(build))"; \
+	  if [ -z "$$tops" ]; then \
+	    echo "elab.$(build) tools/tops.sh '$(TOP_$(build))' $(call build_args,$(build),0)"; \
+	  fi; \
+	  for top in $$tops; do \
 	    echo "elab.$(build).$$top $(MAKE) -s --no-print-directory elab-top B=$(build) T=$$top"; \
 	  done;)
 

@@ -22,11 +22,12 @@ fi
 
 # UNBOUND MODULES
 # Until a build's own top lands, every module that nothing instantiates is a top.
-tops=$(slang "$@" 2>&1 | awk '/^Top level design units:/ { listing = 1; next }
+report=$(slang "$@" 2>&1)
+tops=$(awk '/^Top level design units:/ { listing = 1; next }
   listing && /^[ \t]+[A-Za-z_]/ { print $1; next }
-  listing { exit }')
+  listing { exit }' <<<"$report")
 if [[ -z $tops ]]; then
-  echo "tops.sh: no top module found in: $*" >&2
+  echo "tops.sh: no top module found: $(grep -m1 -i 'error' <<<"$report")" >&2
   exit 1
 fi
 echo $tops
