@@ -100,7 +100,6 @@ module cb_cipher
   logic [NumStreams-1:0] stream_enable;
   logic [StreamW-1:0] rotation_q;
   logic [StreamW-1:0] slot_stream;
-  logic slot_found;
   logic slot_has_room;
   logic rand_gen_q;
   logic [NumStreams-1:0][CounterW-1:0] counter_q;
@@ -109,24 +108,22 @@ module cb_cipher
 
   assign stream_enable = {1'b1, stream_en_i};
 
-  // First enabled stream at or after the rotation pointer
+  // First enabled stream at or after the rotation pointer. The system stream is
+  // always enabled and comes last, so the search never has to wrap.
   always_comb begin
-    logic [StreamW-1:0] candidate;
-    slot_found  = 1'b0;
-    slot_stream = '0;
-    for (int unsigned offset = 0; offset < NumStreams; offset++) begin
-      candidate = (int'(rotation_q) + offset >= NumStreams) ?
-          StreamW'(int'(rotation_q) + offset - NumStreams) : StreamW'(int'(rotation_q) + offset);
-      if (!slot_found && stream_enable[candidate]) begin
-        slot_found  = 1'b1;
-        slot_stream = candidate;
+    logic found;
+    found = 1'b0;
+    slot_stream = SysStream[StreamW-1:0];
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      if (!found && StreamW'(stream) >= rotation_q && stream_enable[stream]) begin
+        found = 1'b1;
+        slot_stream = StreamW'(stream);
       end
     end
   end
 
   // A slot whose stream has no room stays idle, so refill timing never depends on demand
-  assign slot_has_room = slot_found &&
-      ((32'(stored_q[slot_stream]) + 32'(inflight_q[slot_stream])) < FifoDepth);
+  assign slot_has_room = (32'(stored_q[slot_stream]) + 32'(inflight_q[slot_stream])) < FifoDepth;
 
   // DATAPATH INPUTS
   stage_t [NumPaths-1:0][Stages:1] stage_q;
@@ -238,7 +235,6 @@ module cb_cipher
   always_comb begin
     c11_o = pipe_q[Stages];
     c11_o.valid = pipe_valid_q[Stages];
-    c11_o.key_sel = 1'b0;
     for (int unsigned skew = 0; skew < NumSkews; skew++) begin
       c11_o.idx[skew]  = cipher_current[SetW*skew+:SetW] & SetMask;
       c11_o.nidx[skew] = rekey_mode_i ? (cipher_next[SetW*skew+:SetW] & SetMask) : '0;

@@ -147,22 +147,26 @@ module tb_cipher;
 
   // POP DRIVER: dut 0 pops only stream 3, dut 1 pops stream 3 and every neighbour
   logic neighbour_load;
+  logic pops_on;
   always_comb begin
     rand_pop = '0;
-    for (int d = 0; d < NumDuts; d++) begin
-      if (rand_avail[d][3] && !rand_key_load) begin
-        rand_pop[d].part_pop = 1'b1;
-        rand_pop[d].part_pid = 4'd3;
-      end
-    end
-    if (neighbour_load) begin
-      for (int p = NumParts - 1; p >= 0; p--) begin
-        if (p != 3 && rand_avail[1][p] && !rand_pop[1].part_pop && !rand_key_load) begin
-          rand_pop[1].part_pop = 1'b1;
-          rand_pop[1].part_pid = 4'(p);
+    if (!pops_on) begin
+    end else begin
+      for (int d = 0; d < NumDuts; d++) begin
+        if (rand_avail[d][3] && !rand_key_load) begin
+          rand_pop[d].part_pop = 1'b1;
+          rand_pop[d].part_pid = 4'd3;
         end
       end
-      if (rand_avail[1][SysStream] && !rand_key_load) rand_pop[1].sys_pop = 1'b1;
+      if (neighbour_load) begin
+        for (int p = NumParts - 1; p >= 0; p--) begin
+          if (p != 3 && rand_avail[1][p] && !rand_pop[1].part_pop && !rand_key_load) begin
+            rand_pop[1].part_pop = 1'b1;
+            rand_pop[1].part_pid = 4'(p);
+          end
+        end
+        if (rand_avail[1][SysStream] && !rand_key_load) rand_pop[1].sys_pop = 1'b1;
+      end
     end
   end
 
@@ -239,6 +243,7 @@ module tb_cipher;
     rand_key = '0;
     stream_en = 16'b0000_0000_0010_1001;
     neighbour_load = 1'b0;
+    pops_on = 1'b1;
     current_key = '0;
     current_rand_key = '0;
     reset_models();
@@ -259,6 +264,18 @@ module tb_cipher;
       run_ops(600, 30);
     end
     drain();
+
+    // Refill rotation: with no draws taken, every enabled stream and the system
+    // stream fill up, and no other stream gets a block
+    pops_on   = 1'b0;
+    stream_en = 16'h8421;
+    load_rand_key(random_key());
+    repeat (4 * NumStreams * 2 + 40) @(posedge clk);
+    if (rand_avail[0] !== {1'b1, stream_en} || rand_avail[1] !== {1'b1, stream_en}) begin
+      $display("ERROR refill: streams available %b, enabled %b", rand_avail[0], {1'b1, stream_en});
+      errors++;
+    end
+    pops_on = 1'b1;
 
     // Long run: stream 3 alone against stream 3 with heavy neighbours
     stream_en = 16'hffff;
