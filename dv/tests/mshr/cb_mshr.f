@@ -1,0 +1,9 @@
+rtl/cb_pkg.sv
+rtl/common/cb_fifo.sv
+rtl/common/cb_rr_arb.sv
+rtl/cb_mshr_wb.sv
+rtl/cb_mshr_rsp.sv
+rtl/cb_mshr_part.sv
+rtl/cb_mshr.sv
++incdir+dv/tests/mshr
+dv/tests/mshr/tb_cb_mshr.sv
