@@ -96,6 +96,13 @@ model:
 	@echo "FAIL model: model/model.mk is missing"; exit 1
 endif
 
+ifneq ($(wildcard formal/formal.mk),)
+include formal/formal.mk
+else
+formal:
+	@echo "FAIL formal: formal/formal.mk is missing"; exit 1
+endif
+
 # Every stage runs even when an earlier one fails, and the last line counts them all.
 ci:
 	@mkdir -p $(OUT) && rm -f $(OUT)/ci.results

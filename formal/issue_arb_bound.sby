@@ -1,0 +1,24 @@
+[tasks]
+grants
+slots
+
+[options]
+mode prove
+grants: timeout 180
+slots: depth 4
+slots: timeout 180
+
+[engines]
+grants: abc pdr
+slots: smtbmc bitwuzla
+
+[script]
+grants: read_slang cb_pkg.sv cb_issue_arb.sv issue_arb_bound.sv -G CheckSlots=0 --top issue_arb_bound
+slots: read_slang cb_pkg.sv cb_issue_arb.sv issue_arb_bound.sv -G CheckSlots=1 --top issue_arb_bound
+prep -top issue_arb_bound
+async2sync
+
+[files]
+rtl/cb_pkg.sv
+rtl/cb_issue_arb.sv
+harness/issue_arb_bound.sv

@@ -1,0 +1,186 @@
+// Grant bound of the issue arbiter at four partitions and two-bit weights.
+module issue_arb_bound #(
+    parameter int unsigned NumReq = 4,
+    parameter int unsigned WeightW = 2,
+    parameter int unsigned ShareW = 5,
+    parameter int unsigned RoundSlots = 16,
+    parameter bit CheckSlots = 1'b1,  // else check the grant count alone
+    localparam int unsigned IdxW = $clog2(NumReq)
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           slot_i,
+    input logic [NumReq-1:0]              eligible_i,
+    input logic [NumReq-1:0][WeightW-1:0] weight_i,
+    input logic                           svc_valid_i,
+    input logic [ ShareW-1:0]             share_i
+);
+
+  localparam int unsigned SumW = WeightW + IdxW + 1;
+  localparam int unsigned SlotCountW = 11;  // holds the largest bound, 640 slots
+  localparam int unsigned ProductW = SlotCountW + ShareW + 1;
+
+  logic                 svc_grant;
+  logic                 part_grant_valid;
+  logic [ NumReq-1:0]   part_grant;
+  logic [   IdxW-1:0]   part_grant_idx;
+
+  cb_issue_arb #(
+      .NumReq    (NumReq),
+      .WeightW   (WeightW),
+      .ShareW    (ShareW),
+      .RoundSlots(RoundSlots)
+  ) u_arb (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .slot_i            (slot_i),
+      .eligible_i        (eligible_i),
+      .weight_i          (weight_i),
+      .svc_valid_i       (svc_valid_i),
+      .share_i           (share_i),
+      .svc_grant_o       (svc_grant),
+      .part_grant_valid_o(part_grant_valid),
+      .part_grant_o      (part_grant),
+      .part_grant_idx_o  (part_grant_idx)
+  );
+
+  // RESET AND STABLE SETTINGS
+  // The harness starts in reset and holds weights and share from then on, since
+  // the bound is stated for settings that do not change while a partition waits.
+  logic                               first_q = 1'b1;  // formal start only
+  logic [NumReq-1:0][WeightW-1:0]     weight_q;
+  logic [ ShareW-1:0]                 share_q;
+
+  always_ff @(posedge clk_i) begin
+    first_q  <= 1'b0;
+    weight_q <= weight_i;
+    share_q  <= share_i;
+  end
+
+  always_comb begin
+    assume (rst_ni == !first_q);
+    assume (share_i < ShareW'(RoundSlots));
+    if (!first_q) begin
+      assume (weight_i == weight_q);
+      assume (share_i == share_q);
+    end
+  end
+
+  // BOUNDS
+  logic [NumReq-1:0][SumW-1:0]        others;  // S of each partition
+  logic [NumReq-1:0][ProductW-1:0]    slot_budget;  // (S + 1 + 2 * share) * 16
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumReq; p++) begin
+      others[p] = '0;
+      for (int unsigned q = 0; q < NumReq; q++) begin
+        if (q != p) begin
+          others[p] += (weight_i[q] == '0) ? SumW'(1) : SumW'(weight_i[q]);
+        end
+      end
+      slot_budget[p] = ProductW'((ProductW'(others[p]) + 1 + 2 * ProductW'(share_i)) * RoundSlots);
+    end
+  end
+
+  // WAIT COUNTS
+  // Slots and grants to others since the partition last became eligible.
+  logic [NumReq-1:0][SlotCountW-1:0]  waited_slots_q;
+  logic [NumReq-1:0][SumW-1:0]        waited_grants_q;
+  logic [NumReq-1:0][SlotCountW-1:0]  waited_service_q;
+  logic [NumReq-1:0][SlotCountW-1:0]  waited_rounds_q;
+  logic [NumReq-1:0][3:0]             start_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waited_slots_q  <= '0;
+      waited_grants_q <= '0;
+      waited_service_q <= '0;
+      waited_rounds_q  <= '0;
+      start_slot_q     <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumReq; p++) begin
+        if (!eligible_i[p] || part_grant[p]) begin
+          waited_slots_q[p]  <= '0;
+          waited_grants_q[p] <= '0;
+          waited_service_q[p] <= '0;
+          waited_rounds_q[p]  <= '0;
+          start_slot_q[p]     <= u_arb.round_slot_q + 4'(slot_i);
+        end else begin
+          if (slot_i) begin
+            waited_slots_q[p] <= waited_slots_q[p] + 1'b1;
+          end
+          if (part_grant_valid) begin
+            waited_grants_q[p] <= waited_grants_q[p] + 1'b1;
+          end
+          if (svc_grant) begin
+            waited_service_q[p] <= waited_service_q[p] + 1'b1;
+          end
+          if (slot_i && (u_arb.round_slot_q == 4'(RoundSlots - 1))) begin
+            waited_rounds_q[p] <= waited_rounds_q[p] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // PROPERTIES
+  // A count w of slots without a grant is within ceil(a / b) slots exactly when
+  // w * b < a, which avoids a divider in the check.
+  // The grant count is proved alone and then assumed by the slot proof, which
+  // adds the service share. The lemmas below tie the wait to the round counter
+  // and the service credit so that the slot bound becomes inductive.
+  for (genvar p = 0; p < NumReq; p++) begin : g_part
+    if (CheckSlots) begin : g_slots
+      always_comb begin
+        if (rst_ni) begin
+          assume (waited_grants_q[p] <= others[p]);
+        end
+      end
+
+      wait_split_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          waited_slots_q[p] == SlotCountW'(waited_grants_q[p]) + waited_service_q[p]);
+
+      round_position_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          ProductW'(waited_rounds_q[p]) * RoundSlots + u_arb.round_slot_q ==
+          ProductW'(start_slot_q[p]) + waited_slots_q[p]);
+
+      service_credit_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          ProductW'(waited_service_q[p]) + u_arb.svc_credit_q <=
+          ProductW'(share_i) * (ProductW'(waited_rounds_q[p]) + 1));
+
+      credit_within_share_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) u_arb.svc_credit_q <= share_i);
+
+      slot_bound_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          ProductW'(waited_slots_q[p]) * ProductW'(RoundSlots - share_i) < slot_budget[p]);
+    end else begin : g_grants
+      grant_bound_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          waited_grants_q[p] <= others[p]);
+    end
+  end
+
+  one_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ({svc_grant, part_grant} & ({svc_grant, part_grant} - 1'b1)) == '0);
+
+  grant_eligible_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (part_grant & ~eligible_i) == '0);
+
+  grant_index_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !part_grant_valid || (part_grant == (NumReq'(1) << part_grant_idx)));
+
+  grant_in_slot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(svc_grant || part_grant_valid) || slot_i);
+
+  work_conserving_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(slot_i && (|eligible_i || svc_valid_i)) || svc_grant || part_grant_valid);
+
+endmodule

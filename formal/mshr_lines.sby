@@ -1,0 +1,22 @@
+[options]
+mode bmc
+depth 8
+timeout 900
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --allow-use-before-declare cb_pkg.sv cb_fifo.sv cb_rr_arb.sv cb_mshr_part.sv cb_mshr_rsp.sv cb_mshr_wb.sv cb_mshr.sv mshr_lines.sv --top mshr_lines
+prep -top mshr_lines
+async2sync
+
+[files]
+rtl/cb_pkg.sv
+rtl/cb_fifo.sv
+rtl/cb_rr_arb.sv
+rtl/cb_mshr_part.sv
+rtl/cb_mshr_rsp.sv
+rtl/cb_mshr_wb.sv
+rtl/cb_mshr.sv
+harness/mshr_lines.sv
