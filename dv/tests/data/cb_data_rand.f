@@ -1,0 +1,13 @@
+rtl/cb_pkg.sv
+rtl/common/cb_ram_sp.sv
+rtl/common/cb_secded_enc.sv
+rtl/common/cb_secded_dec.sv
+rtl/cb_data_bank.sv
+rtl/cb_data_free.sv
+rtl/cb_data_resv.sv
+rtl/cb_data_track.sv
+rtl/cb_data_merge.sv
+rtl/cb_data_check.sv
+rtl/cb_data.sv
+rtl/cb_evict.sv
+dv/tests/data/tb_cb_data_rand.sv

@@ -1,0 +1,312 @@
+// Free-line bitmaps and the per-partition free-line candidates.
+module cb_data_free
+  import cb_pkg::*;
+#(
+    parameter cb_cfg_t Cfg = CbCfgFull
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic          [MaxClusters-1:0] owned_i,         // cluster has an owner
+    input  pid_t          [MaxClusters-1:0] owner_i,
+    input  logic          [MaxClusters-1:0] draining_i,
+    input  logic                            claim_i,
+    input  line_idx_t                       claim_line_i,
+    input  logic                            take_i,          // a victim alloc leaves K
+    input  line_idx_t                       take_line_i,
+    input  logic          [            1:0] release_i,
+    input  line_idx_t     [            1:0] release_line_i,
+    output cb_free_cand_t [   NumParts-1:0] free_cand_o,
+    output logic          [   NumParts-1:0] free_any_o
+);
+
+  localparam int unsigned Clusters = Cfg.Clusters;
+  localparam int unsigned Lines = Cfg.LinesPerCluster;
+  localparam int unsigned LineBits = $clog2(Lines);
+  localparam int unsigned WordBits = (Lines < 32) ? Lines : 32;
+  localparam int unsigned Words = Lines / WordBits;
+  localparam int unsigned WordW = (Words > 1) ? $clog2(Words) : 1;
+
+  typedef logic [WordBits-1:0] word_t;
+  typedef logic [ClusterW-1:0] cluster_t;
+  typedef logic [LineBits-1:0] line_t;
+
+  // BITMAPS
+  // Every line starts free; the reverse-pointer walk clears the matching
+  // reverse pointers before any op is accepted.
+  logic     [Clusters-1:0][Lines-1:0] free_q;
+  logic     [Clusters-1:0][Lines-1:0] free_d;
+  cluster_t                           claim_cluster;
+  line_t                              claim_offset;
+  cluster_t                           take_cluster;
+  line_t                              take_offset;
+  cluster_t [         1:0]            release_cluster;
+  line_t    [         1:0]            release_offset;
+
+  assign claim_cluster      = claim_line_i[LineInClusterW+:ClusterW];
+  assign claim_offset       = claim_line_i[LineBits-1:0];
+  assign take_cluster       = take_line_i[LineInClusterW+:ClusterW];
+  assign take_offset        = take_line_i[LineBits-1:0];
+  assign release_cluster[0] = release_line_i[0][LineInClusterW+:ClusterW];
+  assign release_offset[0]  = release_line_i[0][LineBits-1:0];
+  assign release_cluster[1] = release_line_i[1][LineInClusterW+:ClusterW];
+  assign release_offset[1]  = release_line_i[1][LineBits-1:0];
+
+  always_comb begin
+    free_d = free_q;
+    for (int unsigned r = 0; r < 2; r++) begin
+      if (release_i[r] && 32'(release_cluster[r]) < Clusters) begin
+        free_d[release_cluster[r]][release_offset[r]] = 1'b1;
+      end
+    end
+    // A victim drawn while the free count was a cycle old can be a free
+    // line, and every allocation clears the bit of the line it takes.
+    if (take_i && 32'(take_cluster) < Clusters) begin
+      free_d[take_cluster][take_offset] = 1'b0;
+    end
+    if (claim_i && 32'(claim_cluster) < Clusters) begin
+      free_d[claim_cluster][claim_offset] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < Clusters; c++) begin
+        free_q[c] <= '1;
+      end
+    end else begin
+      free_q <= free_d;
+    end
+  end
+
+  // CLUSTER FINDERS
+  // Each cluster keeps a queue of up to QueueDepth free lines for its owner.
+  // The finder adds one line a cycle: stage 1 takes the first two words with
+  // a free bit from the summary, stage 2 the first free bit of those words
+  // that is not queued yet. A claim pops the head, so the next line is
+  // offered in the following cycle. A victim taken from a free line (rare)
+  // flushes that cluster's queue, which is simpler than removing one entry.
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+
+  typedef logic [QueueCountW-1:0] queue_count_t;
+
+  logic         [Clusters-1:0]                 first_valid_q;
+  logic         [Clusters-1:0][     WordW-1:0] first_word_q;
+  logic         [Clusters-1:0]                 second_valid_q;
+  logic         [Clusters-1:0][     WordW-1:0] second_word_q;
+  line_t        [Clusters-1:0][QueueDepth-1:0] queue_q;
+  queue_count_t [Clusters-1:0]                 count_q;
+  logic         [Clusters-1:0]                 pop;
+  logic         [Clusters-1:0]                 flush;
+  logic         [Clusters-1:0]                 push;
+  line_t        [Clusters-1:0]                 found;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      pop[c]   = claim_i && (claim_cluster == cluster_t'(c));
+      flush[c] = take_i && (take_cluster == cluster_t'(c)) && free_q[c][take_offset];
+    end
+  end
+
+  // Stage 1: first two words with a free line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_valid_q  <= '0;
+      first_word_q   <= '0;
+      second_valid_q <= '0;
+      second_word_q  <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Clusters; c++) begin
+        logic [Words-1:0] summary;
+        logic [Words-1:0] rest;
+        for (int unsigned w = 0; w < Words; w++) begin
+          summary[w] = |free_q[c][w*WordBits+:WordBits];
+        end
+        rest = summary & (summary - 1'b1);
+        first_valid_q[c]  <= |summary;
+        second_valid_q[c] <= |rest;
+        first_word_q[c]   <= '0;
+        second_word_q[c]  <= '0;
+        for (int w = Words - 1; w >= 0; w--) begin
+          if (summary[w]) first_word_q[c] <= WordW'(w);
+          if (rest[w]) second_word_q[c] <= WordW'(w);
+        end
+      end
+    end
+  end
+
+  // Stage 2: first free bit that is not queued
+  localparam int unsigned BitW = $clog2(WordBits);
+
+  function automatic logic [WordW-1:0] word_of(line_t line);
+    return (Words > 1) ? WordW'(line >> BitW) : '0;
+  endfunction
+
+  function automatic word_t queued_mask(line_t [QueueDepth-1:0] queue, queue_count_t count,
+                                        logic [WordW-1:0] word);
+    word_t mask;
+    mask = '0;
+    for (int unsigned e = 0; e < QueueDepth; e++) begin
+      if (e < 32'(count) && word_of(queue[e]) == word) begin
+        mask[queue[e][BitW-1:0]] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  always_comb begin
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      word_t first_bits;
+      word_t second_bits;
+      first_bits = first_valid_q[c] ?
+          free_q[c][32'(first_word_q[c])*WordBits+:WordBits] &
+          ~queued_mask(queue_q[c], count_q[c], first_word_q[c]) : '0;
+      second_bits = second_valid_q[c] ?
+          free_q[c][32'(second_word_q[c])*WordBits+:WordBits] &
+          ~queued_mask(queue_q[c], count_q[c], second_word_q[c]) : '0;
+      found[c] = '0;
+      for (int b = WordBits - 1; b >= 0; b--) begin
+        if (second_bits[b]) found[c] = line_t'(32'(second_word_q[c]) * WordBits + 32'(b));
+      end
+      for (int b = WordBits - 1; b >= 0; b--) begin
+        if (first_bits[b]) found[c] = line_t'(32'(first_word_q[c]) * WordBits + 32'(b));
+      end
+      push[c] = ((|first_bits) || (|second_bits)) && !flush[c] &&
+                (32'(count_q[c]) < QueueDepth || pop[c]);
+    end
+  end
+
+  // Queues
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_q <= '0;
+      count_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Clusters; c++) begin
+        line_t        [QueueDepth-1:0] entries;
+        queue_count_t                  count;
+        entries = queue_q[c];
+        count   = count_q[c];
+        if (pop[c]) begin
+          for (int unsigned e = 0; e + 1 < QueueDepth; e++) entries[e] = entries[e+1];
+          count = count - 1'b1;
+        end
+        if (push[c]) begin
+          entries[count] = found[c];
+          count = count + 1'b1;
+        end
+        if (flush[c]) begin
+          count = '0;
+        end
+        queue_q[c] <= entries;
+        count_q[c] <= count;
+      end
+    end
+  end
+
+  // PARTITION CANDIDATES
+  // The candidate is the queue head of the next owned, non-draining cluster
+  // after the cluster of the partition's last claim, taken after this
+  // cycle's claim. Rotating over the clusters spreads a small working set
+  // over the banks.
+  logic          [Clusters-1:0] has_free;
+  logic          [Clusters-1:0] head_valid;
+  line_t         [Clusters-1:0] head_line;
+  cb_free_cand_t [NumParts-1:0] cand_q;
+  logic          [NumParts-1:0] any_q;
+  cluster_t      [NumParts-1:0] last_q;
+  cluster_t      [NumParts-1:0] last_d;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      has_free[c]   = |free_d[c];
+      head_valid[c] = (count_q[c] > queue_count_t'(pop[c])) && !flush[c];
+      head_line[c]  = pop[c] ? queue_q[c][1] : queue_q[c][0];
+    end
+    last_d = last_q;
+    if (claim_i && 32'(claim_cluster) < Clusters && owned_i[claim_cluster]) begin
+      last_d[owner_i[claim_cluster]] = claim_cluster;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q <= '0;
+      any_q  <= '0;
+      last_q <= '0;
+    end else begin
+      last_q <= last_d;
+      for (int unsigned p = 0; p < NumParts; p++) begin
+        logic [Clusters-1:0] mine;
+        logic [Clusters-1:0] ready;
+        logic [Clusters-1:0] later;
+        logic [Clusters-1:0] pick_from;
+
+        for (int unsigned c = 0; c < Clusters; c++) begin
+          mine[c]  = owned_i[c] && (owner_i[c] == pid_t'(p)) && !draining_i[c];
+          ready[c] = mine[c] && head_valid[c];
+          later[c] = ready[c] && (cluster_t'(c) > last_d[p]);
+        end
+        pick_from = (|later) ? later : ready;
+        any_q[p]        <= |(mine & has_free);
+        cand_q[p].valid <= |ready;
+        cand_q[p].line  <= '0;
+        for (int c = Clusters - 1; c >= 0; c--) begin
+          if (pick_from[c]) begin
+            cand_q[p].line <= line_idx_t'({cluster_t'(c), LineInClusterW'(head_line[c])});
+          end
+        end
+      end
+    end
+  end
+
+  assign free_cand_o = cand_q;
+  assign free_any_o  = any_q;
+
+  // ASSERTIONS
+  // verilator lint_off SYNCASYNCNET
+  // The reset in disable iff looks like a synchronous use to the linter, so that warning is
+  // off for the assertions only.
+  if (Words * WordBits != Lines || (1 << LineBits) != Lines) begin : g_size_check
+    $error("cb_data_free needs a power-of-two line count per cluster");
+  end
+
+  claimed_line_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim_i |-> 32'(claim_cluster) < Clusters && free_q[claim_cluster][claim_offset]);
+
+  for (genvar r = 0; r < 2; r++) begin : g_release_check
+    released_line_used_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        release_i[r] |-> 32'(release_cluster[r]) < Clusters &&
+                         !free_q[release_cluster[r]][release_offset[r]]);
+  end
+
+  if (LineBits < LineInClusterW) begin : g_offset_check
+    claim_offset_in_range_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        claim_i |-> claim_line_i[LineInClusterW-1:LineBits] == '0);
+  end
+
+  claim_is_head_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim_i |-> count_q[claim_cluster] != '0 && queue_q[claim_cluster][0] == claim_offset);
+
+  for (genvar c = 0; c < Clusters; c++) begin : g_queue_check
+    queued_lines_free_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count_q[c] != '0 |-> free_q[c][queue_q[c][0]]);
+
+    queue_bounded_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q[c]) <= QueueDepth);
+  end
+
+  for (genvar p = 0; p < NumParts; p++) begin : g_cand_check
+    candidate_free_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cand_q[p].valid |->
+          free_q[cand_q[p].line[LineInClusterW+:ClusterW]][cand_q[p].line[LineBits-1:0]]);
+  end
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
