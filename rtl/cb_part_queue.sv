@@ -25,7 +25,6 @@ module cb_part_queue #(
 
   localparam logic [PtrW-1:0] LastEntry = PtrW'(Depth - 1);
   localparam logic [CountW-1:0] FullCount = CountW'(Depth);
-  localparam int unsigned EntryW = $bits(entry_t);
 
   entry_t                    entries_q                          [Depth];
   logic         [  PtrW-1:0] write_ptr_q;
@@ -96,16 +95,16 @@ module cb_part_queue #(
 
   assign full_o  = (count_q == FullCount);
   assign ready_o = (count_q != issued_q) && !blocked_q;
-  // Depth need not be a power of two, so the reads are AND-OR selects and an
-  // out-of-range pointer reads zero rather than an undefined entry.
+  // Depth need not be a power of two, so an out-of-range pointer reads zero
+  // rather than an undefined entry.
   always_comb begin
     issue_entry_o  = '0;
     commit_entry_o = '0;
-    for (int unsigned index = 0; index < Depth; index++) begin
-      issue_entry_o = entry_t'(issue_entry_o |
-          (entries_q[index] & {EntryW{issue_ptr_q == PtrW'(index)}}));
-      commit_entry_o = entry_t'(commit_entry_o |
-          (entries_q[index] & {EntryW{commit_ptr_q == PtrW'(index)}}));
+    if (issue_ptr_q <= LastEntry) begin
+      issue_entry_o = entries_q[issue_ptr_q];
+    end
+    if (commit_ptr_q <= LastEntry) begin
+      commit_entry_o = entries_q[commit_ptr_q];
     end
   end
   assign gen_o = gen_q;

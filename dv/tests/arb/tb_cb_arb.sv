@@ -4,8 +4,13 @@ module tb_cb_arb;
 
 `ifdef CB_REDUCED
   localparam cb_cfg_t Cfg = CbCfgReduced;
+  // Four write-data slots per port and slice, each held from acceptance to commit,
+  // cannot keep the weight-8 port's queue busy at 30 % writes, so the share checks
+  // of the reduced size run at 10 % writes.
+  localparam int unsigned DefaultWritePct = 10;
 `else
   localparam cb_cfg_t Cfg = CbCfgFull;
+  localparam int unsigned DefaultWritePct = 30;
 `endif
   localparam int unsigned Latency = 17;  // issue to commit
   localparam int unsigned WatchdogCycles = 1_200_000;
@@ -311,7 +316,7 @@ module tb_cb_arb;
       svc_pct[slice] = 0;
       for (int part = 0; part < NumParts; part++) offer_pct[slice][part] = 0;
     end
-    if (!$value$plusargs("write_pct=%d", port_write_pct)) port_write_pct = 30;
+    if (!$value$plusargs("write_pct=%d", port_write_pct)) port_write_pct = DefaultWritePct;
     ready_pct           = 100;
     retry_pct           = 0;
     wake_min            = 1;
