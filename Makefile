@@ -31,11 +31,12 @@ MACRO_FLIST := rtl/macros.f
 MACRO_MODELS := dv/models/asap7_macros.f
 
 # TESTS AND MUTANTS
-# CI runs the lists of TEST_LIST, with Verilator at reduced sizes and the second
-# simulator at full size. FULL_LIST holds the full-size Verilator runs, which only
-# coverage adds.
-TEST_LIST ?= dv/tests/tests.list
-FULL_LIST ?= dv/tests/full.list
+# CI runs the lists of TEST_LIST: unit tests with Verilator at reduced sizes and
+# the second simulator at full size, and the top-level tests in the second
+# simulator. FULL_LIST holds the full-size unit runs and the top-level tests in
+# Verilator, whose build of the whole block is too slow for CI; coverage adds them.
+TEST_LIST ?= dv/tests/tests.list dv/tests/top_alt.list
+FULL_LIST ?= dv/tests/full.list dv/tests/top.list
 # Tests that fail for a known reason, which CI reports without failing
 KNOWN_LIST ?= dv/tests/known_fail.list
 MUTANT_TABLE ?= dv/mutants/mutants.tsv

@@ -1,0 +1,141 @@
+// Checks every index and random block of cb_cipher against OpenSSL.
+module cb_cipher_check
+  import cb_pkg::*;
+  import cb_tb_pkg::*;
+#(
+    parameter cb_cfg_t Cfg = CbCfgFull
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         hold_front_i,
+    input cb_pipe_t                     c11_o,
+    input logic                         key_load_i,
+    input key_t                         key_i,
+    input logic                         next_load_i,
+    input key_t                         next_key_i,
+    input logic                         rekey_mode_i,
+    input logic                         rand_key_load_i,
+    input key_t                         rand_key_i,
+    input cb_rand_pop_t                 rand_pop_i,
+    input logic        [NumStreams-1:0] rand_avail_o,
+    input rand_t       [NumStreams-1:0] rand_head_o
+);
+
+  localparam int unsigned SetMask = Cfg.TagSets - 1;
+  localparam int unsigned KeyGraceCycles = CipherStages + 4;
+
+  key_t        current_key;
+  key_t        previous_key;
+  key_t        next_key;
+  key_t        rand_key;
+  int unsigned since_key_load;
+  longint      draws         [NumStreams];
+  bit          fresh_rand_key;
+  bit [127:0]  block_cache   [NumStreams];
+  longint      block_counter [NumStreams];
+  key_t        block_key     [NumStreams];
+
+  initial begin
+    aes_bound = 1;
+    for (int s = 0; s < NumStreams; s++) block_counter[s] = -1;
+  end
+
+  function automatic bit index_matches(key_t key, line_addr_t line, set_t [NumSkews-1:0] idx);
+    bit [127:0] cipher;
+    cbm_aes128(key, {86'd0, line}, cipher);
+    for (int s = 0; s < NumSkews; s++) begin
+      if (idx[s] != set_t'(cipher[SetW*s+:SetW] & SetMask)) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit has_line(op_kind_e kind);
+    return kind inside {OpRead, OpWrite, OpStash, OpInstall, OpMaintAddr};
+  endfunction
+
+  // One block serves four draws, so the last block of each stream is kept
+  function automatic rand_t expected_draw(int stream, longint draw);
+    bit [127:0] cipher;
+    if (block_counter[stream] != draw / 4 || block_key[stream] != rand_key) begin
+      cbm_aes128(rand_key, {8'(stream), 120'(draw / 4)}, cipher);
+      block_cache[stream] = cipher;
+      block_counter[stream] = draw / 4;
+      block_key[stream] = rand_key;
+    end
+    return block_cache[stream][32*(draw%4)+:32];
+  endfunction
+
+  // KEYS AND STREAM POSITIONS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_key <= '0;
+      previous_key <= '0;
+      next_key <= '0;
+      rand_key <= '0;
+      since_key_load <= KeyGraceCycles;
+      fresh_rand_key <= 1'b1;
+      for (int s = 0; s < NumStreams; s++) draws[s] <= 0;
+    end else begin
+      fresh_rand_key <= rand_key_load_i;
+      if (key_load_i) begin
+        previous_key <= current_key;
+        current_key <= key_i;
+        since_key_load <= 0;
+      end else if (since_key_load < KeyGraceCycles) begin
+        since_key_load <= since_key_load + 1;
+      end
+      if (next_load_i) next_key <= next_key_i;
+      if (rand_key_load_i) begin
+        rand_key <= rand_key_i;
+        for (int s = 0; s < NumStreams; s++) draws[s] <= 0;
+      end else begin
+        if (rand_pop_i.part_pop) draws[rand_pop_i.part_pid] <= draws[rand_pop_i.part_pid] + 1;
+        if (rand_pop_i.sys_pop) draws[SysStream] <= draws[SysStream] + 1;
+      end
+    end
+  end
+
+  // INDEX BLOCKS
+  always @(posedge clk_i) begin
+    if (rst_ni && !hold_front_i && c11_o.valid && has_line(c11_o.op.kind) && !c11_o.key_sel) begin
+      aes_blocks_checked++;
+      if (!index_matches(current_key, c11_o.op.line, c11_o.idx) &&
+          !(since_key_load < KeyGraceCycles &&
+            index_matches(previous_key, c11_o.op.line, c11_o.idx))) begin
+        aes_mismatches++;
+        $display("ERROR: %m: line 0x%011h indexed to sets 0x%03h 0x%03h, not AES-128 of it",
+                 c11_o.op.line, c11_o.idx[0], c11_o.idx[1]);
+      end
+      if (rekey_mode_i && !index_matches(next_key, c11_o.op.line, c11_o.nidx)) begin
+        aes_mismatches++;
+        $display("ERROR: %m: line 0x%011h next-key sets 0x%03h 0x%03h, not AES-128 of it",
+                 c11_o.op.line, c11_o.nidx[0], c11_o.nidx[1]);
+      end
+    end
+  end
+
+  // RANDOM DRAWS
+  always @(posedge clk_i) begin
+    if (rst_ni && !fresh_rand_key && !rand_key_load_i) begin
+      for (int s = 0; s < NumStreams; s++) begin
+        if (rand_avail_o[s]) begin
+          rand_t expected;
+          expected = expected_draw(s, draws[s]);
+          aes_draws_checked++;
+          if (rand_head_o[s] != expected) begin
+            aes_mismatches++;
+            $display("ERROR: %m: stream %0d draw %0d is 0x%08h, AES-CTR gives 0x%08h", s,
+                     draws[s], rand_head_o[s], expected);
+          end
+        end
+      end
+      if (rand_pop_i.part_pop && !rand_avail_o[rand_pop_i.part_pid]) begin
+        aes_mismatches++;
+        $display("ERROR: %m: pop of empty stream %0d", rand_pop_i.part_pid);
+      end
+    end
+  end
+
+endmodule
+
+bind cb_cipher cb_cipher_check #(.Cfg(Cfg)) u_cipher_check (.*);

@@ -1,0 +1,3 @@
+dv/tb/cb_tb_if.sv
+dv/tb/cb_tb_pkg.sv
+dv/tb/cb_tb_top.sv

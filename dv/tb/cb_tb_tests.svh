@@ -1,0 +1,1048 @@
+// TOP-LEVEL TESTS
+class cb_tests;
+  cb_env env;
+  string failure;  // set by a test for a failure that is not a checker error
+  string figure;   // measurement printed before the result
+  bit    background;  // keeps forked traffic loops running; a class member, since forked
+                      // processes may take copies of automatic variables
+
+  function new(cb_env env);
+    this.env = env;
+  endfunction
+
+  function void fail(string reason);
+    if (failure == "") failure = reason;
+    env.log.error(reason);
+  endfunction
+
+  // Clusters owned by one partition, counted from cluster first
+  function bit [63:0] clusters(int first, int count);
+    bit [63:0] mask = '0;
+    for (int c = first; c < first + count; c++) mask[c] = 1'b1;
+    return mask;
+  endfunction
+
+  function int slice_of_line(bit [41:0] line);
+    return int'(slice_of(line));
+  endfunction
+
+  // Distinct lines of one slice from a private region
+  function void lines_of_slice(int slice, int count, ref bit [41:0] cursor,
+                               ref bit [41:0] list[$]);
+    repeat (count) list.push_back(env.line_in_slice(slice, cursor));
+  endfunction
+
+  task fill(bit [41:0] list[$], int pid, int per_port = 8);
+    foreach (list[i]) begin
+      int port = i % NumPorts;
+      while (env.up[port].outstanding >= per_port) env.tick();
+      env.send(env.new_read(port, {list[i], 6'd0}, pid, 0, 6, BurstIncr, i % 8));
+    end
+    env.wait_idle();
+  endtask
+
+  task read_global(logic [11:0] addr, output logic [31:0] value);
+    env.tick(QuiesceCycles);
+    env.reg_read(addr, value);
+  endtask
+
+  // DIRECTED
+  task d_read_miss_hit();
+    cb_burst   b;
+    bit [41:0] line = 42'h12_3456;
+    int        slice = slice_of_line(line);
+    env.bring_up();
+    env.program_part(1, clusters(0, 1));
+    env.line_access(0, line, 1, KindRead, b);
+    if (env.mem[slice].line_reads[line] != 1) fail("read miss did not read memory once");
+    env.line_access(1, line, 1, KindRead, b);
+    if (env.mem[slice].line_reads[line] != 1) fail("read hit went to memory");
+    if (b.t_first - b.t_accept >= MemLatency) fail("second read took as long as a miss");
+    env.check_counters(1);
+  endtask
+
+  task d_write_hit();
+    cb_burst   b;
+    bit [41:0] line = 42'h22_0101;
+    int        slice = slice_of_line(line);
+    env.bring_up();
+    env.program_part(2, clusters(1, 1));
+    env.line_access(0, line, 2, KindRead, b);
+    env.line_access(1, line, 2, KindWrite, b, 0);
+    env.line_access(2, line, 2, KindWrite, b, 1);
+    env.line_access(3, line, 2, KindRead, b);
+    if (env.mem[slice].writes_seen != 0) fail("write hit reached memory");
+    if (env.mem[slice].line_reads[line] != 1) fail("write hit refetched the line");
+    env.check_counters(2);
+  endtask
+
+  task d_write_around();
+    cb_burst    b;
+    bit [41:0]  line = 42'h31_7777;
+    int         slice = slice_of_line(line);
+    bit [511:0] in_memory;
+    bit [511:0] expected;
+    env.bring_up();
+    env.program_part(3, clusters(0, 2));
+    env.line_access(0, line, 3, KindWrite, b, 0);
+    if (env.mem[slice].writes_seen != 1) fail("write miss did not write memory once");
+    if (env.mem[slice].line_reads.exists(line)) fail("write miss read memory");
+    cbm_mem_read(longint'(line), in_memory);
+    cbm_line_value(longint'(line), expected);
+    if (in_memory != expected) fail("memory does not hold the write-around data");
+    env.line_access(1, line, 3, KindRead, b);
+    env.line_access(2, line, 3, KindRead, b);
+    env.check_counters(3);
+  endtask
+
+  task d_stash();
+    cb_burst   b;
+    bit [41:0] full_line = 42'h40_1000;
+    bit [41:0] part_line = 42'h40_2001;
+    env.bring_up();
+    env.program_part(4, clusters(2, 1));
+    env.line_access(0, full_line, 4, KindStash, b, 1);
+    if (env.mem[slice_of_line(full_line)].line_reads.exists(full_line)) begin
+      fail("full-line stash read memory");
+    end
+    env.line_access(1, full_line, 4, KindRead, b);
+    if (env.mem[slice_of_line(full_line)].line_reads.exists(full_line)) begin
+      fail("read after a full-line stash missed");
+    end
+    env.line_access(2, part_line, 4, KindStash, b, 0);
+    env.line_access(3, part_line, 4, KindRead, b);
+    if (env.mem[slice_of_line(part_line)].line_reads[part_line] != 1) begin
+      fail("partial stash did not fetch the rest of the line once");
+    end
+    if (env.mem[slice_of_line(full_line)].writes_seen + env.mem[slice_of_line(part_line)].writes_seen
+        != 0) begin
+      fail("stash wrote memory");
+    end
+    env.check_counters(4);
+  endtask
+
+  // Reads and writes to one missing line from every port, every cycle, from
+  // before its fill until after its install
+  task hammer_line(bit [41:0] line, int pid, int cycles, bit with_writes);
+    int lookups = 0;
+    for (int c = 0; c < cycles; c++) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        if (env.up[port].outstanding < 24) begin
+          if (with_writes && port == 3 && c % 7 == 3) begin
+            env.send(env.new_write(port, {line, 6'd0}, pid, 0, 6, BurstIncr, c % 16, 0, 0));
+          end else begin
+            env.send(env.new_read(port, {line, 6'd0}, pid, 0, 6, BurstIncr, c % 16));
+          end
+          lookups++;
+        end
+      end
+      env.tick();
+    end
+    env.wait_idle();
+    if (env.mem[slice_of_line(line)].line_reads[line] != 1) begin
+      fail($sformatf("line fetched %0d times", env.mem[slice_of_line(line)].line_reads[line]));
+    end
+    begin
+      logic [31:0] hits, misses;
+      env.tick(QuiesceCycles);
+      env.read_counter(pid, CntRegHits, hits);
+      env.read_counter(pid, CntRegMisses, misses);
+      if (misses != 1 || hits != 32'(lookups - 1)) begin
+        fail($sformatf("%0d lookups counted as %0d hits and %0d misses", lookups, hits, misses));
+      end
+    end
+  endtask
+
+  task d_merge();
+    env.bring_up();
+    env.program_part(5, clusters(0, 1));
+    hammer_line(42'h55_0003, 5, 40, 1);
+  endtask
+
+  task r5_merge_after_fill();
+    env.bring_up();
+    env.program_part(5, clusters(0, 1));
+    hammer_line(42'h56_0010, 5, 200, 0);
+  endtask
+
+  task d_same_id_split();
+    bit [41:0] cursor = 42'h70_0000;
+    bit [41:0] fast_line = env.line_in_slice(1, cursor);
+    bit [41:0] slow_line = env.line_in_slice(0, cursor);
+    bit [41:0] slow_write = env.line_in_slice(0, cursor);
+    bit [41:0] slow_burst = env.line_in_slice(0, cursor);
+    cb_burst   first, second, write_first, write_second, split, after;
+    env.bring_up();
+    env.program_part(6, clusters(0, 1));
+    env.run(env.new_read(0, {fast_line, 6'd0}, 6));
+
+    // slice 0 stalled at its memory port, slice 1 hits
+    env.mem[0].stall_until = env.now + 400;
+    first = env.new_read(0, {slow_line, 6'd0}, 6, 0, 6, BurstIncr, 9);
+    second = env.new_read(0, {fast_line, 6'd0}, 6, 0, 6, BurstIncr, 9);
+    write_first = env.new_write(1, {slow_write, 6'd0}, 6, 0, 6, BurstIncr, 9);
+    write_second = env.new_write(1, {fast_line, 6'd0}, 6, 0, 6, BurstIncr, 9);
+    env.send(first);
+    env.send(second);
+    env.send(write_first);
+    env.send(write_second);
+    env.wait_idle(5000);
+    if (!(first.t_done < second.t_done)) fail("same-ID reads returned out of order");
+    if (!(write_first.t_done < write_second.t_done)) fail("same-ID writes acknowledged out of order");
+    if (first.t_done - first.t_accept < 300) fail("slow read was not held by the stall");
+
+    // one burst whose lines lie in several slices, then a hit with its ID
+    env.mem[0].stall_until = env.now + 300;
+    split = env.new_read(2, {slow_burst, 6'd0}, 6, 7, 6, BurstIncr, 3);
+    after = env.new_read(2, {fast_line, 6'd0}, 6, 0, 6, BurstIncr, 3);
+    env.send(split);
+    env.send(after);
+    env.wait_idle(5000);
+    if (!(split.t_done < after.t_done)) fail("same-ID burst overtaken");
+  endtask
+
+  task d_no_clusters();
+    cb_burst   b;
+    bit [41:0] line = 42'h0a_0a0a;
+    int        slice = slice_of_line(line);
+    env.bring_up();
+    env.program_part(0, clusters(0, 1));
+    cbm_cnt_owns(7, 0);
+    env.line_access(0, line, 7, KindRead, b);
+    env.line_access(1, line, 7, KindRead, b);
+    env.line_access(2, line, 7, KindWrite, b, 0);
+    env.line_access(3, line, 7, KindStash, b, 1);
+    env.line_access(0, line, 7, KindRead, b);
+    if (env.mem[slice].line_reads[line] != 3) begin
+      fail($sformatf("partition without clusters: %0d memory reads, 3 expected",
+                     env.mem[slice].line_reads[line]));
+    end
+    env.check_counters(7);
+  endtask
+
+  task d_capacity();
+    bit [41:0]   cursor = 42'h100_0000;
+    bit [41:0]   resident[$];
+    bit [41:0]   extra[$];
+    logic [31:0] value;
+    longint      capacity;
+    env.bring_up();
+    env.program_part(8, clusters(3, 1));
+    capacity = env.capacity_lines(8);
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, int'(capacity) / NumSlices, cursor, resident);
+    fill(resident, 8);
+    env.tick(QuiesceCycles);
+    env.read_counter(8, CntRegOcc, value);
+    if (value != 32'(capacity)) fail($sformatf("OCCUPANCY %0d at capacity %0d", value, capacity));
+
+    // dirty half the lines, then push new lines through
+    foreach (resident[i]) begin
+      if (i % 2 == 0) env.send(env.new_write(i % NumPorts, {resident[i], 6'd0}, 8, 0, 6, BurstIncr,
+                                             0, 0, 0));
+      while (env.up[i % NumPorts].outstanding >= 8) env.tick();
+    end
+    env.wait_idle();
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, int'(capacity) / NumSlices / 2, cursor, extra);
+    fill(extra, 8);
+    env.tick(8);
+    // an SAE frees a line, which stays free until the partition's next miss
+    begin
+      logic [31:0] saes;
+      read_global(RegSaeCount, saes);
+      env.read_counter(8, CntRegOcc, value);
+      if (value > 32'(capacity) || longint'(value) + longint'(saes) < capacity) begin
+        fail($sformatf("OCCUPANCY %0d after evictions with %0d SAEs, capacity %0d", value, saes,
+                       capacity));
+      end
+    end
+    begin
+      longint memory_writes = 0;
+      foreach (env.mem[i]) memory_writes += env.mem[i].writes_seen;
+      env.read_counter(8, CntRegWritebacks, value);
+      if (value == 0) fail("no dirty victim was written back");
+      if (value != 32'(memory_writes)) begin
+        fail($sformatf("WRITEBACKS %0d, memory saw %0d writebacks", value, memory_writes));
+      end
+    end
+    env.read_back(resident, 8);
+    env.read_back(extra, 8);
+    env.check_request_counts();
+  endtask
+
+  task d_reset_mid();
+    int        pids[$] = '{1, 2};
+    cb_burst   first_read, first_write;
+    bit [41:0] pool_lines[$];
+    env.bring_up();
+    env.program_part(1, clusters(0, 2));
+    env.program_part(2, clusters(2, 1));
+    env.make_pool(4);
+    foreach (env.pages[i]) begin
+      for (int l = 0; l < 64; l++) pool_lines.push_back(env.pages[i][47:6] + 42'(l));
+    end
+    fork
+      env.random_traffic(1000, 50, pids, 8);
+    join_none
+    env.tick(3000);
+    disable fork;
+
+    // reset under traffic, then the same traffic again
+    env.reset_dut(16);
+    env.bring_up();
+    env.program_part(1, clusters(0, 2));
+    env.program_part(2, clusters(2, 1));
+    env.random_traffic(100, 50, pids, 8);
+    env.read_back(pool_lines, 1);
+
+    // reset again with a read and a write waiting for its first cycle
+    fork
+      env.random_traffic(1000, 50, pids, 8);
+    join_none
+    env.tick(500);
+    disable fork;
+    env.reset_assert();
+    env.tick(4);
+    first_read = env.new_read(0, {pool_lines[0], 6'd0}, 1);
+    first_write = env.new_write(1, {pool_lines[1], 6'd0}, 1);
+    env.send(first_read);
+    env.send(first_write);
+    env.reset_release();
+    env.wait_done(first_read, 200_000);
+    env.wait_done(first_write, 200_000);
+    env.read_back(pool_lines, 1);
+  endtask
+
+  task d_first_cycle();
+    // the tb releases reset only after this task has queued the accesses
+    cb_burst r = env.new_read(0, 48'h0000_0bad_0040, 0);
+    cb_burst w = env.new_write(1, 48'h0000_0bad_0080, 0, 1, 6, BurstIncr, 2, 0, 0);
+    env.send(r);
+    env.send(w);
+    env.wait_done(r, 200_000);
+    env.wait_done(w, 200_000);
+    env.run(env.new_read(2, 48'h0000_0bad_0080, 0, 1));
+  endtask
+
+  task d_regs();
+    logic [31:0] value;
+    bit          slverr;
+    env.wait_init();
+    env.reg_read(RegHwConfig, value);
+    if (value[7:0] != 8'(env.cfg.Clusters) || value[15:8] != 8'(env.cfg.NumMshr) ||
+        value[19:16] != 4'(env.cfg.BaseWays) || value[23:20] != 4'(env.cfg.ReserveWays) ||
+        (1 << value[27:24]) != env.cfg.LinesPerCluster || (1 << value[31:28]) != env.cfg.TagSets) begin
+      fail($sformatf("HW_CONFIG 0x%08h does not match the build", value));
+    end
+    env.reg_read(RegCtrl, value);
+    if (value != {20'd0, 4'(env.cfg.ReserveWays), 8'd0}) fail($sformatf("CTRL reset 0x%08h", value));
+    env.reg_read(part_cfg_addr(3, PartMshr), value);
+    if (value != {9'd0, 7'(env.cfg.NumMshr), 16'd0}) fail($sformatf("PART_CFG.MSHR reset 0x%08h", value));
+    env.reg_read(part_cfg_addr(3, PartWeight), value);
+    if (value != 1) fail($sformatf("PART_CFG.WEIGHT reset 0x%08h", value));
+    env.reg_read(RegRekeyShare, value);
+    if (value != 2) fail($sformatf("REKEY_SHARE reset 0x%08h", value));
+    env.apb_access(0, 12'h018, '0, 4'h0, value, slverr);
+    if (!slverr || value != 0) fail("unmapped read not refused");
+    env.apb_access(1, part_cfg_addr(0, PartWeight), 32'h5, 4'h3, value, slverr);
+    if (!slverr) fail("partial-strobe write not refused");
+    env.reg_write(RegStatus, 32'h0, 1);
+    env.reg_write(RegRekeyShare, 32'd0, 1);
+    env.reg_write(RegRekeyShare, 32'd17, 1);
+    env.reg_write(part_cfg_addr(0, PartMshr), {9'd0, 7'd0, 9'd0, 7'd0}, 1);
+    env.reg_write(part_cfg_addr(0, PartMshr), {9'd0, 7'd4, 9'd0, 7'd5}, 1);
+    env.reg_write(part_cfg_addr(0, PartTokens), {7'd0, 9'd257, 7'd0, 9'd0}, 1);
+    env.reg_write(RegKeyNext, 32'hdead_beef);
+    env.reg_read(RegKeyNext, value);
+    if (value != 0) fail("KEY_NEXT reads back");
+    env.program_part(1, clusters(0, 1));
+    env.reg_write(part_cfg_addr(2, PartClustersLo), 32'h1, 1);
+    env.reg_write(part_cfg_addr(1, PartClustersLo), 32'h0, 1);
+    env.reg_read(part_cfg_addr(1, PartClustersLo), value);
+    if (value != 1) fail($sformatf("CLUSTERS_LO of partition 1 reads 0x%08h", value));
+  endtask
+
+
+  // Stash writes into a partition at capacity evict its own lines only
+  task d_stash_capacity();
+    bit [41:0]   cursor = 42'h180_0000;
+    bit [41:0]   resident[$];
+    bit [41:0]   stashed[$];
+    logic [31:0] value;
+    longint      capacity;
+    env.bring_up();
+    env.program_part(9, clusters(1, 1));
+    env.program_part(10, clusters(2, 1));
+    capacity = env.capacity_lines(9);
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, int'(capacity) / NumSlices, cursor, resident);
+    fill(resident, 9);
+    fill(resident, 10);
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, int'(capacity) / NumSlices / 2, cursor, stashed);
+    foreach (stashed[i]) begin
+      while (env.up[i % NumPorts].outstanding >= 8) env.tick();
+      env.send(env.new_write(i % NumPorts, {stashed[i], 6'd0}, 9, 0, 6, BurstIncr, i % 4, 1, i % 2));
+    end
+    env.wait_idle();
+    env.tick(QuiesceCycles);
+    env.read_counter(9, CntRegOcc, value);
+    if (value != 32'(capacity)) fail($sformatf("OCCUPANCY %0d after stashes at capacity %0d", value, capacity));
+    env.read_counter(10, CntRegOcc, value);
+    if (value != 0) fail($sformatf("partition 10 owns %0d lines, none expected", value));
+    env.read_back(stashed, 9);
+    env.read_back(resident, 10);
+  endtask
+
+  // Memory reads of a regulated partition stay within the token bound, and
+  // an unregulated partition is not held behind it
+  task d_tokens();
+    bit [41:0]   cursor = 42'h1c0_0000;
+    bit [41:0]   other_cursor = 42'h1e0_0000;
+    longint      reads_before[NumSlices];
+    longint      window = 4096;
+    longint      bound;
+    int          rate = 8;
+    logic [31:0] value;
+    cb_burst     probe;
+    env.bring_up();
+    // MSHRs are shared above the minimums, so the probe partition keeps two
+    env.program_part(11, clusters(0, 2), 1, 0, env.cfg.NumMshr / 2, rate, rate);
+    env.program_part(12, clusters(2, 1), 1, 2);
+    background = 1;
+    fork
+      while (background) begin
+        for (int port = 0; port < NumPorts; port++) begin
+          if (env.up[port].outstanding < 8) begin
+            cursor += 42'd1;
+            env.send(env.new_read(port, {cursor, 6'd0}, 11, 0, 6, BurstIncr, port));
+          end
+        end
+        env.tick();
+      end
+    join_none
+    env.tick(1000);
+    foreach (reads_before[i]) reads_before[i] = env.mem[i].reads_seen;
+    env.tick(int'(window));
+    bound = rate * window / 256 + rate + 1;
+    foreach (reads_before[i]) begin
+      longint issued = env.mem[i].reads_seen - reads_before[i];
+      if (issued > bound) begin
+        fail($sformatf("slice %0d issued %0d reads of a partition with RD_TOKENS %0d in %0d cycles, at most %0d allowed",
+                       i, issued, rate, window, bound));
+      end
+    end
+    figure = $sformatf("RD_TOKENS %0d: %0d %0d %0d %0d memory reads per slice in %0d cycles (bound %0d)",
+                       rate, env.mem[0].reads_seen - reads_before[0], env.mem[1].reads_seen - reads_before[1],
+                       env.mem[2].reads_seen - reads_before[2], env.mem[3].reads_seen - reads_before[3],
+                       window, bound);
+
+    // a miss of an unregulated partition goes straight to memory meanwhile
+    probe = env.new_read(0, {env.line_in_slice(1, other_cursor), 6'd0}, 12, 0, 6, BurstIncr, 200);
+    env.run(probe);
+    if (probe.t_done - probe.t_accept > 3 * MemLatency) begin
+      fail($sformatf("unregulated miss took %0d cycles beside a token-starved partition",
+                     probe.t_done - probe.t_accept));
+    end
+    background = 0;
+    env.wait_idle();
+    env.tick(QuiesceCycles);
+    env.read_counter(11, CntRegStallToken, value);
+    if (value == 0) fail("STALL_TOKEN stayed 0 for a partition held by its tokens");
+    env.read_counter(12, CntRegStallToken, value);
+    if (value != 0) fail($sformatf("STALL_TOKEN %0d for a partition with TOKENS 0", value));
+  endtask
+
+  // SAEs forced with no reserve ways: freed lines, cross-partition victims
+  // and their writebacks under random traffic
+  task s1_sae_forced();
+    int          pids[$] = '{0, 1, 2};
+    bit [41:0]   pool_lines[$];
+    logic [31:0] value;
+    env.bring_up();
+    env.reg_write(RegCtrl, 32'h0);
+    env.reg_write(RegIrqEnable, 32'h1);
+    env.program_part(0, clusters(0, 2));
+    env.program_part(1, clusters(2, 1));
+    env.program_part(2, clusters(3, 1));
+    env.make_pool(16);
+    env.stash_pct = 20;
+    env.random_traffic(400, 40, pids, 12);
+    foreach (env.pages[i]) begin
+      for (int l = 0; l < 64; l++) pool_lines.push_back(env.pages[i][47:6] + 42'(l));
+    end
+    env.read_back(pool_lines, 0);
+    read_global(RegSaeCount, value);
+    figure = $sformatf("%0d SAEs with no reserve ways", value);
+    if (value == 0) fail("no SAE occurred with no reserve ways");
+    env.reg_read(RegIrqStatus, value);
+    if (!value[0]) fail("IRQ_STATUS.SAE not set after SAEs");
+    if (env.sys.irq !== 1'b1) fail("irq_o low with IRQ_STATUS.SAE enabled and set");
+  endtask
+
+  // A firmware rekey under traffic changes no outcome and counts four rekeys
+  task d_rekey();
+    int          pids[$] = '{3};
+    bit [41:0]   pool_lines[$];
+    logic [31:0] value;
+    longint      start;
+    env.bring_up();
+    env.program_part(3, clusters(0, 2));
+    env.make_pool(4);
+    fork
+      env.random_traffic(300, 40, pids, 8);
+    join_none
+    env.tick(500);
+    env.write_key(RegKeyNext, 128'h2b7e151628aed2a6abf7158809cf4f3c);
+    env.reg_read(RegStatus, value);
+    if (value[0]) fail($sformatf("STATUS 0x%08h: REKEY_BUSY set before any rekey", value));
+    env.reg_write(RegCtrl, {20'd0, 4'(env.cfg.ReserveWays), 8'h01});
+    start = env.now;
+    do begin
+      env.reg_read(RegStatus, value);
+      if (env.now - start > 2_000_000) begin
+        fail("STATUS.REKEY_BUSY never fell");
+        break;
+      end
+    end while (value[0]);
+    wait fork;
+    foreach (env.pages[i]) begin
+      for (int l = 0; l < 64; l++) pool_lines.push_back(env.pages[i][47:6] + 42'(l));
+    end
+    env.read_back(pool_lines, 3);
+    read_global(RegRekeyCount, value);
+    if (value != 4) fail($sformatf("REKEY_COUNT %0d after one CTRL.REKEY, 4 expected", value));
+  endtask
+
+  // RANDOM
+  task rnd_mixed(int pages, int bursts, int write_pct, bit backpressure, bit errors);
+    int        pids[$] = '{0, 1, 2, 3, 5};
+    bit [41:0] pool_lines[$];
+    env.bring_up();
+    env.program_part(0, clusters(0, 1));
+    env.program_part(1, clusters(1, 1), 2);
+    env.program_part(2, clusters(2, 1), 1, 1, 3);
+    env.program_part(3, clusters(3, env.cfg.Clusters > 4 ? 4 : 1), 3);
+    cbm_cnt_owns(5, 0);
+    env.make_pool(pages);
+    if (backpressure) begin
+      foreach (env.up[i]) begin
+        env.up[i].rready_pct = 40 + 15 * i;
+        env.up[i].bready_pct = 90 - 15 * i;
+        env.up[i].avalid_pct = 70;
+        env.up[i].wvalid_pct = 60;
+      end
+      foreach (env.mem[i]) begin
+        env.mem[i].ar_ready_pct = 50 + 10 * i;
+        env.mem[i].aw_ready_pct = 80 - 10 * i;
+        env.mem[i].w_ready_pct = 60;
+      end
+    end
+    if (errors) begin
+      foreach (env.mem[i]) begin
+        env.mem[i].err_permille = 20;
+        env.mem[i].reorder = 1;
+      end
+    end
+    env.random_traffic(bursts, write_pct, pids, 12);
+    foreach (env.mem[i]) env.mem[i].err_permille = 0;
+    foreach (env.pages[i]) begin
+      for (int l = 0; l < 64; l++) pool_lines.push_back(env.pages[i][47:6] + 42'(l));
+    end
+    env.read_back(pool_lines, 0);
+    if (errors) begin
+      logic [31:0] value;
+      read_global(RegMemErrCount, value);
+      if (value != 32'(env.total_mem_errors())) begin
+        fail($sformatf("MEM_ERR_COUNT %0d, memory sent %0d error responses", value,
+                       env.total_mem_errors()));
+      end
+    end
+    begin
+      logic [31:0] value;
+      read_global(RegSaeCount, value);
+      $display("INFO: %0d SAEs during the run", value);
+      if (env.cfg.TagSets == CbCfgFull.TagSets && value != 0) fail($sformatf("%0d SAEs at full size", value));
+    end
+    env.check_request_counts();
+  endtask
+
+  // MEASUREMENTS
+  task m_hit_latency();
+    bit [41:0] cursor = 42'h200_0000;
+    bit [41:0] list[$];
+    longint    worst = 0;
+    env.bring_up();
+    env.program_part(0, clusters(0, 8));
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, 4, cursor, list);
+    fill(list, 0, 1);
+    foreach (list[i]) begin
+      cb_burst b = env.new_read(i % NumPorts, {list[i], 6'd0}, 0);
+      env.run(b);
+      if (b.t_first - b.t_accept > worst) worst = b.t_first - b.t_accept;
+      env.tick(40);
+    end
+    figure = $sformatf("hit latency %0d cycles from AR acceptance to the first R beat (target 28)",
+                       worst);
+    if (worst > 28) fail($sformatf("hit latency %0d cycles, target 28", worst));
+  endtask
+
+  // All-hit or all-write-hit stream from every port over a resident working set
+  task stream_measure(int ports, bit writes, int window, output real worst_rate, output real rates[NumSlices]);
+    bit [41:0] cursor = 42'h300_0000;
+    bit [41:0] groups[$];
+    longint    baseline[NumSlices];
+    longint    start;
+    bit [41:0] resident[$];
+    // groups of four consecutive lines, all resident
+    for (int g = 0; g < 256; g++) begin
+      groups.push_back(cursor);
+      for (int l = 0; l < 4; l++) resident.push_back(cursor + 42'(l));
+      cursor += 42'd4;
+    end
+    fill(resident, 0, 16);
+    foreach (env.up[i]) begin
+      env.up[i].check_data = 1;
+      env.up[i].rready_pct = 100;
+      env.up[i].bready_pct = 100;
+    end
+    background = 1;
+    fork
+      begin
+        while (background) begin
+          for (int port = 0; port < ports; port++) begin
+            if (env.up[port].outstanding < (writes ? 16 : 12)) begin
+              bit [41:0] group = groups[$urandom_range(groups.size() - 1)];
+              if (writes) env.send(env.new_write(port, {group, 6'd0}, 0, 3, 6, BurstIncr, port, 0, 1));
+              else env.send(env.new_read(port, {group, 6'd0}, 0, 3, 6, BurstIncr, port));
+            end
+          end
+          env.tick();
+        end
+      end
+    join_none
+    env.tick(1000);
+    foreach (baseline[s]) begin
+      baseline[s] = 0;
+      foreach (env.up[p]) baseline[s] += writes ? 0 : env.up[p].slice_beats[s];
+    end
+    if (writes) foreach (env.mem[s]) baseline[s] = count_acked_lines(s);
+    start = env.now;
+    env.tick(window);
+    worst_rate = 1.0;
+    foreach (rates[s]) begin
+      longint after = 0;
+      if (writes) after = count_acked_lines(s);
+      else foreach (env.up[p]) after += env.up[p].slice_beats[s];
+      rates[s] = real'(after - baseline[s]) / real'(env.now - start);
+      if (rates[s] < worst_rate) worst_rate = rates[s];
+    end
+    background = 0;
+    env.wait_idle();
+  endtask
+
+  function longint count_acked_lines(int slice);
+    longint sum = 0;
+    foreach (env.up[p]) sum += env.up[p].slice_lines_acked[slice];
+    return sum;
+  endfunction
+
+  task m_all_hit();
+    real worst, rates[NumSlices];
+    env.bring_up();
+    env.program_part(0, clusters(0, 16));
+    stream_measure(NumPorts, 0, 5000, worst, rates);
+    figure = $sformatf("all-hit four-port stream: %.3f %.3f %.3f %.3f lookups per cycle per slice (target 0.9)",
+                       rates[0], rates[1], rates[2], rates[3]);
+    if (worst < 0.9) fail($sformatf("all-hit stream %.3f lookups per cycle in the slowest slice, target 0.9", worst));
+  endtask
+
+  task r9_port_bandwidth();
+    real worst, rates[NumSlices];
+    real total = 0;
+    env.bring_up();
+    env.program_part(0, clusters(0, 16));
+    stream_measure(1, 0, 5000, worst, rates);
+    foreach (rates[s]) total += rates[s];
+    figure = $sformatf("one port, all hits: %.3f lines per cycle (target 0.9)", total);
+    if (total < 0.9) fail($sformatf("one port returns %.3f lines per cycle, target 0.9", total));
+  endtask
+
+  task r12_write_hit_throughput();
+    real worst, rates[NumSlices];
+    env.bring_up();
+    env.program_part(0, clusters(0, 8));
+    stream_measure(NumPorts, 1, 5000, worst, rates);
+    figure = $sformatf("all-write-hit stream, one 8-cluster partition: %.3f %.3f %.3f %.3f lookups per cycle per slice (target 0.9); port 0: %0d W beats, %0d cycles W refused, %0d cycles W not offered, %0d cycles AW refused, mean AW-to-B %.1f cycles",
+                       rates[0], rates[1], rates[2], rates[3], env.up[0].w_beats,
+                       env.up[0].w_refused, env.up[0].w_unoffered, env.up[0].aw_refused,
+                       real'(env.up[0].write_latency_sum) / real'(env.up[0].writes_done));
+    if (worst < 0.9) fail($sformatf("write-hit stream %.3f lookups per cycle, target 0.9", worst));
+  endtask
+
+  // Four partitions saturate slice 0 from their own ports
+  task weighted_shares(int weights[NumPorts], int pids[NumPorts], int window,
+                       output real shares[NumPorts]);
+    bit [41:0] cursor = 42'h400_0000;
+    bit [41:0] lines[NumPorts][$];
+    bit [41:0] all[$];
+    longint    baseline[NumPorts];
+    longint    total = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (pids[p] != pids[0] || p == 0) begin
+        env.program_part(pids[p], clusters(4 * p, 4), weights[p]);
+      end
+      lines_of_slice(0, 64, cursor, lines[p]);
+      for (int i = 0; i < lines[p].size(); i++) all.push_back(lines[p][i]);
+    end
+    for (int p = 0; p < NumPorts; p++) fill(lines[p], pids[p], 16);
+    background = 1;
+    fork
+      begin
+        while (background) begin
+          for (int p = 0; p < NumPorts; p++) begin
+            if (env.up[p].outstanding < 48) begin
+              env.send(env.new_read(p, {lines[p][$urandom_range(63)], 6'd0}, pids[p], 0, 6,
+                                    BurstIncr, $urandom_range(3)));
+            end
+          end
+          env.tick();
+        end
+      end
+    join_none
+    env.tick(2000);
+    foreach (baseline[p]) baseline[p] = env.up[p].r_beats;
+    env.tick(window);
+    foreach (baseline[p]) begin
+      baseline[p] = env.up[p].r_beats - baseline[p];
+      total += baseline[p];
+    end
+    foreach (shares[p]) shares[p] = real'(baseline[p]) / real'(total);
+    background = 0;
+    env.wait_idle();
+  endtask
+
+  task m_drr_weights();
+    int  weights[NumPorts] = '{8, 4, 2, 2};
+    int  pids[NumPorts] = '{4, 5, 6, 7};
+    real shares[NumPorts];
+    env.bring_up();
+    weighted_shares(weights, pids, 200_000, shares);
+    figure = $sformatf("lookup shares %.4f %.4f %.4f %.4f for weights 8:4:2:2 (targets 0.5 0.25 0.125 0.125, within 3%%)",
+                       shares[0], shares[1], shares[2], shares[3]);
+    foreach (shares[p]) begin
+      real target = real'(weights[p]) / 16.0;
+      if (shares[p] < target * 0.97 || shares[p] > target * 1.03) begin
+        fail($sformatf("partition %0d share %.4f, weight share %.4f", pids[p], shares[p], target));
+      end
+    end
+  endtask
+
+  task s5_enqueue_fair();
+    int  weights[NumPorts] = '{1, 1, 1, 1};
+    int  pids[NumPorts] = '{9, 9, 9, 9};
+    real shares[NumPorts];
+    env.bring_up();
+    weighted_shares(weights, pids, 20_000, shares);
+    figure = $sformatf("four ports into one partition queue: shares %.4f %.4f %.4f %.4f (target 0.25 each, within 3%%)",
+                       shares[0], shares[1], shares[2], shares[3]);
+    foreach (shares[p]) begin
+      if (shares[p] < 0.25 * 0.97 || shares[p] > 0.25 * 1.03) begin
+        fail($sformatf("port %0d share %.4f of one partition queue", p, shares[p]));
+      end
+    end
+  endtask
+
+  // DESIGN-REVIEW CASES
+  task r1_mshr_max();
+    bit [41:0]   cursor = 42'h500_0000;
+    bit [41:0]   list[$];
+    bit [41:0]   shared_line;
+    logic [31:0] stall;
+    env.bring_up();
+    env.program_part(3, clusters(0, 2), 1, 0, 2);
+    lines_of_slice(1, 24, cursor, list);
+    shared_line = env.line_in_slice(1, cursor);
+    foreach (list[i]) env.send(env.new_read(i % NumPorts, {list[i], 6'd0}, 3, 0, 6, BurstIncr, i));
+    for (int i = 0; i < 3 * env.cfg.MshrTargets; i++) begin
+      env.send(env.new_read(i % NumPorts, {shared_line, 6'd0}, 3, 0, 6, BurstIncr, 100 + i));
+    end
+    env.wait_idle(50_000);
+    list.push_back(shared_line);
+    env.read_back(list, 3);
+    env.tick(QuiesceCycles);
+    env.read_counter(3, CntRegStallMshr, stall);
+    if (stall == 0) fail("STALL_MSHR stayed 0 past MSHR_MAX");
+    env.read_counter(3, CntRegStallHazard, stall);
+    if (stall == 0) fail("STALL_HAZARD stayed 0 past a full target list");
+  endtask
+
+  // Writes and reads to a partition at capacity while its misses pick victims
+  task r2_victim_hazard();
+    bit [41:0] cursor = 42'h600_0000;
+    bit [41:0] resident[$];
+    bit [41:0] fresh[$];
+    longint    capacity;
+    env.bring_up();
+    env.program_part(2, clusters(1, 1));
+    capacity = env.capacity_lines(2);
+    lines_of_slice(0, int'(capacity) / NumSlices, cursor, resident);
+    fill(resident, 2);
+    for (int round = 0; round < 40; round++) begin
+      bit [41:0] line = env.line_in_slice(0, cursor);
+      fresh.push_back(line);
+      env.send(env.new_read(0, {line, 6'd0}, 2));
+      for (int delay = 0; delay < 100; delay++) begin
+        for (int port = 1; port < NumPorts; port++) begin
+          if (env.up[port].outstanding < 8) begin
+            bit [41:0] target = resident[$urandom_range(resident.size() - 1)];
+            if (port == 3) env.send(env.new_read(port, {target, 6'd0}, 2));
+            else env.send(env.new_write(port, {target, 6'd0}, 2, 0, 6, BurstIncr, delay % 4, 0,
+                                        $urandom_range(1)));
+          end
+        end
+        env.tick();
+      end
+      env.wait_idle();
+      resident.push_back(line);
+    end
+    env.read_back(resident, 2);
+  endtask
+
+  task r10_poison();
+    fail("needs an uncorrectable error in a data word, which no port of cb_top can inject");
+  endtask
+
+  // Write-backs, write-arounds and refetches of the same lines with memory
+  // write responses reordered across IDs
+  task r11_write_order();
+    int        pids[$] = '{1, 2};
+    bit [41:0] pool_lines[$];
+    env.bring_up();
+    env.program_part(1, clusters(0, 1));
+    cbm_cnt_owns(2, 0);
+    foreach (env.mem[i]) begin
+      env.mem[i].reorder = 1;
+      env.mem[i].latency_jitter = 80;
+    end
+    env.make_pool(6);
+    env.stash_pct = 0;
+    env.random_traffic(600, 60, pids, 12);
+    foreach (env.pages[i]) begin
+      for (int l = 0; l < 64; l++) pool_lines.push_back(env.pages[i][47:6] + 42'(l));
+    end
+    env.read_back(pool_lines, 1);
+    env.check_request_counts();
+  endtask
+
+  // REASSIGN of a cluster holding dirty lines of its owner, under traffic
+  task s2_reassign_under_traffic();
+    bit [41:0]   cursor = 42'h700_0000;
+    bit [41:0]   lines[$];
+    logic [31:0] value;
+    int          pids[$] = '{1};
+    longint      start;
+    env.bring_up();
+    env.program_part(1, clusters(0, 2));
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, 2 * env.cfg.LinesPerCluster, cursor, lines);
+    fill(lines, 1);
+    foreach (lines[i]) begin
+      if (i % 3 == 0) env.send(env.new_write(i % NumPorts, {lines[i], 6'd0}, 1, 0, 6, BurstIncr, 0, 0, 0));
+      while (env.up[i % NumPorts].outstanding >= 8) env.tick();
+    end
+    env.wait_idle();
+    env.pages.delete();
+    env.pages.push_back({lines[0], 6'd0} & ~48'hfff);
+    env.pages.push_back({lines[lines.size() - 1], 6'd0} & ~48'hfff);
+    fork
+      env.random_traffic(200, 50, pids, 6);
+    join_none
+    env.tick(50);
+    // REASSIGN of cluster 1, leaving it without an owner
+    env.reg_write(RegMaintCmd, (32'd1 << 28) | (32'd1 << 16) | 32'd3);
+    env.reg_read(RegDrainLo, value);
+    if (value != 32'h2) fail($sformatf("DRAIN_LO 0x%08h while cluster 1 is reassigned", value));
+    start = env.now;
+    do begin
+      env.reg_read(RegStatus, value);
+      if (env.now - start > 400_000) begin
+        fail("REASSIGN never finished");
+        break;
+      end
+    end while (value[1]);
+    wait fork;
+    env.reg_read(part_cfg_addr(1, PartClustersLo), value);
+    if (value != 32'h1) fail($sformatf("CLUSTERS_LO 0x%08h after REASSIGN of cluster 1", value));
+    env.read_counter(1, CntRegOcc, value);
+    if (value > 32'(env.cfg.LinesPerCluster * NumSlices)) begin
+      fail($sformatf("OCCUPANCY %0d after REASSIGN, at most %0d expected", value,
+                     env.cfg.LinesPerCluster * NumSlices));
+    end
+    env.read_back(lines, 1);
+  endtask
+
+  // One partition's hit and miss outcomes must not change with another's load
+  task s3_run(bit with_neighbour, output bit outcomes[$], output int saes);
+    bit [41:0] cursor = 42'h800_0000;
+    bit [41:0] lines[$];
+    bit [41:0] other[$];
+    logic [31:0] value;
+    outcomes.delete();
+    env.wait_init();
+    env.firmware_keys(128'h0f1e2d3c4b5a69788796a5b4c3d2e1f0, 128'h0123456789abcdeffedcba9876543210);
+    env.program_part(1, clusters(0, 1));
+    env.program_part(2, clusters(1, 2));
+    lines_of_slice(2, env.cfg.LinesPerCluster * 3 / 2, cursor, lines);
+    lines_of_slice(2, env.cfg.LinesPerCluster * 4, cursor, other);
+    background = 1;
+    if (with_neighbour) begin
+      fork
+        while (background) begin
+          for (int port = 1; port < NumPorts; port++) begin
+            if (env.up[port].outstanding < 8) begin
+              env.send(env.new_read(port, {other[$urandom_range(other.size() - 1)], 6'd0}, 2, 0, 6,
+                                    BurstIncr, port));
+            end
+          end
+          env.tick();
+        end
+      join_none
+    end
+    for (int i = 0; i < 160; i++) begin
+      logic [31:0] misses_before, misses_after;
+      env.read_counter(1, CntRegMisses, misses_before);
+      env.run(env.new_read(0, {lines[(i * 7) % lines.size()], 6'd0}, 1));
+      env.tick(4);
+      env.read_counter(1, CntRegMisses, misses_after);
+      outcomes.push_back(misses_after != misses_before);
+    end
+    background = 0;
+    env.wait_idle();
+    read_global(RegSaeCount, value);
+    saes = int'(value);
+  endtask
+
+  task s3_noninterference();
+    bit alone[$], loaded[$];
+    int saes_alone, saes_loaded;
+    int differ = 0;
+    s3_run(0, alone, saes_alone);
+    env.reset_dut(8);
+    s3_run(1, loaded, saes_loaded);
+    foreach (alone[i]) if (alone[i] != loaded[i]) differ++;
+    if (alone.sum() with (int'(item)) == 0 || alone.sum() with (int'(item)) == alone.size()) begin
+      fail("the partition's requests were all hits or all misses, so the comparison shows nothing");
+    end
+    figure = $sformatf("%0d of %0d outcomes differ, SAEs %0d alone and %0d loaded", differ,
+                       alone.size(), saes_alone, saes_loaded);
+    if (saes_alone + saes_loaded != 0) fail("an SAE occurred, so the comparison does not apply");
+    if (differ != 0) fail($sformatf("%0d hit/miss outcomes changed with a neighbour's load", differ));
+  endtask
+
+  // Victim positions within a partition at capacity, learned by probing with
+  // full-line writes: a write hit is acknowledged at once, a miss goes around
+  // the cache to memory and is acknowledged only after the memory latency.
+  // Every slice draws the same stream, so only slice 0 is sampled.
+  task chisq_victims(int trials);
+    bit [41:0]   cursor = 42'h900_0000;
+    bit [41:0]   resident[$];
+    int          per_slice;
+    int          fd;
+    int          latency = 200;
+    logic [31:0] misses;
+    longint      probe_misses = 0;
+    env.bring_up();
+    env.program_part(1, clusters(2, 1));
+    foreach (env.mem[i]) env.mem[i].latency = latency;
+    per_slice = env.cfg.LinesPerCluster;
+    lines_of_slice(0, per_slice, cursor, resident);
+    fill(resident, 1);
+    fd = $fopen(victims_file, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s", victims_file));
+      return;
+    end
+    $fdisplay(fd, "lines %0d", per_slice);
+    for (int t = 0; t < trials; t++) begin
+      cb_burst   probes[$];
+      bit [41:0] fresh = env.line_in_slice(0, cursor);
+      int        victim = -1;
+      int        found = 0;
+      env.run(env.new_read(0, {fresh, 6'd0}, 1));
+      env.wait_idle();
+      for (int i = 0; i < resident.size(); i++) begin
+        cb_burst b = env.new_write(i % NumPorts, {resident[i], 6'd0}, 1, 0, 6, BurstIncr, i % 16, 0, 1);
+        while (env.up[i % NumPorts].outstanding >= 4) env.tick();
+        env.send(b);
+        probes.push_back(b);
+      end
+      env.wait_idle();
+      for (int i = 0; i < probes.size(); i++) begin
+        // a write-around waits for the memory, so it takes at least its latency
+        if (probes[i].t_done - probes[i].t_accept >= latency) begin
+          victim = i;
+          found++;
+          $display("INFO: trial %0d probe %0d line 0x%011h took %0d cycles", t, i, resident[i],
+                   probes[i].t_done - probes[i].t_accept);
+        end
+      end
+      probe_misses += found;
+      if (found != 1) begin
+        logic [31:0] saes;
+        env.reg_read(RegSaeCount, saes);
+        fail($sformatf("trial %0d: %0d resident lines missed, 1 expected (SAE_COUNT %0d)", t, found,
+                       saes));
+        break;
+      end
+      $fdisplay(fd, "0 %0d", victim);
+      resident.delete(victim);
+      resident.push_back(fresh);
+      if (env.log.errors > 0) break;
+    end
+    $fclose(fd);
+    env.tick(QuiesceCycles);
+    env.read_counter(1, CntRegMisses, misses);
+    if (misses != 32'(per_slice + trials + probe_misses)) begin
+      fail($sformatf("MISSES %0d, expected %0d fills, %0d trial misses and %0d probe misses", misses,
+                     per_slice, trials, probe_misses));
+    end
+    figure = $sformatf("%0d victims written to %s", trials, victims_file);
+  endtask
+
+  // DISPATCH
+  task run(string name);
+    case (name)
+      "d_read_miss_hit": d_read_miss_hit();
+      "d_write_hit": d_write_hit();
+      "d_write_around": d_write_around();
+      "d_stash": d_stash();
+      "d_merge": d_merge();
+      "d_same_id_split": d_same_id_split();
+      "d_no_clusters": d_no_clusters();
+      "d_capacity": d_capacity();
+      "d_reset_mid": d_reset_mid();
+      "d_first_cycle": d_first_cycle();
+      "d_regs": d_regs();
+      "d_stash_capacity": d_stash_capacity();
+      "d_rekey": d_rekey();
+      "d_tokens": d_tokens();
+      "s1_sae_forced": s1_sae_forced();
+      "rnd_mixed": rnd_mixed(8, 300, 40, 0, 0);
+      "rnd_backpressure": rnd_mixed(8, 300, 40, 1, 0);
+      "rnd_mem_errors": rnd_mixed(6, 300, 40, 1, 1);
+      "rnd_hot": rnd_mixed(1, 400, 50, 1, 0);
+      "m_hit_latency": m_hit_latency();
+      "m_all_hit": m_all_hit();
+      "m_drr_weights": m_drr_weights();
+      "r1_mshr_max": r1_mshr_max();
+      "r2_victim_hazard": r2_victim_hazard();
+      "r5_merge_after_fill": r5_merge_after_fill();
+      "r9_port_bandwidth": r9_port_bandwidth();
+      "r10_poison": r10_poison();
+      "r11_write_order": r11_write_order();
+      "r12_write_hit_throughput": r12_write_hit_throughput();
+      "s2_reassign_under_traffic": s2_reassign_under_traffic();
+      "s3_noninterference": s3_noninterference();
+      "s5_enqueue_fair": s5_enqueue_fair();
+      "chisq_victims": chisq_victims(480);
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
+endclass
