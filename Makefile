@@ -41,7 +41,7 @@ FULL_LIST ?= dv/tests/full.list dv/tests/top.list
 KNOWN_LIST ?= dv/tests/known_fail.list
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 # Units whose own tests pass, so their mutants run in CI
-CI_MUTANT_UNITS ?=
+CI_MUTANT_UNITS ?= cb_port cb_mem
 RUN_LIST := dv/run_list.sh
 
 include tools/tools.mk

@@ -1,0 +1,75 @@
+# Cutbank-SLC
+
+Cutbank-SLC is a 16 MiB memory-side system-level cache for a many-core processor whose tenants share the
+cache but must not see each other through it. It sits between four 512-bit AXI4 upstream ports and four
+512-bit AXI4 memory ports, in four slices of 4 MiB. Each request carries one of 16 partition IDs. A partition
+owns whole clusters of data lines, its lines are evicted at random from its own clusters, and its queues,
+MSHR quota, random stream and memory bandwidth are its own.
+
+```
+ AXI up0..3 --> cb_port x4 --> cb_xbar: route by slice hash, per-partition queues, DRR issue
+                  ^ reorder buffer             |
+                  |                            v                     one cb_slice per slice
+                  |   +-----------------------------------------------------------------+
+                  |   | cb_cipher --> cb_tag --> cb_mshr (K) --> cb_data (D1..D3)         |
+                  +---| AES-128 x2    2 skews    MSHRs, writeback   data banks, reverse    |
+   responses via      | index, RNG    reserve    buffer, responses  pointers, free bitmaps |
+   cb_xbar return     |               ways       cb_evict           cb_mem ---------------|--> AXI mem0..3
+                      +-----------------------------------------------------------------+
+ APB --> cb_regs: partition configuration, keys, counters, interrupts --> irq
+```
+
+## Features
+
+- Tags in two skews indexed by disjoint fields of one AES-128 encryption of the line address, with reserve
+  ways and load-aware placement; a set-associative eviction (SAE) is counted and interrupts.
+- Data placed anywhere in the partition's own clusters through forward and reverse pointers; a partition at
+  capacity evicts a uniformly random line of its own.
+- All randomness from AES in counter mode, one stream per partition plus a system stream, refilled in a fixed
+  rotation that does not depend on demand.
+- Per-partition queues with deficit round-robin issue, MSHR minimum and maximum, and memory token buckets.
+- SECDED on tags, reverse pointers and data; uncorrectable data returns SLVERR and a partial write into such a
+  word writes the poison pattern.
+
+The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture
+[doc/architecture.rst](doc/architecture.rst), the review findings [doc/design_review.rst](doc/design_review.rst)
+and the protocol models [doc/models.rst](doc/models.rst). The C register header is
+[sw/cb_slc_regs.h](sw/cb_slc_regs.h).
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | SystemVerilog, one module per file; `cb_top.f` lists the whole block |
+| `rtl/common/` | RAM wrappers, SECDED, FIFO, arbiter, reset synchronizer |
+| `dv/` | unit testbenches, the top-level testbench, the C reference model, mutants |
+| `model/` | Murphi protocol models (`make model`) |
+| `doc/` | specification and design notes |
+| `sw/` | register header |
+| `tools/` | every command of the synthesis, simulation and equivalence tools, with their versions |
+
+## Building and testing
+
+The test command is `make ci`, which `.ci/run` calls after installing what it needs. It runs `make lint`,
+`make test`, `make elab` and the mutants of the units whose own tests pass, and ends with a line
+`N passed, N failed`. Single steps: `make lint`, `make test`, `make elab`, `make model`,
+`make mutants UNITS="..."`, and `make sim TB=... FLIST=...` for one testbench. Which tool runs each step is
+in [tools/README.rst](tools/README.rst).
+
+## Measured results
+
+Measured by the top-level tests of `make test` at the full-size configuration, in the second simulator.
+
+| Target | Figure | Test |
+|---|---|---|
+| Hit latency, AR acceptance to first R beat (28 cycles) | 27 cycles | `m_hit_latency` |
+| All-hit four-port stream (0.9 lookups per cycle per slice) | 1.000 | `m_all_hit` |
+| All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
+| Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights` |
+| Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
+
+Lookups during a rekey, SAEs of a full slice, and the 400 MHz clock are not measured; see the known issues.
+
+## Known issues
+
+See [doc/known_issues.rst](doc/known_issues.rst).
