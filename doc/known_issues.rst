@@ -33,6 +33,18 @@ Not built
   Verilator runs of the top level are in the coverage list; the complete
   reduced list has not yet been run in Verilator on the final RTL.
 
+Tests not yet written
+---------------------
+
+- Second review, case 1 (a line freed under an install that claimed it):
+  the rule is built and the pipeline model checks it, but no top-level test
+  reaches the window, which needs a maintenance INVAL or a timed SAE.
+- Second review, cases 4 and 6 (uncorrectable reverse pointer, partial write
+  into an uncorrectable word) and review finding 10: the RAM models have an
+  error-injection task, but the top-level testbench does not use it yet.
+- Review findings 4, 6, 7 and 8 need the rekey walker.
+- The noninterference proof with several requests outstanding.
+
 Targets not measured or not met
 -------------------------------
 
