@@ -137,6 +137,7 @@ module cb_mshr
   logic wb_poison;
   // verilator lint_off UNUSEDSIGNAL
   line_addr_t wb_poison_line;  // low bits go to the error log
+  line_addr_t wb_b_line;
   // verilator lint_on UNUSEDSIGNAL
 
   // K0: CAPTURE, ADDRESS MATCH, WRITE-DATA READ
@@ -892,7 +893,6 @@ module cb_mshr
   // STATISTICS AND ERRORS
   // verilator lint_off UNUSEDSIGNAL
   line_addr_t b_line;  // low bits go to the error log
-  line_addr_t wb_b_line;
   // verilator lint_on UNUSEDSIGNAL
 
   assign b_line = !b_here ? wb_b_line :
