@@ -464,7 +464,8 @@ class cb_tests;
     env.program_part(2, clusters(3, 1));
     env.make_pool(16);
     env.stash_pct = 20;
-    env.random_traffic(400, 40, pids, 12);
+    // Enough installs that two full candidate sets meet whatever the eviction order
+    env.random_traffic(1600, 40, pids, 12);
     foreach (env.pages[i]) begin
       for (int l = 0; l < 64; l++) pool_lines.push_back(env.pages[i][47:6] + 42'(l));
     end
