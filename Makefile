@@ -37,6 +37,9 @@ MACRO_MODELS := dv/models/asap7_macros.f
 # Verilator, whose build of the whole block is too slow for CI; coverage adds them.
 TEST_LIST ?= dv/tests/tests.list dv/tests/top_alt.list
 FULL_LIST ?= dv/tests/full.list dv/tests/top.list
+# Wall-clock limit of one test; the 200,000-cycle share measurement at full size
+# needs about 15 minutes on two loaded cores.
+TEST_TIMEOUT ?= 2400
 # Tests that fail for a known reason, which CI reports without failing
 KNOWN_LIST ?= dv/tests/known_fail.list
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
@@ -65,7 +68,7 @@ lint:
 
 test:
 	@mkdir -p $(OUT) && cat $(TEST_LIST) > $(OUT)/test.list
-	@NEED_PASS_LINE=1 KNOWN_FAILS=$(KNOWN_LIST) $(RUN_LIST) $(OUT)/test.list $(OUT)/test
+	@NEED_PASS_LINE=1 KNOWN_FAILS=$(KNOWN_LIST) CHECK_TIMEOUT=$(TEST_TIMEOUT) $(RUN_LIST) $(OUT)/test.list $(OUT)/test
 
 elab:
 	@mkdir -p $(OUT)
