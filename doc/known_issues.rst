@@ -58,6 +58,12 @@ Targets not measured or not met
   cb_regs 14 ps), and cb_data's ``line_ok_o`` path missed by 244 ps in one
   area-traded run. These were build-folder trials, not sign-off.
 
+- ``make ci`` took about 35 minutes on two cores of a loaded machine
+  (run of ``.ci/run`` on a clean clone), against an aim of ten. The
+  full-size 200,000-cycle share measurement alone takes ten to fifteen
+  minutes in the second simulator, and Verilator's lint of the whole block
+  takes two to three minutes per view.
+
 Mutants that survive
 --------------------
 
