@@ -403,6 +403,7 @@ package cb_pkg;
     wb_id_t      wb;
     cb_tag_loc_t tloc;      // relocation: old tag location
     maint_op_e   mop;
+    logic        no_defer;  // relocation on the last pass: never deferred
   } cb_op_t;
 
   // Commit decision at K
@@ -666,6 +667,45 @@ package cb_pkg;
     logic maint_busy;
     logic [NumParts-1:0][OccW-1:0] occ;
   } cb_slice_status_t;
+
+  // REKEY
+  // Walk-read answer at T3: the old-epoch tags of one set, in way order
+  typedef struct packed {
+    logic                     valid;
+    logic                     skew;
+    set_t                     set;
+    logic [MaxWays-1:0]       ways;  // valid old-epoch entries
+    line_addr_t [MaxWays-1:0] line;
+    line_idx_t [MaxWays-1:0]  fwd;
+  } cb_walk_rsp_t;
+
+  // Relocation outcome, one per relocation op that leaves the pipeline
+  typedef struct packed {
+    logic valid;
+    logic moved;     // new-epoch tag written, old entry invalidated
+    logic deferred;  // both new candidate sets at the deferral level
+    logic dropped;   // old entry changed since its walk-read, or its line declared
+    logic sae;       // both new candidate sets full on the last pass
+  } cb_reloc_rsp_t;
+
+  // Key and epoch control of one slice
+  typedef struct packed {
+    logic busy;         // walking or draining
+    logic rekey_mode;   // lookups probe both epochs, installs go to the new one
+    logic epoch;        // epoch of current-key tags
+    logic next_load;    // pulse: expand next_key into datapath B
+    key_t next_key;
+    logic key_load;     // pulse at the flip: next_key becomes the current key
+    logic rand_slot;    // walker slot that leaves datapath A free for randomness
+  } cb_rekey_ctl_t;
+
+  // MAINTENANCE
+  // Progress of one slice's engine, for MAINT_BUSY and the REASSIGN map change
+  typedef struct packed {
+    logic busy;       // command accepted and not finished in this slice
+    logic wb_idle;    // no maintenance writeback waits for its B
+    logic done;       // pulse: walk finished and its writebacks answered
+  } cb_maint_status_t;
 
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
