@@ -80,8 +80,46 @@ module cb_slice
   // The rekey walker and maintenance engine are not built, so their controls are tied off.
   localparam logic NoRekey = 1'b0;
 
-  assign svc_valid_o = 1'b0;
-  assign svc_op_o    = '0;
+  logic   rekey_svc_valid;
+  cb_op_t rekey_svc_op;
+  logic   maint_svc_valid;
+  cb_op_t maint_svc_op;
+
+  assign rekey_svc_valid = 1'b0;
+  assign rekey_svc_op    = '0;
+  assign maint_svc_valid = 1'b0;
+  assign maint_svc_op    = '0;
+
+  // SERVICE OPS
+  // The walker and maintenance share the reserved slots in turn.
+  localparam int unsigned SvcRekey = 0;
+  localparam int unsigned SvcMaint = 1;
+
+  logic [1:0] svc_req;
+  logic [1:0] svc_gnt;
+  // verilator lint_off UNUSEDSIGNAL
+  // Each engine's take is its grant while the crossbar takes the op.
+  logic [1:0] svc_take;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       svc_idx;
+
+  assign svc_req[SvcRekey] = rekey_svc_valid;
+  assign svc_req[SvcMaint] = maint_svc_valid;
+
+  cb_rr_arb #(
+      .N(2)
+  ) u_svc_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (svc_req),
+      .take_i   (svc_take_i),
+      .gnt_o    (svc_gnt),
+      .gnt_idx_o(svc_idx),
+      .valid_o  (svc_valid_o)
+  );
+
+  assign svc_op_o = (svc_idx == 1'(SvcMaint)) ? maint_svc_op : rekey_svc_op;
+  assign svc_take = svc_gnt & {2{svc_take_i}};
 
   // CIPHER
   cb_cipher #(
