@@ -90,6 +90,48 @@ is what makes a retry cheap (the issue pointer rewinds to the commit pointer).
 Write data stays in the crossbar's slot until commit. The slice reads it by
 slot, with the address at T3 and the data at K.
 
+Queue storage
+~~~~~~~~~~~~~
+
+The entries sit in RAM. Each slice has four queue RAMs, one per port, and a
+request is always written into the RAM of the port it came from. Every RAM has
+one row per queue position of every partition (16 x 24 = 384 rows), so row
+``pid * 24 + position`` of a port's RAM is written only when that port enqueued
+the request at that position. Four RAMs are needed because the slice takes up
+to one request from every port in the same cycle, and a shared write port would
+let one port's enqueue delay another partition's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Shape
+   * - Queue RAM
+     - 4 per slice, 384 rows of 55 bits (kind 2, line 42, tag 6, write slot 5),
+       1R1W through ``cb_ram_1r1w``, so three 128 x 64 register-file tiles each
+   * - Write
+     - One per RAM per cycle, at the enqueue of that port's request
+   * - Read
+     - One per slice per cycle, at the issue grant, from the RAM named by the
+       entry's port
+   * - Port of each entry
+     - 2 bits per queue position in flops (768 per slice)
+
+Only the following stay in flops: per partition the write, issue and commit
+pointers (kept as RAM rows, so no address is computed at issue), the entry
+counts, the blocked bit, the generation and the port of every position, and
+the DRR state. Write slots carry the row of the entry that owns them.
+
+An entry's position is not reused before its request commits, and a row is
+read only while the partition has an unissued entry there. A row is therefore
+never read and written in the same cycle, and the RAMs need no bypass.
+
+Commit frees an entry by moving the commit pointer. A write's slot is released
+in the same cycle by the slot whose recorded row equals the committing
+partition's commit row, in whichever port holds it. No RAM read is needed at
+commit.
+
 Issue
 ~~~~~
 
@@ -100,6 +142,24 @@ installs ahead of its oldest queued request, so its fills are charged to its
 own share. The rekey walker and maintenance take ``REKEY_SHARE`` of every 16
 slots when they have work, and any slot they leave goes back to the
 partitions.
+
+Eligibility comes from the counts and the blocked bit, which are flops, so the
+grant never waits for the RAM. In the grant cycle the granted partition's issue
+row addresses the RAM of the port stored for that position, and the registered
+read data becomes the issue op's queue fields in the next cycle. The RAM's
+output register thus takes the place of the issue register for those fields,
+and the pid, generation and op source are registered beside it. The issue
+stage keeps its single cycle, and the hit latency does not change. The op's
+byte mask is read from the write slot after the RAM, on a path that ends at the
+first cipher register. While the slice holds the issue op, no read is started
+and the RAM output stays as it is.
+
+A retry rewinds the partition's issue pointer to its commit row. The entries
+between commit and write pointers are still in the RAM, so the next grant
+simply reads the commit row again. The generation is bumped at the retry, and
+every op of the partition already granted, including one whose RAM read is in
+flight in the retry cycle, carries the old generation and is dropped at K. An
+issue in the retry cycle does not move the issue pointer.
 
 A partition is skipped while it is blocked after a retry, until the event it
 waits for (a wake from K) is seen. Its installs are never blocked by a retry.
@@ -131,7 +191,7 @@ travels from I to D3, and each unit fills its own fields. A stage with
      - Work
    * - I
      - cb_xbar
-     - DRR issue, queue header read
+     - DRR issue, queue RAM read
    * - C1 to C11
      - cb_cipher
      - AES-128, one round per stage, round keys in registers
@@ -438,6 +498,12 @@ All arrays sit behind the RAM wrappers (``cb_ram_sp``, ``cb_ram_1r1w``), which
 map arrays over 4,096 bits to the PDK's SRAM macros and keep smaller ones in
 flops.
 
+The partition queues were flops before (about 89,000 in the crossbar). With
+the entries in RAM, the crossbar keeps about 1,500 queue flops per slice. At the
+reduced configuration the write-data slots are 4 x 512 bits per port and slice,
+which stays below the RAM threshold, so they remain about 37,000 flops and
+dominate the crossbar's cell count there.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 30 40
@@ -462,6 +528,12 @@ flops.
      - Flops or 1R1W
    * - Reorder buffer (per port)
      - 64 x 512 bits
+     - 1R1W
+   * - Partition queue entries
+     - 4 RAMs (one per port) of 384 x 55 bits
+     - 1R1W, one enqueue per RAM and one issue read per slice per cycle
+   * - Write-data slots (per port)
+     - 16 x 512 bits, masks in flops
      - 1R1W
 
 Isolation
@@ -508,6 +580,8 @@ Budgets
        data read and ECC 2, return and reorder buffer 3: 25 cycles against a
        target of 28. As built, the crossbar takes one more cycle from the
        port handshake to issue and K takes two cycles, for 27.
+       The queue RAM's read register replaces the issue register, so queue
+       storage in RAM adds no cycle.
    * - Issue rate
      - One op per cycle per slice
    * - Lookups per cycle, four-port all-hit random stream
