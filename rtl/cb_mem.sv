@@ -4,8 +4,10 @@ module cb_mem
 #(
     // verilator lint_off UNUSEDPARAM
     // Kept for the common unit interface; the memory master has no sized arrays.
-    parameter cb_cfg_t Cfg = CbCfgFull
+    parameter cb_cfg_t Cfg = CbCfgFull,
     // verilator lint_on UNUSEDPARAM
+    parameter type axi_req_t = cb_mem_req_t,
+    parameter type axi_rsp_t = cb_mem_rsp_t
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -20,8 +22,8 @@ module cb_mem
     input  logic         [NumParts-1:0] wr_wait_i,
     output cb_mem_rret_t                rret_o,
     output cb_mem_bret_t                bret_o,
-    output cb_mem_req_t                 axi_req_o,
-    input  cb_mem_rsp_t                 axi_rsp_i,
+    output axi_req_t                    axi_req_o,
+    input  axi_rsp_t                    axi_rsp_i,
     output logic         [NumParts-1:0] stall_token_o
 );
 

@@ -3,22 +3,24 @@ module cb_port #(
     parameter cb_pkg::cb_cfg_t Cfg = cb_pkg::CbCfgFull,
     // verilator lint_off UNUSEDPARAM
     // Every port is built the same. The number only names the instance.
-    parameter int unsigned PortId = 0
+    parameter int unsigned PortId = 0,
     // verilator lint_on UNUSEDPARAM
+    parameter type axi_req_t = cb_pkg::cb_up_req_t,
+    parameter type axi_rsp_t = cb_pkg::cb_up_rsp_t
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               ready_i,
-    input  cb_pkg::cb_up_req_t axi_req_i,
-    output cb_pkg::cb_up_rsp_t axi_rsp_o,
-    output logic               lreq_valid_o,
-    output cb_pkg::cb_lreq_t   lreq_o,
-    output cb_pkg::line_t      lreq_data_o,
-    input  logic               lreq_ready_i,
-    input  logic               rdrsp_valid_i,
-    input  cb_pkg::cb_rdrsp_t  rdrsp_i,
-    input  logic               wrack_valid_i,
-    input  cb_pkg::cb_wrack_t  wrack_i
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              ready_i,
+    input  axi_req_t          axi_req_i,
+    output axi_rsp_t          axi_rsp_o,
+    output logic              lreq_valid_o,
+    output cb_pkg::cb_lreq_t  lreq_o,
+    output cb_pkg::line_t     lreq_data_o,
+    input  logic              lreq_ready_i,
+    input  logic              rdrsp_valid_i,
+    input  cb_pkg::cb_rdrsp_t rdrsp_i,
+    input  logic              wrack_valid_i,
+    input  cb_pkg::cb_wrack_t wrack_i
 );
 
   import cb_pkg::*;

@@ -2,17 +2,23 @@
 module cb_top
   import cb_pkg::*;
 #(
-    parameter cb_cfg_t Cfg = CbCfgFull
+    parameter cb_cfg_t Cfg = CbCfgFull,
+    parameter type up_req_t = cb_up_req_t,
+    parameter type up_rsp_t = cb_up_rsp_t,
+    parameter type mem_req_t = cb_mem_req_t,
+    parameter type mem_rsp_t = cb_mem_rsp_t,
+    parameter type apb_req_t = cb_apb_req_t,
+    parameter type apb_rsp_t = cb_apb_rsp_t
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  cb_up_req_t  [ NumPorts-1:0] up_req_i,
-    output cb_up_rsp_t  [ NumPorts-1:0] up_rsp_o,
-    output cb_mem_req_t [NumSlices-1:0] mem_req_o,
-    input  cb_mem_rsp_t [NumSlices-1:0] mem_rsp_i,
-    input  cb_apb_req_t                 apb_req_i,
-    output cb_apb_rsp_t                 apb_rsp_o,
-    output logic                        irq_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  up_req_t  [ NumPorts-1:0] up_req_i,
+    output up_rsp_t  [ NumPorts-1:0] up_rsp_o,
+    output mem_req_t [NumSlices-1:0] mem_req_o,
+    input  mem_rsp_t [NumSlices-1:0] mem_rsp_i,
+    input  apb_req_t                 apb_req_i,
+    output apb_rsp_t                 apb_rsp_o,
+    output logic                     irq_o
 );
 
   // RESET
@@ -40,7 +46,9 @@ module cb_top
   end
 
   cb_regs #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
   ) u_regs (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
@@ -66,8 +74,10 @@ module cb_top
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     cb_port #(
-        .Cfg   (Cfg),
-        .PortId(port)
+        .Cfg      (Cfg),
+        .PortId   (port),
+        .axi_req_t(up_req_t),
+        .axi_rsp_t(up_rsp_t)
     ) u_port (
         .clk_i        (clk_i),
         .rst_ni       (rst_n),
@@ -145,7 +155,15 @@ module cb_top
   );
 
   // SLICES
+  // The slices keep the package's memory structs, and the top's own types
+  // are cast to them, so both must have the same layout.
+  cb_mem_req_t [NumSlices-1:0] slice_mem_req;
+  cb_mem_rsp_t [NumSlices-1:0] slice_mem_rsp;
+
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
+    assign mem_req_o[slice]     = mem_req_t'(slice_mem_req[slice]);
+    assign slice_mem_rsp[slice] = cb_mem_rsp_t'(mem_rsp_i[slice]);
+
     cb_slice #(
         .Cfg    (Cfg),
         .SliceId(slice)
@@ -175,8 +193,8 @@ module cb_top
         .maint_i       (maint),
         .evt_o         (slice_evt[slice]),
         .status_o      (status[slice]),
-        .axi_req_o     (mem_req_o[slice]),
-        .axi_rsp_i     (mem_rsp_i[slice])
+        .axi_req_o     (slice_mem_req[slice]),
+        .axi_rsp_i     (slice_mem_rsp[slice])
     );
   end
 
@@ -189,6 +207,13 @@ module cb_top
   end
 
   // ASSERTIONS
+  localparam int unsigned MemReqW = $bits(mem_req_t);
+  localparam int unsigned MemRspW = $bits(mem_rsp_t);
+
+  if (MemReqW != $bits(cb_mem_req_t) || MemRspW != $bits(cb_mem_rsp_t)) begin : g_mem_type_check
+    $error("cb_top: the memory port types must match the slice's memory structs");
+  end
+
   ready_stays_a :
   assert property (@(posedge clk_i) disable iff (!rst_n) ready |=> ready);
 
