@@ -1,0 +1,18 @@
+# CLOCK
+# Times are in picoseconds, the unit of the ASAP7 cell libraries.
+set clock_period 2500
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# PORTS
+# Every bus port of the block is registered on the far side, so a fifth of
+# the period is left for the wire and the neighbour's flop on each side.
+set port_delay [expr {$clock_period / 5}]
+set timed_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+set_input_delay $port_delay -clock clk $timed_inputs
+set_output_delay $port_delay -clock clk [all_outputs]
+
+# EXCEPTIONS
+# The reset input is asserted asynchronously and only its release is
+# synchronized inside the block, so no path from the pin itself is timed.
+set_false_path -from [get_ports rst_ni]
