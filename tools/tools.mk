@@ -130,3 +130,40 @@ coverage-report:
 	    if (value < least) { print "FAIL coverage: " $$1 " " $$2 " is under " least "%"; bad = 1 } } \
 	  END { if (found != 2) { print "FAIL coverage: summary not read"; exit 1 } exit bad }' \
 	  $(OUT)/summary.txt
+
+# SYNTHESIS
+# make synth: the synthesis view of one top at the slow ASAP7 corner, RVT cells, with
+# the worst path into every unit instance. SYNTH_TOP, SYNTH_FLIST and SYNTH_UNITS pick
+# a unit run (e.g. SYNTH_TOP=cb_xbar SYNTH_FLIST=rtl/cb_top.f SYNTH_UNITS=xbar=*).
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+# The cell libraries come first, since the first library sets the time unit (ps).
+ASAP7_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(MACRO_NAMES)))
+# The platform's own list of cells that the layout cannot use.
+ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYNTH_TOP ?= cb_top
+SYNTH_FLIST ?= rtl/cb_top.f
+SYNTH_PARAMS ?=
+SYNTH_SDC ?= syn/cb_top.sdc
+SYNTH_OUT ?= $(OUT)/synth/$(SYNTH_TOP)
+SYNTH_UNITS ?= regs=u_regs.* port0=g_port[0].u_port.* xbar=u_xbar.* \
+  cipher0=g_slice[0].u_slice.u_cipher.* tag0=g_slice[0].u_slice.u_tag.* \
+  mshr0=g_slice[0].u_slice.u_mshr.* data0=g_slice[0].u_slice.u_data.* \
+  evict0=g_slice[0].u_slice.u_evict.* mem0=g_slice[0].u_slice.u_mem.*
+
+.PHONY: synth
+synth:
+	@mkdir -p $(SYNTH_OUT)
+	@for lib in $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS); do \
+	  test -f $$lib || { echo "FAIL synth: library $$lib is missing"; exit 1; }; \
+	done
+	@SYN_TOP=$(SYNTH_TOP) SYN_FLISTS="$(SYNTH_FLIST) $(MACRO_FLIST)" SYN_DEFINES=$(MACRO_DEFINE) \
+	  SYN_PARAMS="$(SYNTH_PARAMS)" SYN_SDC=$(SYNTH_SDC) SYN_OUT=$(SYNTH_OUT) \
+	  SYN_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" SYN_DONT_USE="$(ASAP7_DONT_USE)" \
+	  SYN_UNITS="$(SYNTH_UNITS)" SYN_THREADS=$(JOBS) TMPDIR=/tmp \
+	  $(GATESYN) tools/synth.tcl > $(SYNTH_OUT)/synth.log 2>&1 \
+	  || { tail -20 $(SYNTH_OUT)/synth.log; echo "FAIL synth: $(SYNTH_TOP)"; exit 1; }
+	@tools/synth_summary.sh $(SYNTH_OUT)
