@@ -260,16 +260,42 @@ independently of other partitions' claims. The owner map and the draining
 mask come from ``cb_regs``.
 
 The data line of a miss is chosen when the miss commits at K, in the
-partition's own commit order, from its own random draw:
+partition's own commit order, from its own random draw. The choice is a
+function of the partition's own free lines and of its previous free-line
+claim, and never of how closely its misses follow each other:
 
-- a free line of the partition's usable (owned, not draining) clusters if it
-  has one
-- otherwise a uniform victim over all its usable lines. The draw's 21-bit
-  cluster field is scaled by multiply-shift to an index k (the formula is in
-  the interface specification, Allocation and eviction), a prefix-count tree
-  finds the k-th usable cluster, and 10 line bits select the line. With 21
-  bits each cluster's probability is within 2^-21 of 1/n for n usable
+- If the partition has a free line in its usable (owned, not draining)
+  clusters, it takes the lowest free line of the first usable cluster after
+  the cluster of its previous free-line claim, in ascending cluster order
+  with wrap-around, that holds a free line. Rotating over the clusters
+  spreads a small working set over the banks.
+- Otherwise it takes a uniform victim over all its usable lines. The draw's
+  21-bit cluster field is scaled by multiply-shift to an index k (the formula
+  is in the interface specification, Allocation and eviction), a prefix-count
+  tree finds the k-th usable cluster, and 10 line bits select the line. With
+  21 bits each cluster's probability is within 2^-21 of 1/n for n usable
   clusters.
+
+Each cluster keeps a queue of up to four of its free lines in ascending
+order. A finder appends one line a cycle, the lowest free line that is not
+queued yet, taken from the first two bitmap words that hold a free line.
+Lines leave the free set only through claims of the queue head, so the queue
+always holds the lowest free lines of its cluster. Each partition registers
+two things every cycle from the bitmaps after that cycle's claims: whether it
+has a free line at all, and which cluster the rule above selects. Both
+depend only on the partition's own claims. When the selected cluster's queue
+has no head yet (its finder is a cycle behind after back-to-back claims in
+one cluster), the miss retries at once and asks again. It never falls back to
+another cluster, because that choice would depend on issue timing, which
+other partitions' load changes. A retry changes nothing but the delay.
+
+A line is released by an SAE victim, by maintenance, by a failed fill or by
+a reverse-pointer error. Any release in a cluster flushes that cluster's
+queue, and its finder restarts two cycles later, once the word summary
+includes the released line, so the queue is rebuilt in ascending order. A
+victim drawn in the cycle of a release can land on the released line, which
+the victim then takes. The partition's order alone decides the choice as
+long as no such release touches its clusters.
 
 The line is reserved for the fill at once. The victim's tag is invalidated at
 D3 of the same op, and a dirty victim's data moves into the MSHR's victim
@@ -303,8 +329,8 @@ slice does not allocate there: its misses read through or write around.
 MSHRs, writebacks and memory
 ----------------------------
 
-``cb_mshr`` has 64 MSHRs per slice, each with a line buffer (512 data bits and
-a 64-bit written mask), a victim buffer and up to 4 targets. A line has at
+``cb_mshr`` has 64 MSHRs per slice, each with a line buffer, a victim buffer
+and up to 4 targets. A line has at
 most one MSHR in its miss phase and at most one write to memory in flight. At
 K:
 
@@ -321,10 +347,62 @@ K:
   interface specification (MSHRs and merges), which keeps every partition's
   unused minimum free for it.
 
-An install reads its MSHR's line buffer at D3 rather than at issue, because a
+An install reads its MSHR's line buffer at K1 rather than at issue, because a
 write from an older lookup can still merge into the filled MSHR after the
 install has issued. An MSHR has one memory write in flight at a time on its
 ID, its victim's writeback first.
+
+Line and victim buffers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffers are RAMs behind ``cb_ram_1r1w`` (64 x 512 bits each, eight
+64 x 64 register-file macros). The macros have no write mask, so the line
+buffer is split in two and a fill never merges:
+
+- the fill buffer holds the memory's line and is written whole by the R
+  beat
+- the write buffer holds the bytes that writes and stashes merged, and the
+  64-bit written mask of each MSHR stays in flops (4,096 bits)
+- the victim buffer holds a dirty victim's line, written whole at D3 of the
+  allocating miss and read once by its writeback.
+
+Every reader forms the line as written bytes over fill bytes, by the mask.
+The fill rule of the specification (the fill fills only the unwritten bytes)
+therefore holds without a read-modify-write of the fill, and a fill and a
+merge into the same MSHR can land in the same cycle.
+
+A write into the write buffer is a read-modify-write spread over K1 and D1,
+so the pipeline still takes one op per cycle:
+
+- K1 reads the write buffer at the MSHR that the op merges into or installs
+  from. Only one op is in K1, so this read never competes with another op.
+- D1 forms the new line. For a merge it is the op's bytes over the old line,
+  and for an allocation it is the op's data alone. D1 writes it in the cycle
+  the op leaves D1.
+- The op ahead writes in the cycle that the op behind it reads, and the
+  macro does not define that read. When the two name the same MSHR, D1 takes
+  the old line from the write register of the op ahead instead. An op two
+  ahead has already written, so one forwarding register is enough.
+- A held D1 keeps its read result in a register, because the read port
+  serves other readers in the held cycles.
+
+An install reads both line buffers at K1 and D1 hands the line to
+``cb_data`` in ``wdata``, so the install path keeps its length. A merge
+cannot reach an MSHR after its install has committed, because the install
+clears the MSHR's active bit at K1.
+
+The other readers take the read ports in cycles that K1 does not use, with
+one cycle of latency and a one-entry output register each:
+
+- answers from the line buffer to merged reads, which read both buffers
+- write-arounds and dropped installs with written bytes, which read the
+  write buffer and send the written mask as strobes
+- victim writebacks, which alone read the victim buffer.
+
+The answer and memory-write readers alternate when both wait. A reader is
+not granted an MSHR whose write-buffer line D1 writes in the same cycle, so
+it never reads a line that is a cycle old. An answer from the line buffer
+leaves one cycle later than with flops, and hits are not affected.
 
 The 16-entry writeback buffer takes the writebacks that belong to no miss: SAE
 victims, maintenance and CLEAN. A memory read or write of a line that already
@@ -457,9 +535,12 @@ flops.
    * - Free bitmaps, cluster map
      - Flops
      - Any
-   * - MSHR line and victim buffers
-     - 64 entries
-     - Flops or 1R1W
+   * - MSHR fill, write and victim buffers
+     - 3 x 64 x 512 bits
+     - 1R1W each, no write mask
+   * - MSHR written masks
+     - 64 x 64 bits, flops
+     - Any
    * - Reorder buffer (per port)
      - 64 x 512 bits
      - 1R1W
@@ -475,7 +556,8 @@ Isolation
      - How it is split
    * - Data capacity
      - Clusters owned exclusively, victims only from the partition's own
-       clusters, data line chosen at K in the partition's own order
+       clusters, data line chosen at K from the partition's own free lines,
+       claims and draw
    * - Tag sets
      - Shared. Reserve ways and load-aware placement leave the SAE as the
        only crossing, and it is counted and interrupts
