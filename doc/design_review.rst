@@ -161,3 +161,24 @@ The six cases of the second review and their resolutions follow.
    partial write hit is acknowledged after the check, and a full-line write
    hit is still acknowledged at K. Test: ``r10_poison`` (fails until it uses
    the RAM model's injection task).
+
+Code review of the miss path
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M4
+     - A fill that returned a memory error left its reserved data line
+       neither free nor installed until a victim draw happened to land on
+       it, so the partition lost a line per failed fill.
+     - Medium
+     - The MSHR gives the line back once its miss has passed D3, unless a
+       later miss has taken it, and retires after that.
+     - ``r4_fill_error_capacity``, ``cb_data`` and ``cb_mshr`` unit tests

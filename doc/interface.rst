@@ -463,9 +463,9 @@ merged into the MSHR are acknowledged with that write's B. Otherwise the MSHR
 retires. Reads merged into it have already been answered by the fill, and a
 dirty victim that the miss evicted is still written back first.
 
-A line is freed only by an SAE, by maintenance, or by the error handling of a
-reverse-pointer mismatch. A freed line that a miss has already chosen is not
-freed.
+A line is freed only by an SAE, by maintenance, by a fill that failed, or by
+the error handling of a reverse-pointer mismatch. A freed line that a miss has
+already chosen is not freed.
 
 SAE
 ~~~
@@ -1431,9 +1431,8 @@ meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
      - Every read target gets that response, write targets get SLVERR on B,
        and the line is not installed. A request that meets the failed MSHR
        retries until it retires and then misses. The data line the miss chose
-       stays reserved and empty until a later victim draw of p takes it, so p
-       has one line less until then. Logged as MEM_READ, with
-       ``IRQ_STATUS.MEM_ERR``.
+       is freed, unless a later miss of p has already taken it. Logged as
+       MEM_READ, with ``IRQ_STATUS.MEM_ERR``.
    * - Memory error on a write-around
      - The request's B carries the memory's response. Logged as MEM_WRITE.
    * - Memory error on a writeback

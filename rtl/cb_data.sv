@@ -20,6 +20,8 @@ module cb_data
     input  line_idx_t                       k_inst_line_i,
     input  pid_t                            k_inst_pid_i,
     input  mshr_id_t                        k_inst_mshr_i,
+    input  logic                            fill_fail_i,
+    input  mshr_id_t                        fill_fail_mshr_i,
     output logic                            line_ok_o,
     output cb_tinv_req_t                    tinv_req_o,
     input  cb_tinv_rsp_t                    tinv_rsp_i,
@@ -447,6 +449,8 @@ module cb_data
   logic       k_release;
   logic [1:0] line_busy;
   logic [1:0] line_held;
+  logic       fail_free;
+  line_idx_t  fail_line;
 
   assign k_claim = advance && is_act(k_i, ActAlloc);
   assign k_release = advance && k_i.valid && (k_i.op.kind == OpInstall) &&
@@ -462,6 +466,10 @@ module cb_data
       .claim_line_i  (k_i.aline),
       .release_i     (k_release),
       .release_mshr_i(k_i.op.mshr),
+      .fail_i        (fill_fail_i),
+      .fail_mshr_i   (fill_fail_mshr_i),
+      .fail_free_o   (fail_free),
+      .fail_line_o   (fail_line),
       .held_mshr_i   ({k_i.op.mshr, k_inst_mshr_i}),
       .held_line_i   ({k_i.op.dline, k_inst_line_i}),
       .held_o        (line_held),
@@ -486,7 +494,7 @@ module cb_data
   logic       d1_drop_free_q;
   logic       d2_drop_free_q;
   logic       d3_drop_free_q;
-  logic [1:0] release_line;
+  logic [2:0] release_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -502,6 +510,7 @@ module cb_data
 
   assign release_line[0] = advance && d3_frees && sae_rptr_ok && !line_busy[0];
   assign release_line[1] = advance && d3_drop_free_q && !line_busy[1];
+  assign release_line[2] = fail_free;
 
   cb_data_free #(
       .Cfg(Cfg)
@@ -516,7 +525,7 @@ module cb_data
       .take_i        (advance && evicts(k_i)),
       .take_line_i   (k_i.aline),
       .release_i     (release_line),
-      .release_line_i({d3_q.op.dline, d3_q.sae_dline}),
+      .release_line_i({fail_line, d3_q.op.dline, d3_q.sae_dline}),
       .free_cand_o   (free_cand_o),
       .free_any_o    (free_any_o)
   );

@@ -13,8 +13,8 @@ module cb_data_free
     input  line_idx_t                       claim_line_i,
     input  logic                            take_i,          // a victim alloc leaves K
     input  line_idx_t                       take_line_i,
-    input  logic          [            1:0] release_i,
-    input  line_idx_t     [            1:0] release_line_i,
+    input  logic          [            2:0] release_i,
+    input  line_idx_t     [            2:0] release_line_i,
     output cb_free_cand_t [   NumParts-1:0] free_cand_o,
     output logic          [   NumParts-1:0] free_any_o
 );
@@ -39,8 +39,8 @@ module cb_data_free
   line_t                              claim_offset;
   cluster_t                           take_cluster;
   line_t                              take_offset;
-  cluster_t [         1:0]            release_cluster;
-  line_t    [         1:0]            release_offset;
+  cluster_t [         2:0]            release_cluster;
+  line_t    [         2:0]            release_offset;
 
   assign claim_cluster      = claim_line_i[LineInClusterW+:ClusterW];
   assign claim_offset       = claim_line_i[LineBits-1:0];
@@ -50,10 +50,12 @@ module cb_data_free
   assign release_offset[0]  = release_line_i[0][LineBits-1:0];
   assign release_cluster[1] = release_line_i[1][LineInClusterW+:ClusterW];
   assign release_offset[1]  = release_line_i[1][LineBits-1:0];
+  assign release_cluster[2] = release_line_i[2][LineInClusterW+:ClusterW];
+  assign release_offset[2]  = release_line_i[2][LineBits-1:0];
 
   always_comb begin
     free_d = free_q;
-    for (int unsigned r = 0; r < 2; r++) begin
+    for (int unsigned r = 0; r < 3; r++) begin
       if (release_i[r] && 32'(release_cluster[r]) < Clusters) begin
         free_d[release_cluster[r]][release_offset[r]] = 1'b1;
       end
@@ -275,7 +277,7 @@ module cb_data_free
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       claim_i |-> 32'(claim_cluster) < Clusters && free_q[claim_cluster][claim_offset]);
 
-  for (genvar r = 0; r < 2; r++) begin : g_release_check
+  for (genvar r = 0; r < 3; r++) begin : g_release_check
     released_line_used_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         release_i[r] |-> 32'(release_cluster[r]) < Clusters &&

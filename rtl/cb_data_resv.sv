@@ -11,6 +11,10 @@ module cb_data_resv
     input line_idx_t claim_line_i,
     input logic release_i,  // its install leaves K, installed or dropped
     input mshr_id_t release_mshr_i,
+    input logic fail_i,  // the MSHR's fill failed
+    input mshr_id_t fail_mshr_i,
+    output logic fail_free_o,  // the failed fill still held its line, which is now free
+    output line_idx_t fail_line_o,
     input mshr_id_t [1:0] held_mshr_i,
     input line_idx_t [1:0] held_line_i,
     output logic [1:0] held_o,  // the line is still reserved for that MSHR
@@ -39,15 +43,20 @@ module cb_data_resv
           valid_q[m] <= 1'b0;
         end else if (release_i && release_mshr_i == mshr_id_t'(m)) begin
           valid_q[m] <= 1'b0;
+        end else if (fail_i && fail_mshr_i == mshr_id_t'(m)) begin
+          valid_q[m] <= 1'b0;
         end
       end
     end
   end
 
+  // FAILED FILLS
+  // A line that a later draw took in this cycle stays with that draw.
+  assign fail_line_o = line_q[fail_mshr_i];
+  assign fail_free_o = fail_i && valid_q[fail_mshr_i] &&
+                       !(claim_i && claim_line_i == line_q[fail_mshr_i]);
+
   // LOOKUPS
-  // A fill that ends in a memory error sends no install, so its entry stays
-  // until the MSHR is claimed again or a later draw takes the line. The line
-  // is then neither free nor reserved until a victim draw lands on it.
   for (genvar q = 0; q < 2; q++) begin : g_query
     logic [Entries-1:0] busy_match;
     logic [Entries-1:0] held_match;
@@ -82,6 +91,9 @@ module cb_data_resv
   release_mshr_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       release_i |-> 32'(release_mshr_i) < Entries);
+
+  fail_mshr_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fail_i |-> 32'(fail_mshr_i) < Entries);
 
   no_claim_and_release_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(claim_i && release_i));

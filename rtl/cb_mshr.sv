@@ -31,6 +31,8 @@ module cb_mshr
     input  logic                            decl_hit_i,
     input  logic                            line_ok_i,
     input  cb_victim_t                      victim_i,
+    output logic                            fill_fail_o,      // give back the line of a failed fill
+    output mshr_id_t                        fill_fail_mshr_o,
     input  logic                            rd_pending_i,
     input  logic                            wr_pending_i,
     input  logic                            d_rd_valid_i,
@@ -116,6 +118,7 @@ module cb_mshr
   line_addr_t [Entries-1:0] vic_line_q;
   line_t [Entries-1:0] vic_data_q;
   logic [Entries-1:0] vic_poison_q;
+  logic [Entries-1:0] give_back_q;  // a failed fill still holds its data line
   logic [Entries-1:0][Targets-1:0] tgt_valid_q;
   cb_mshr_target_t [Entries-1:0][Targets-1:0] tgt_q;
   logic [Entries-1:0][Targets-1:0] tgt_due_q;
@@ -643,13 +646,35 @@ module cb_mshr
       .wr_clear_tgt_o(wr_clear_tgt)
   );
 
+  // FAILED FILLS
+  // The line goes back only after the miss's own D3, which a victim
+  // allocation marks by its victim report, so no op in flight still evicts it.
+  logic [Entries-1:0] give_back_ready;
+  logic give_back_any;
+  logic [IdxW-1:0] give_back_idx;
+
+  always_comb begin
+    give_back_any = 1'b0;
+    give_back_idx = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      give_back_ready[i] = give_back_q[i] && vic_q[i] != VicWait;
+      if (give_back_ready[i]) begin
+        give_back_any = 1'b1;
+        give_back_idx = IdxW'(i);
+      end
+    end
+  end
+
+  assign fill_fail_o = give_back_any;
+  assign fill_fail_mshr_o = mshr_id_t'(give_back_idx);
+
   // ENTRY UPDATE
   logic [Entries-1:0] retire;
 
   for (genvar i = 0; i < Entries; i++) begin : gen_retire
     always_comb begin
       retire[i] = valid_q[i] && !(|tgt_due_q[i]) && !wr_need_q[i] && !wr_wait_q[i] &&
-          vic_q[i] == VicNone && !fetch_need_q[i] && !fetch_wait_q[i];
+          vic_q[i] == VicNone && !fetch_need_q[i] && !fetch_wait_q[i] && !give_back_q[i];
       unique case (kind_q[i])
         KindInstall:
         retire[i] = retire[i] && (inst_q[i] == InstDone || (filled_q[i] && resp_q[i] != RespOkay));
@@ -680,6 +705,7 @@ module cb_mshr
       wr_wait_q <= '0;
       tgt_valid_q <= '0;
       tgt_due_q <= '0;
+      give_back_q <= '0;
       for (int i = 0; i < Entries; i++) begin
         inst_q[i] <= InstWait;
         vic_q[i]  <= VicNone;
@@ -697,8 +723,13 @@ module cb_mshr
         end
       end
 
+      if (give_back_any) give_back_q[give_back_idx] <= 1'b0;
+
       // fills
       if (r_here) begin
+        if (mem_rret_i.resp != RespOkay && kind_q[r_idx] == KindInstall) begin
+          give_back_q[r_idx] <= 1'b1;
+        end
         fetch_wait_q[r_idx] <= 1'b0;
         filled_q[r_idx] <= 1'b1;
         for (int t = 0; t < Targets; t++) begin
@@ -951,6 +982,10 @@ module cb_mshr
   take_offered_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take_any |-> inst_offer_o[take_pid].valid);
+
+  give_back_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_here |-> !give_back_q[r_idx]);
 
   allocation_has_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -179,6 +179,8 @@ module cb_slice
   // MSHRS
   cb_alloc_req_t                alloc_req;
   cb_alloc_rsp_t                alloc_rsp;
+  logic                         fill_fail;
+  mshr_id_t                     fill_fail_mshr;
   logic                         decl_hit;
   logic                         line_ok;
   cb_victim_t                   victim;
@@ -236,6 +238,8 @@ module cb_slice
       .decl_hit_i    (decl_hit),
       .line_ok_i     (line_ok),
       .victim_i      (victim),
+      .fill_fail_o   (fill_fail),
+      .fill_fail_mshr_o(fill_fail_mshr),
       .d_rd_valid_i  (d_rd_valid),
       .d_rd_i        (d_rd),
       .d_wr_valid_i  (d_wr_valid),
@@ -304,6 +308,8 @@ module cb_slice
       .k_inst_line_i(t3.op.dline),
       .k_inst_pid_i (t3.op.pid),
       .k_inst_mshr_i(t3.op.mshr),
+      .fill_fail_i  (fill_fail),
+      .fill_fail_mshr_i(fill_fail_mshr),
       .line_ok_o    (line_ok),
       .tinv_req_o   (tinv_req),
       .tinv_rsp_i   (tinv_rsp),

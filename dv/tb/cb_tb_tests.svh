@@ -1007,6 +1007,41 @@ class cb_tests;
     figure = $sformatf("%0d victims written to %s", trials, victims_file);
   endtask
 
+  // Fills that fail give their data lines back, so the partition still holds as
+  // many lines as it owns and none of them is evicted on the way there
+  task r4_fill_error_capacity();
+    bit [41:0]   cursor = 42'h500_0000;
+    bit [41:0]   failed[$];
+    bit [41:0]   resident[$];
+    logic [31:0] value;
+    logic [31:0] misses;
+    longint      capacity;
+    env.bring_up();
+    env.program_part(3, clusters(1, 1));
+    capacity = env.capacity_lines(3);
+    foreach (env.mem[i]) env.mem[i].err_permille = 1000;
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, env.cfg.LinesPerCluster / 2, cursor, failed);
+    fill(failed, 3);
+    foreach (env.mem[i]) env.mem[i].err_permille = 0;
+    if (env.total_mem_errors() != failed.size()) fail("not every fill of the first lines failed");
+
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, int'(capacity) / NumSlices, cursor, resident);
+    fill(resident, 3);
+    env.tick(QuiesceCycles);
+    env.read_counter(3, CntRegOcc, value);
+    if (value != 32'(capacity)) fail($sformatf("OCCUPANCY %0d at capacity %0d", value, capacity));
+    env.read_counter(3, CntRegMisses, misses);
+    env.read_back(resident, 3);
+    env.tick(QuiesceCycles);
+    env.read_counter(3, CntRegMisses, value);
+    if (value != misses) begin
+      fail($sformatf("%0d of %0d lines were evicted before the partition was full", value - misses,
+                     resident.size()));
+    end
+    figure = $sformatf("%0d failed fills, then %0d lines resident of %0d", failed.size(),
+                       resident.size() - int'(value - misses), capacity);
+  endtask
+
   // DISPATCH
   task run(string name);
     case (name)
@@ -1035,6 +1070,7 @@ class cb_tests;
       "r1_mshr_max": r1_mshr_max();
       "r2_victim_hazard": r2_victim_hazard();
       "r5_merge_after_fill": r5_merge_after_fill();
+      "r4_fill_error_capacity": r4_fill_error_capacity();
       "r9_port_bandwidth": r9_port_bandwidth();
       "r10_poison": r10_poison();
       "r11_write_order": r11_write_order();

@@ -29,6 +29,8 @@ module tb_cb_data;
   line_idx_t                       k_inst_line;
   pid_t                            k_inst_pid;
   mshr_id_t                        k_inst_mshr;
+  logic                            fill_fail;
+  mshr_id_t                        fill_fail_mshr;
   logic                            line_ok;
   cb_tinv_req_t                    tinv_req;
   cb_tinv_rsp_t                    tinv_rsp;
@@ -66,6 +68,8 @@ module tb_cb_data;
       .k_inst_line_i(k_inst_line),
       .k_inst_pid_i (k_inst_pid),
       .k_inst_mshr_i(k_inst_mshr),
+      .fill_fail_i  (fill_fail),
+      .fill_fail_mshr_i(fill_fail_mshr),
       .line_ok_o    (line_ok),
       .tinv_req_o   (tinv_req),
       .tinv_rsp_i   (tinv_rsp),
@@ -470,6 +474,8 @@ module tb_cb_data;
     k_inst_line     = '0;
     k_inst_pid      = '0;
     k_inst_mshr     = '0;
+    fill_fail       = 1'b0;
+    fill_fail_mshr  = '0;
     tinv_rsp        = '0;
     last_due        = 0;
     errors_seen     = 0;
@@ -833,6 +839,36 @@ module tb_cb_data;
       lines.delete(line);
       idle(6);
       if (!free_cand[2].valid) fail("no candidate after the drain ended");
+    end
+
+    // A failed fill gives its line back, unless a later draw took the line
+    begin
+      line_idx_t line;
+      alloc_free(4'd2, 6'd4, line);
+      drain();
+      if (dut.u_free.free_q[line[15:10]][line[4:0]]) fail("claimed line still free");
+      @(negedge clk);
+      fill_fail = 1'b1;
+      fill_fail_mshr = 6'd4;
+      @(negedge clk);
+      fill_fail = 1'b0;
+      if (!dut.u_free.free_q[line[15:10]][line[4:0]]) fail("failed fill kept its line");
+      lines.delete(line);
+
+      alloc_free(4'd2, 6'd4, line);
+      drain();
+      alloc_victim(4'd2, 6'd5, line);
+      drain();
+      @(negedge clk);
+      fill_fail = 1'b1;
+      fill_fail_mshr = 6'd4;
+      @(negedge clk);
+      fill_fail = 1'b0;
+      if (dut.u_free.free_q[line[15:10]][line[4:0]]) fail("failed fill freed a line taken from it");
+      install(4'd2, 6'd5, line, line_addr_t'({$urandom(), $urandom()}), loc_of(next_loc), 1'b0,
+              random_line(), 1'b1);
+      next_loc++;
+      drain();
     end
 
     // A victim drawn on a free line that is queued as the candidate

@@ -30,6 +30,8 @@ module tb_cb_data_rand;
   line_idx_t                                 k_inst_line;
   pid_t                                      k_inst_pid;
   mshr_id_t                                  k_inst_mshr;
+  logic                                      fill_fail;
+  mshr_id_t                                  fill_fail_mshr;
   logic                                      line_ok;
   cb_tinv_req_t                              tinv_req;
   cb_tinv_rsp_t                              tinv_rsp;
@@ -51,6 +53,9 @@ module tb_cb_data_rand;
 
   assign hold_back = tb_hold || hold;
 
+  assign fill_fail      = 1'b0;
+  assign fill_fail_mshr = '0;
+
   cb_data #(
       .Cfg(Cfg)
   ) dut (
@@ -70,6 +75,8 @@ module tb_cb_data_rand;
       .k_inst_line_i(k_inst_line),
       .k_inst_pid_i (k_inst_pid),
       .k_inst_mshr_i(k_inst_mshr),
+      .fill_fail_i  (fill_fail),
+      .fill_fail_mshr_i(fill_fail_mshr),
       .line_ok_o    (line_ok),
       .tinv_req_o   (tinv_req),
       .tinv_rsp_i   (tinv_rsp),

@@ -40,6 +40,9 @@ module tb_cb_mshr;
   logic decl_force;
   logic line_ok_force;
   cb_victim_t victim;
+  logic fill_fail;
+  mshr_id_t fill_fail_mshr;
+  int unsigned fill_fails[mshr_id_t];
   logic rd_pending;
   logic wr_pending;
   logic d_rd_valid;
@@ -100,6 +103,8 @@ module tb_cb_mshr;
       .decl_hit_i    (decl_hit),
       .line_ok_i     (line_ok),
       .victim_i      (victim),
+      .fill_fail_o   (fill_fail),
+      .fill_fail_mshr_o(fill_fail_mshr),
       .rd_pending_i  (rd_pending),
       .wr_pending_i  (wr_pending),
       .d_rd_valid_i  (d_rd_valid),
@@ -318,6 +323,14 @@ module tb_cb_mshr;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) part_gen <= '0;
     else if (commit.valid && commit.retry) part_gen[commit.pid] <= part_gen[commit.pid] + 1'b1;
+  end
+
+  // Lines given back by failed fills, by MSHR
+  always @(posedge clk) begin
+    if (rst_n && fill_fail) begin
+      if (!fill_fails.exists(fill_fail_mshr)) fill_fails[fill_fail_mshr] = 0;
+      fill_fails[fill_fail_mshr]++;
+    end
   end
 
   // K RESULTS AND THE D STAGES

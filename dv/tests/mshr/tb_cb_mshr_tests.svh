@@ -334,6 +334,10 @@ task automatic test_fill_error();
   if (mem_errs == errs_before) fail("a fill error is reported");
   repeat (30) @(negedge clk);
   if (k_results.exists(1000 + int'(result.mshr))) fail("a failed fill installed");
+  if (!fill_fails.exists(result.mshr) || fill_fails[result.mshr] != 1) begin
+    fail("a failed fill gives its line back once");
+  end
+  fill_fails.delete();
   error_lines.delete();
   send_read(4'd7, line, r);
   expect_act(r, ActAlloc, result);
