@@ -499,11 +499,14 @@ Tags, reverse pointers and data carry SECDED. A single-bit error is corrected in
 flight and counted. An uncorrectable error is always counted, logged if the log
 is free, and interrupts. An uncorrectable data word or reverse pointer also
 returns SLVERR to the request that meets it. An uncorrectable tag entry cannot
-be tied to a request, because the bits that name its line are what is broken, so
-it simply never matches and counts as a free way, and the next install into its
-set scrubs it. Answering SLVERR to every lookup of the set instead would fail
-unrelated lines, and since those requests install nothing, the set would never
-be scrubbed. A partial write into an uncorrectable word stores the merged word
+be tied to a request, because the bits that name its line are what is broken.
+It never matches, and a lookup that finds its line elsewhere is a hit. A
+lookup that misses beside it is answered SLVERR at K (``ActTagErr``, answered
+from D3 without a bank access) and allocates nothing, because the broken
+entry may hold that line, dirty, and memory's copy would be older data with
+OKAY. Unrelated lines of the two sets are refused too until the entry is
+rewritten. No miss then installs into those sets, so in practice firmware
+clears them with maintenance after the error is logged. A partial write into an uncorrectable word stores the merged word
 with a poison check pattern, so later reads still fail. A writeback of a
 poisoned line is logged with an interrupt, since the memory port cannot carry
 poison.

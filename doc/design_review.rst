@@ -182,3 +182,13 @@ Code review of the miss path
      - The MSHR gives the line back once its miss has passed D3, unless a
        later miss has taken it, and retires after that.
      - ``r4_fill_error_capacity``, ``cb_data`` and ``cb_mshr`` unit tests
+   * - M3
+     - An uncorrectable tag entry was treated as a miss, so a dirty line it
+       held was lost and a later read returned memory's older data with
+       OKAY.
+     - High
+     - A lookup that misses beside an uncorrectable entry in its candidate
+       sets is answered SLVERR and allocates nothing, until the entry is
+       rewritten or invalidated by maintenance.
+     - ``r3_tag_uncorrectable`` (double-bit errors injected into both
+       candidate sets), ``cb_mshr`` and ``cb_data`` unit tests

@@ -711,7 +711,8 @@ read only.
      - Lookups of p that hit or merged into an MSHR
    * - 0x04
      - ``MISSES``
-     - Lookups of p that allocated an MSHR or read through
+     - Lookups of p that allocated an MSHR, read through, or were refused
+       for an uncorrectable tag
    * - 0x08
      - ``OCCUPANCY``
      - Lines resident in p's clusters now (a level, not a count)
@@ -1404,13 +1405,16 @@ meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
    * - Event
      - Outcome
    * - Uncorrectable tag met by a lookup
-     - The entry never matches. The request is served as a hit if its line
-       is in another way, and otherwise as a miss. The entry counts as
-       invalid for placement, so an install into the set may overwrite it,
-       and it is never an SAE victim. Logged as TAG, one per op (skew 0
-       before skew 1, lowest way first). If the entry held a dirty line, a
-       later read of that line returns memory's older data with OKAY, and
-       the log and interrupt are the only report. Its data line stays
+     - The entry never matches. A read, write or stash whose line is in
+       another way of its candidate sets is served as a hit. Otherwise it is
+       answered SLVERR (R beats or B), because the broken entry may hold its
+       line, dirty. It then allocates no MSHR, merges into none, writes no
+       byte and changes no other state, and it counts as a miss. Every lookup
+       of the sets is refused this way until the entry is rewritten by an
+       install or relocation into the set, or invalidated by maintenance of
+       the data line it held. The entry counts as
+       invalid for placement and is never an SAE victim. Logged as TAG, one
+       per op (skew 0 before skew 1, lowest way first). Its data line stays
        allocated until maintenance over its cluster frees it.
    * - Reverse pointer uncorrectable, or not naming the tag that hit
      - The tag is invalidated, the line is dropped (dirty data lost) and the

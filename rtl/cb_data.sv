@@ -143,6 +143,7 @@ module cb_data
   // Decoded D3 op
   logic d3_read_hit;
   logic d3_write_hit;
+  logic d3_tag_err;
   logic d3_install;
   logic d3_evicts;
   logic d3_frees;
@@ -151,6 +152,7 @@ module cb_data
 
   assign d3_read_hit  = is_act(d3_q, ActReadHit);
   assign d3_write_hit = is_act(d3_q, ActWriteHit);
+  assign d3_tag_err   = is_act(d3_q, ActTagErr);
   assign d3_install   = is_act(d3_q, ActInstall);
   assign d3_evicts    = evicts(d3_q);
   assign d3_frees     = frees_sae(d3_q);
@@ -760,19 +762,29 @@ module cb_data
   assign read_bad = !hit_rptr_ok || (|d3_bad_q);
   assign write_bad = !hit_rptr_ok || (|merge_bad);
 
-  assign rd_pending_o = d3_read_hit;
-  assign wr_pending_o = d3_write_hit && !d3_q.ack_at_k;
+  logic tag_err_read;
+  logic tag_err_write;
 
+  assign tag_err_read = d3_tag_err && d3_q.op.kind == OpRead;
+  assign tag_err_write = d3_tag_err && d3_q.op.kind != OpRead;
+  assign rd_pending_o = d3_read_hit || tag_err_read;
+  assign wr_pending_o = (d3_write_hit && !d3_q.ack_at_k) || tag_err_write;
+
+  // A refused read carries zeros, not the data register of an older op
   always_comb begin
-    rd_valid_o = advance && d3_read_hit;
+    rd_valid_o = advance && rd_pending_o;
     rd_o = '{
         port: d3_q.op.port,
         tag: d3_q.op.tag,
-        resp: read_bad ? RespSlvErr : RespOkay,
-        data: d3_data_q
+        resp: (read_bad || tag_err_read) ? RespSlvErr : RespOkay,
+        data: tag_err_read ? '0 : d3_data_q
     };
-    wr_valid_o = advance && d3_write_hit && !d3_q.ack_at_k;
-    wr_o = '{port: d3_q.op.port, tag: d3_q.op.tag, resp: write_bad ? RespSlvErr : RespOkay};
+    wr_valid_o = advance && wr_pending_o;
+    wr_o = '{
+        port: d3_q.op.port,
+        tag: d3_q.op.tag,
+        resp: (write_bad || tag_err_write) ? RespSlvErr : RespOkay
+    };
   end
 
   // OCCUPANCY

@@ -306,6 +306,9 @@ module cb_mshr
         act = ActWriteHit;
         ack_now = full_line;
       end
+    end else if (k1_q.tag_uncorr) begin
+      // The broken entry may hold this line, dirty, so memory's copy is not answered
+      act = ActTagErr;
     end else if (wb_match_now) begin
       act = ActRetry;
       retry_cause = RetryLine;
@@ -933,7 +936,7 @@ module cb_mshr
     hit_o = commit_k1 && is_request && !stale && (act == ActReadHit || act == ActWriteHit ||
                                                  (act == ActMerge && !alloc_new));
     hit_pid_o = op.pid;
-    miss_o = commit_k1 && is_request && !stale && alloc_new;
+    miss_o = commit_k1 && is_request && !stale && (alloc_new || act == ActTagErr);
     miss_pid_o = op.pid;
     wback_o = wr_take && wr_is_victim;
     wback_pid_o = pid_q[wr_idx];

@@ -418,7 +418,8 @@ package cb_pkg;
     ActInstall  = 4'd7,  // D: write line and reverse pointer, free SAE victim
     ActDrop     = 4'd8,  // install without eligible line, or dropped service op
     ActMaint    = 4'd9,  // D: maintenance on a line
-    ActReloc    = 4'd10  // D: rewrite reverse pointer
+    ActReloc    = 4'd10, // D: rewrite reverse pointer
+    ActTagErr   = 4'd11  // D: answer SLVERR for a miss beside an uncorrectable tag
   } k_act_e;
 
   typedef enum logic [2:0] {

@@ -918,6 +918,16 @@ package cb_tb_pkg;
     endfunction
   endclass
 
+  // Uncorrectable tag errors that tests queue and the top module injects
+  typedef struct {
+    int slice;
+    int skew;
+    int set;
+    int way;
+  } cb_tag_error_t;
+
+  cb_tag_error_t tag_errors[$];
+
   `include "cb_tb_env.svh"
   `include "cb_tb_tests.svh"
 

@@ -1042,6 +1042,88 @@ class cb_tests;
                        resident.size() - int'(value - misses), capacity);
   endtask
 
+  // Candidate sets of a line in skews 0 and 1 under the reset index key
+  function void sets_of(bit [41:0] line, output int sets[2]);
+    bit [127:0] cipher;
+    cbm_aes128('0, {86'd0, line}, cipher);
+    for (int skew = 0; skew < 2; skew++) begin
+      sets[skew] = int'(cipher[SetW*skew+:SetW]) % env.cfg.TagSets;
+    end
+  endfunction
+
+  // Sends a read or a full-line write and tells the model that it may be
+  // answered with an error, as for a memory error on the line
+  task send_refusable(cb_burst b, bit [41:0] line);
+    env.send(b);
+    while (b.t_accept == 0) env.tick();
+    cbm_mem_err(longint'(line), b.t_accept);
+    env.wait_done(b);
+  endtask
+
+  // A dirty line whose tag entry becomes uncorrectable must not be read back
+  // from memory as good data. Every way of both its candidate sets is broken,
+  // so its lookups miss beside an uncorrectable entry and are refused, while
+  // a line with other sets still hits.
+  task r3_tag_uncorrectable();
+    bit [41:0]   cursor = 42'h600_0000;
+    bit [41:0]   found[$];
+    bit [41:0]   line;
+    bit [41:0]   other;
+    int          line_sets[2];
+    int          other_sets[2];
+    logic [31:0] uncorr_before;
+    logic [31:0] value;
+    int          refused = 0;
+    cb_burst     b;
+    env.bring_up();
+    env.program_part(5, clusters(0, 1));
+    lines_of_slice(0, 1, cursor, found);
+    line = found[0];
+    sets_of(line, line_sets);
+    do begin
+      found.delete();
+      lines_of_slice(0, 1, cursor, found);
+      other = found[0];
+      sets_of(other, other_sets);
+    end while (other_sets[0] == line_sets[0] || other_sets[1] == line_sets[1]);
+
+    env.run(env.new_read(0, {line, 6'd0}, 5));
+    env.run(env.new_read(1, {other, 6'd0}, 5));
+    env.run(env.new_write(0, {line, 6'd0}, 5));
+    env.wait_idle();
+    read_global(RegEccUncorrCount, uncorr_before);
+
+    for (int skew = 0; skew < 2; skew++) begin
+      for (int way = 0; way < env.cfg.BaseWays + env.cfg.ReserveWays; way++) begin
+        tag_errors.push_back('{slice: 0, skew: skew, set: line_sets[skew], way: way});
+      end
+    end
+    while (tag_errors.size() != 0) env.tick();
+    env.tick(4);
+
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      b = env.new_read(attempt, {line, 6'd0}, 5);
+      send_refusable(b, line);
+      refused += b.any_error;
+      if (!b.any_error) fail($sformatf("read %0d of the line with a broken tag answered OKAY", attempt));
+    end
+    b = env.new_write(2, {line, 6'd0}, 5);
+    send_refusable(b, line);
+    refused += b.any_error;
+    if (!b.any_error) fail("write to the line with a broken tag answered OKAY");
+
+    b = env.new_read(3, {other, 6'd0}, 5);
+    env.run(b);
+    if (b.any_error) fail("a line with other candidate sets was refused");
+    env.wait_idle();
+    read_global(RegEccUncorrCount, value);
+    if (value < uncorr_before + 3) begin
+      fail($sformatf("ECC_UNCORR_COUNT rose by %0d for three refused lookups", value - uncorr_before));
+    end
+    figure = $sformatf("%0d of 3 lookups refused, ECC_UNCORR_COUNT %0d to %0d", refused,
+                       uncorr_before, value);
+  endtask
+
   // DISPATCH
   task run(string name);
     case (name)
@@ -1071,6 +1153,7 @@ class cb_tests;
       "r2_victim_hazard": r2_victim_hazard();
       "r5_merge_after_fill": r5_merge_after_fill();
       "r4_fill_error_capacity": r4_fill_error_capacity();
+      "r3_tag_uncorrectable": r3_tag_uncorrectable();
       "r9_port_bandwidth": r9_port_bandwidth();
       "r10_poison": r10_poison();
       "r11_write_order": r11_write_order();

@@ -48,6 +48,35 @@ module cb_tb_top #(
       .irq_o    (irq)
   );
 
+  // TAG ERROR INJECTION
+  // One queued error a cycle flips two bits of the way RAM's entry through the
+  // RAM model's task, at the clock edge after the negative edge that calls it.
+  localparam int unsigned TagWays = Cfg.BaseWays + Cfg.ReserveWays;
+
+  cb_tag_error_t tag_error;
+  logic          tag_error_valid;
+
+  always @(posedge clk) begin
+    tag_error_valid <= tag_errors.size() != 0;
+    if (tag_errors.size() != 0) tag_error <= tag_errors.pop_front();
+  end
+
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_tag_error_slice
+    for (genvar skew = 0; skew < NumSkews; skew++) begin : g_skew
+      for (genvar bank = 0; bank < Cfg.TagBanks; bank++) begin : g_bank
+        for (genvar way = 0; way < TagWays; way++) begin : g_way
+          always @(negedge clk) begin
+            if (tag_error_valid && tag_error.slice == slice && tag_error.skew == skew &&
+                tag_error.set % Cfg.TagBanks == bank && tag_error.way == way) begin
+              u_dut.g_slice[slice].u_slice.u_tag.g_skew[skew].g_bank[bank].u_bank.g_way[way]
+                  .u_ram.g_model.inject_error(tag_error.set / Cfg.TagBanks, 'b11);
+            end
+          end
+        end
+      end
+    end
+  end
+
   // TEST CONTROL
   cb_env   env;
   cb_tests tests;

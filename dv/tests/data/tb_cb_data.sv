@@ -841,6 +841,23 @@ module tb_cb_data;
       if (!free_cand[2].valid) fail("no candidate after the drain ended");
     end
 
+    // A miss refused for an uncorrectable tag is answered SLVERR, a read with zeros
+    begin
+      cb_pipe_t op;
+      op = '0;
+      op.valid = 1'b1;
+      op.op.kind = OpRead;
+      op.op.pid = 4'd1;
+      op.act = ActTagErr;
+      rd_expect.push_back('{RespSlvErr, '0, 1'b1});
+      issue(op);
+      op.op.kind = OpWrite;
+      op.op.mask = '1;
+      wr_expect.push_back(RespSlvErr);
+      issue(op);
+      drain();
+    end
+
     // A failed fill gives its line back, unless a later draw took the line
     begin
       line_idx_t line;

@@ -378,6 +378,28 @@ task automatic test_no_line();
   settle();
 endtask
 
+// UNCORRECTABLE TAGS
+// A miss beside an uncorrectable entry is refused without allocating, and a
+// hit beside one is served.
+task automatic test_tag_uncorr();
+  int r;
+  k_result_t result;
+  cb_pipe_t op;
+  test_name = "tag_uncorr";
+  $display("TEST %0d %s", cycle, test_name);
+  op = request(OpRead, 4'd9, 42'hd40, '0, 1'b0, r);
+  op.tag_uncorr = 1'b1;
+  send(op);
+  expect_act(r, ActTagErr, result);
+  op = request(OpRead, 4'd9, 42'hd40, '0, 1'b1, r);
+  op.tag_uncorr = 1'b1;
+  hit_data[r] = data_of(7);
+  send(op);
+  expect_act(r, ActReadHit, result);
+  expect_read(r, RespOkay, data_of(7));
+  settle();
+endtask
+
 // HITS
 task automatic test_hits();
   int r;
@@ -647,6 +669,7 @@ task automatic run_tests();
   test_fill_error();
   test_no_line();
   test_hits();
+  test_tag_uncorr();
   test_read_through();
   test_stash();
   test_write_errors();
