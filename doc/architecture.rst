@@ -342,7 +342,10 @@ K:
 - a read that finds an allocating read miss of its line merges as a target,
   and if the fill has arrived it is answered from the line buffer at once
 - a write that finds one merges its bytes into the line buffer (the fill
-  fills only the unwritten bytes) and is acknowledged after the install
+  fills only the unwritten bytes) and is acknowledged after the install,
+  unless a read target of the MSHR is still unanswered, in which case it
+  retries until the MSHR retires. A merged read is therefore answered with
+  the line as of its own commit, whenever its answer leaves.
 - anything else that meets an MSHR or writeback entry of its line retries and
   waits for that entry to retire
 - a read miss allocates a read MSHR, a non-stash write miss allocates a
@@ -380,7 +383,9 @@ A write into the write buffer is a read-modify-write spread over K1 and D1,
 so the pipeline still takes one op per cycle:
 
 - K1 reads the write buffer at the MSHR that the op merges into or installs
-  from. Only one op is in K1, so this read never competes with another op.
+  from, in every cycle that it holds the op, so the read of the cycle in
+  which the op leaves K1 arrives in its first D1 cycle. K1 has the read
+  port first, and only one op is in K1.
 - D1 forms the new line. For a merge it is the op's bytes over the old line,
   and for an allocation it is the op's data alone. D1 writes it in the cycle
   the op leaves D1.
@@ -393,21 +398,37 @@ so the pipeline still takes one op per cycle:
 
 An install reads both line buffers at K1 and D1 hands the line to
 ``cb_data`` in ``wdata``, so the install path keeps its length. A merge
-cannot reach an MSHR after its install has committed, because the install
-clears the MSHR's active bit at K1.
+cannot reach an MSHR after its install has committed. The install clears the
+MSHR's active bit as it leaves K1, and the K1 decision of the op behind it
+masks its K0 address match with the active bits of that cycle, so that op
+does not merge.
+
+Each MSHR has a written bit for its write buffer line. It is cleared when an
+op that writes the line commits at K1 and set by that op's D1 write. The
+victim buffer needs none, because the victim state only turns to sending
+when the victim's data is written.
 
 The other readers take the read ports in cycles that K1 does not use, with
-one cycle of latency and a one-entry output register each:
+one cycle of latency and an output register each. They read only lines whose
+written bit is set. An output register holds its line for one cycle. If the
+line is not taken then (the writeback buffer or another answer has the
+channel, or a return queue is full), it is dropped and read again later, and
+the round-robin pointer moves past that MSHR, so a blocked MSHR never holds
+up another partition's traffic. State changes only when a line is taken. The
+readers are:
 
 - answers from the line buffer to merged reads, which read both buffers
 - write-arounds and dropped installs with written bytes, which read the
   write buffer and send the written mask as strobes
 - victim writebacks, which alone read the victim buffer.
 
-The answer and memory-write readers alternate when both wait. A reader is
-not granted an MSHR whose write-buffer line D1 writes in the same cycle, so
-it never reads a line that is a cycle old. An answer from the line buffer
-leaves one cycle later than with flops, and hits are not affected.
+The answer and memory-write readers alternate when both wait. A memory
+write is requested only while its partition holds tokens. An answer from the
+line buffer leaves one cycle later than with flops, and hits are not
+affected.
+
+The buffers have no check bits, as the flops they replace had none, so a
+soft error in a waiting line is not detected.
 
 The 16-entry writeback buffer takes the writebacks that belong to no miss: SAE
 victims, maintenance and CLEAN. A memory read or write of a line that already

@@ -192,3 +192,77 @@ Code review of the miss path
        rewritten or invalidated by maintenance.
      - ``r3_tag_uncorrectable`` (double-bit errors injected into both
        candidate sets), ``cb_mshr`` and ``cb_data`` unit tests
+
+Review of the miss-path plan
+----------------------------
+
+A reviewer had the requirements and the changed sections of
+*Cutbank-SLC architecture* (MSHR line buffers in RAM, partition-ordered line
+choice) and tried to break them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A read merged after the fill was answered when the answer reader got
+       the port, so a younger write that merged in between was in the answer
+       or not depending on other partitions' traffic.
+     - High
+     - A write that finds an MSHR with an unanswered read target retries
+       until the MSHR retires, so an answer is the line as of the read's
+       commit.
+     - ``cb_mshr`` unit test (write behind an unanswered read),
+       ``r5_merge_after_fill``
+   * - P2
+     - A write directly behind an install was read as merging after the
+       install had read the buffers, so its bytes were lost.
+     - High
+     - None needed in the design, which masks the K0 match with the active
+       bits of the K1 cycle. The text now says so.
+     - ``cb_mshr`` unit test (install followed by a write)
+   * - P3
+     - A write-around's memory write could read the write buffer before the
+       allocating write's D1 had written it, and send the previous
+       occupant's bytes.
+     - High
+     - A written bit per MSHR, cleared at K1 and set by the D1 write, gates
+       every reader other than K1.
+     - ``cb_mshr`` unit test (write-around), ``r11_write_order``
+   * - P4
+     - A line held in a one-entry output register while its partition waited
+       for tokens or a channel blocked every other partition's writebacks.
+     - High
+     - A memory write is requested only with tokens, an output register
+       holds a line for one cycle and drops it if it is not taken, and the
+       round-robin pointer moves past that MSHR.
+     - ``d_tokens``, ``rnd_mem_errors_s4``
+   * - P5
+     - A K1 read issued only when the op entered K1 was lost when a hold kept
+       the op in K1 and another reader took the port.
+     - Medium
+     - K1 reads in every cycle that it holds an op that needs the line, so
+       the last read arrives in the op's first D1 cycle, and a held D1 keeps
+       its result.
+     - ``cb_mshr`` unit test with random holds
+   * - P6
+     - The buffers hold lines without check bits, so a flipped bit in a
+       waiting victim goes to memory unreported.
+     - Low
+     - Not fixed. The flops that the RAMs replace had no check bits either.
+       Listed in the known issues.
+     - None
+   * - P7
+     - A failed fill frees its line at a time set by memory latency, so in a
+       run with memory errors the partition's next miss can take the freed
+       line or draw a victim depending on other partitions' traffic.
+     - Low
+     - Not fixed. Any release point of a failed fill, an install op
+       included, is placed in the partition's order by the fill's arrival,
+       which memory sets. The specification states the exception.
+     - None

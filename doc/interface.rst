@@ -419,7 +419,8 @@ Allocation and eviction
 
 These rules decide which lines are resident. Whether a miss evicts, and which
 data line it evicts, depend only on the partition's own requests and its own
-random stream, as long as no SAE and no maintenance touches its lines. Which
+random stream, as long as no SAE, no maintenance and no failed fill touches
+its lines. Which
 free line a miss takes is not specified and can depend on timing (see
 Residual shared channels). A reference model that follows these rules
 predicts every hit and miss of a partition until it first reaches capacity

@@ -879,18 +879,28 @@ class cb_tests;
     env.read_back(lines, 1);
   endtask
 
-  // One partition's hit and miss outcomes must not change with another's load
-  task s3_run(bit with_neighbour, output bit outcomes[$], output int saes);
-    bit [41:0] cursor = 42'h800_0000;
-    bit [41:0] lines[$];
-    bit [41:0] other[$];
+  // One partition's hit and miss outcomes must not change with another's load.
+  // Partition 1 keeps six requests outstanding in slice 2, past its capacity
+  // there, so free-line claims follow each other closely and victims are
+  // drawn. A request is a miss when it waits for the memory's latency, since
+  // distinct lines in a group never merge. Full-line writes then probe which
+  // lines stay resident, because a write that misses goes around the cache.
+  localparam int S3Latency = 300;
+
+  task s3_run(bit with_neighbour, output bit outcomes[$], output bit resident[$], output int saes);
+    bit [41:0]   cursor = 42'h800_0000;
+    bit [41:0]   lines[$];
+    bit [41:0]   other[$];
     logic [31:0] value;
+    int unsigned draw = 32'd12345;
     outcomes.delete();
+    resident.delete();
     env.wait_init();
     env.firmware_keys(128'h0f1e2d3c4b5a69788796a5b4c3d2e1f0, 128'h0123456789abcdeffedcba9876543210);
-    env.program_part(1, clusters(0, 1));
-    env.program_part(2, clusters(1, 2));
-    lines_of_slice(2, env.cfg.LinesPerCluster * 3 / 2, cursor, lines);
+    env.program_part(1, clusters(0, 2), 1, 4);
+    env.program_part(2, clusters(2, 2));
+    foreach (env.mem[i]) env.mem[i].latency = S3Latency;
+    lines_of_slice(2, env.cfg.LinesPerCluster * 3, cursor, lines);
     lines_of_slice(2, env.cfg.LinesPerCluster * 4, cursor, other);
     background = 1;
     if (with_neighbour) begin
@@ -906,35 +916,63 @@ class cb_tests;
         end
       join_none
     end
-    for (int i = 0; i < 160; i++) begin
-      logic [31:0] misses_before, misses_after;
-      env.read_counter(1, CntRegMisses, misses_before);
-      env.run(env.new_read(0, {lines[(i * 7) % lines.size()], 6'd0}, 1));
-      env.tick(4);
-      env.read_counter(1, CntRegMisses, misses_after);
-      outcomes.push_back(misses_after != misses_before);
+
+    for (int group = 0; group < 40; group++) begin
+      cb_burst sent[$];
+      int      picked[$];
+      while (picked.size() < 6) begin
+        int index;
+        draw  = draw * 32'd1103515245 + 32'd12345;
+        index = int'(draw >> 8) % lines.size();
+        if (!(index inside {picked})) picked.push_back(index);
+      end
+      foreach (picked[i]) begin
+        cb_burst b;
+        if (i == 5) b = env.new_write(0, {lines[picked[i]], 6'd0}, 1, 0, 6, BurstIncr, i);
+        else b = env.new_read(0, {lines[picked[i]], 6'd0}, 1, 0, 6, BurstIncr, i);
+        env.send(b);
+        sent.push_back(b);
+      end
+      foreach (sent[i]) begin
+        env.wait_done(sent[i]);
+        outcomes.push_back(sent[i].t_done - sent[i].t_accept >= S3Latency);
+      end
+    end
+
+    foreach (lines[i]) begin
+      cb_burst b = env.new_write(0, {lines[i], 6'd0}, 1);
+      env.run(b);
+      resident.push_back(b.t_done - b.t_accept < S3Latency);
     end
     background = 0;
     env.wait_idle();
+    env.read_back(lines, 1);
     read_global(RegSaeCount, value);
     saes = int'(value);
   endtask
 
   task s3_noninterference();
     bit alone[$], loaded[$];
+    bit alone_resident[$], loaded_resident[$];
     int saes_alone, saes_loaded;
     int differ = 0;
-    s3_run(0, alone, saes_alone);
+    int resident_differ = 0;
+    s3_run(0, alone, alone_resident, saes_alone);
     env.reset_dut(8);
-    s3_run(1, loaded, saes_loaded);
+    s3_run(1, loaded, loaded_resident, saes_loaded);
     foreach (alone[i]) if (alone[i] != loaded[i]) differ++;
+    foreach (alone_resident[i]) if (alone_resident[i] != loaded_resident[i]) resident_differ++;
     if (alone.sum() with (int'(item)) == 0 || alone.sum() with (int'(item)) == alone.size()) begin
       fail("the partition's requests were all hits or all misses, so the comparison shows nothing");
     end
-    figure = $sformatf("%0d of %0d outcomes differ, SAEs %0d alone and %0d loaded", differ,
-                       alone.size(), saes_alone, saes_loaded);
+    figure = $sformatf("%0d of %0d outcomes and %0d of %0d resident lines differ, SAEs %0d alone and %0d loaded",
+                       differ, alone.size(), resident_differ, alone_resident.size(), saes_alone,
+                       saes_loaded);
     if (saes_alone + saes_loaded != 0) fail("an SAE occurred, so the comparison does not apply");
     if (differ != 0) fail($sformatf("%0d hit/miss outcomes changed with a neighbour's load", differ));
+    if (resident_differ != 0) begin
+      fail($sformatf("%0d lines' residency changed with a neighbour's load", resident_differ));
+    end
   endtask
 
   // Victim positions within a partition at capacity, learned by probing with
