@@ -420,12 +420,9 @@ Allocation and eviction
 These rules decide which lines are resident. Whether a miss evicts, and which
 data line it evicts, depend only on the partition's own requests and its own
 random stream, as long as no SAE, no maintenance and no failed fill touches
-its lines. Which
-free line a miss takes is not specified and can depend on timing (see
-Residual shared channels). A reference model that follows these rules
-predicts every hit and miss of a partition until it first reaches capacity
-in a slice. After that it predicts how many of p's lines each miss evicts
-(one at capacity, none otherwise) but not which address.
+its lines. So does which free line a miss takes. A reference model that
+follows these rules and knows the order of p's commits in a slice predicts
+every hit and miss of p there, and which address each miss evicts.
 
 The partition's usable clusters in a slice are those it owns that are not being
 reassigned. A miss of p that will install (a read miss or a stash miss where p
@@ -434,11 +431,13 @@ order in that slice:
 
 1. It pops one draw of stream p. If p's stream holds no draw, the miss retries
    later, and nothing else changes.
-2. If a data line of p's usable clusters is free, it takes one of them. Which
-   free line is taken is not specified (a verifier checks only that it was
-   free and is p's). A line freed in the previous cycle, by an SAE or
-   maintenance, may not be seen yet, and the miss then draws a victim, which
-   can be that line.
+2. If a data line of p's usable clusters is free, it takes the lowest free
+   line of the first usable cluster, in ascending order after the cluster of
+   p's previous free-line claim in that slice and wrapping around, that holds
+   a free line. After reset the first claim takes the lowest usable cluster
+   with a free line. A line freed in the previous cycle, by an SAE,
+   maintenance or a failed fill, may not be seen yet, and the miss then draws
+   a victim, which can be that line.
 3. Otherwise p is at capacity. With ``n`` usable clusters, ``k = (r * n) >> 21``
    for the draw's cluster field ``r``, and the victim is line ``line`` of the
    k-th usable cluster in ascending order (counting from 0). The victim's line
@@ -1531,10 +1530,5 @@ of its own hit and miss outcomes.
 - The writeback buffer, which is not regulated.
 - The issue slots taken by the rekey walker and maintenance.
 - Lines shared by address between partitions.
-- The free-line choice. Free-line candidates refill at one line per cycle per
-  cluster, so which free line a miss takes can depend on how closely p's own
-  misses follow each other, which other partitions' load can change. Which of
-  p's addresses a later victim draw evicts can therefore change with that
-  load, although whether a miss evicts, and which data line, cannot.
 - Tag sets, through SAEs, which are counted and interrupt.
 - The error log, the interrupt and the global counters.

@@ -81,12 +81,14 @@ module cb_data_free
   end
 
   // CLUSTER FINDERS
-  // Each cluster keeps a queue of up to QueueDepth free lines for its owner.
-  // The finder adds one line a cycle: stage 1 takes the first two words with
-  // a free bit from the summary, stage 2 the first free bit of those words
-  // that is not queued yet. A claim pops the head, so the next line is
-  // offered in the following cycle. A victim taken from a free line (rare)
-  // flushes that cluster's queue, which is simpler than removing one entry.
+  // Each cluster keeps a queue of up to QueueDepth free lines for its owner,
+  // always its lowest free lines in ascending order. The finder adds one line
+  // a cycle: stage 1 takes the first two words with a free bit from the
+  // summary, stage 2 the first free bit of those words that is not queued
+  // yet. A claim pops the head, so the next line is offered in the following
+  // cycle. A release, or a victim taken from a free line, flushes the queue,
+  // and the finder waits one more cycle so that its summary includes the
+  // change, which keeps the order ascending.
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
 
@@ -100,6 +102,7 @@ module cb_data_free
   queue_count_t [Clusters-1:0]                 count_q;
   logic         [Clusters-1:0]                 pop;
   logic         [Clusters-1:0]                 flush;
+  logic         [Clusters-1:0]                 settle_q;  // the summary is a cycle behind a flush
   logic         [Clusters-1:0]                 push;
   line_t        [Clusters-1:0]                 found;
 
@@ -107,6 +110,17 @@ module cb_data_free
     for (int unsigned c = 0; c < Clusters; c++) begin
       pop[c]   = claim_i && (claim_cluster == cluster_t'(c));
       flush[c] = take_i && (take_cluster == cluster_t'(c)) && free_q[c][take_offset];
+      for (int unsigned r = 0; r < 3; r++) begin
+        if (release_i[r] && release_cluster[r] == cluster_t'(c)) flush[c] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else begin
+      settle_q <= flush;
     end
   end
 
@@ -173,7 +187,7 @@ module cb_data_free
       for (int b = WordBits - 1; b >= 0; b--) begin
         if (first_bits[b]) found[c] = line_t'(32'(first_word_q[c]) * WordBits + 32'(b));
       end
-      push[c] = ((|first_bits) || (|second_bits)) && !flush[c] &&
+      push[c] = ((|first_bits) || (|second_bits)) && !flush[c] && !settle_q[c] &&
                 (32'(count_q[c]) < QueueDepth || pop[c]);
     end
   end
@@ -208,9 +222,11 @@ module cb_data_free
 
   // PARTITION CANDIDATES
   // The candidate is the queue head of the next owned, non-draining cluster
-  // after the cluster of the partition's last claim, taken after this
-  // cycle's claim. Rotating over the clusters spreads a small working set
-  // over the banks.
+  // with a free line after the cluster of the partition's last claim, taken
+  // after this cycle's claim. A cluster whose queue has no head yet gives no
+  // candidate, and the miss retries. Falling back to another cluster would
+  // make the choice depend on how closely the misses follow each other.
+  // Rotating over the clusters spreads a small working set over the banks.
   logic          [Clusters-1:0] has_free;
   logic          [Clusters-1:0] head_valid;
   line_t         [Clusters-1:0] head_line;
@@ -235,29 +251,32 @@ module cb_data_free
     if (!rst_ni) begin
       cand_q <= '0;
       any_q  <= '0;
-      last_q <= '0;
+      last_q <= '1;  // the first claim takes the lowest usable cluster
     end else begin
       last_q <= last_d;
       for (int unsigned p = 0; p < NumParts; p++) begin
         logic [Clusters-1:0] mine;
-        logic [Clusters-1:0] ready;
+        logic [Clusters-1:0] usable;
         logic [Clusters-1:0] later;
         logic [Clusters-1:0] pick_from;
+        logic                head_ok;
 
         for (int unsigned c = 0; c < Clusters; c++) begin
-          mine[c]  = owned_i[c] && (owner_i[c] == pid_t'(p)) && !draining_i[c];
-          ready[c] = mine[c] && head_valid[c];
-          later[c] = ready[c] && (cluster_t'(c) > last_d[p]);
+          mine[c]   = owned_i[c] && (owner_i[c] == pid_t'(p)) && !draining_i[c];
+          usable[c] = mine[c] && has_free[c];
+          later[c]  = usable[c] && (cluster_t'(c) > last_d[p]);
         end
-        pick_from = (|later) ? later : ready;
-        any_q[p]        <= |(mine & has_free);
-        cand_q[p].valid <= |ready;
-        cand_q[p].line  <= '0;
+        pick_from = (|later) ? later : usable;
+        head_ok = 1'b0;
+        any_q[p] <= |usable;
+        cand_q[p].line <= '0;
         for (int c = Clusters - 1; c >= 0; c--) begin
           if (pick_from[c]) begin
+            head_ok = head_valid[c];
             cand_q[p].line <= line_idx_t'({cluster_t'(c), LineInClusterW'(head_line[c])});
           end
         end
+        cand_q[p].valid <= head_ok;
       end
     end
   end

@@ -156,6 +156,23 @@ module tb_cb_data;
     return loc;
   endfunction
 
+  // The free line a claim must take: the lowest free line of the first usable
+  // cluster after the cluster of the partition's previous claim, wrapping
+  int unsigned last_claim[NumParts];
+
+  function automatic line_idx_t rule_line(pid_t pid);
+    for (int unsigned step = 1; step <= MaxClusters; step++) begin
+      int unsigned c;
+      c = (last_claim[pid] + step) % MaxClusters;
+      if (c < Cfg.Clusters && part_cfg[pid].clusters[c] && !draining[c]) begin
+        for (int unsigned l = 0; l < Lines; l++) begin
+          if (dut.u_free.free_q[c][l]) return line_idx_t'(c * 1024 + l);
+        end
+      end
+    end
+    return '1;
+  endfunction
+
   function automatic pid_t owner(line_idx_t line);
     for (int p = 0; p < NumParts; p++) begin
       if (part_cfg[p].clusters[line[15:10]]) return pid_t'(p);
@@ -297,6 +314,10 @@ module tb_cb_data;
       if (++wait_cycles > 20) fail("no free candidate");
     end
     line = free_cand[pid].line;
+    if (line != rule_line(pid)) begin
+      fail($sformatf("candidate 0x%04h, the partition's rule gives 0x%04h", line, rule_line(pid)));
+    end
+    last_claim[pid] = line[15:10];
     if (lines.exists(line) && (lines[line].valid)) fail("candidate holds a line");
     if (owner(line) != pid) fail("candidate outside the partition");
     k = '0;
@@ -486,8 +507,9 @@ module tb_cb_data;
     hold_cycles     = 0;
     next_loc        = 1;
     for (int p = 0; p < NumParts; p++) begin
-      model_occ[p] = 0;
-      seen_occ[p]  = 0;
+      model_occ[p]  = 0;
+      seen_occ[p]   = 0;
+      last_claim[p] = MaxClusters - 1;
     end
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -970,6 +992,7 @@ module tb_cb_data;
       tinv_queue.delete();
       tags.delete();
       lines.delete();
+      foreach (last_claim[p]) last_claim[p] = MaxClusters - 1;
       #0.1;
       if (init_done || hold || free_any != '0 || rd_valid || wr_valid || victim.valid ||
           tinv_req.valid) begin
