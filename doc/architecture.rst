@@ -343,9 +343,10 @@ K:
   and if the fill has arrived it is answered from the line buffer at once
 - a write that finds one merges its bytes into the line buffer (the fill
   fills only the unwritten bytes) and is acknowledged after the install,
-  unless a read target of the MSHR is still unanswered, in which case it
-  retries until the MSHR retires. A merged read is therefore answered with
-  the line as of its own commit, whenever its answer leaves.
+  unless an answer to a read target of the MSHR is waiting to leave, in
+  which case it retries until the MSHR retires. An answer is therefore the
+  line as it was when the fill arrived or the read merged, however long it
+  waits for the response channel.
 - anything else that meets an MSHR or writeback entry of its line retries and
   waits for that entry to retire
 - a read miss allocates a read MSHR, a non-stash write miss allocates a

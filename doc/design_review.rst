@@ -192,6 +192,20 @@ Code review of the miss path
        rewritten or invalidated by maintenance.
      - ``r3_tag_uncorrectable`` (double-bit errors injected into both
        candidate sets), ``cb_mshr`` and ``cb_data`` unit tests
+   * - M5
+     - Which free line a miss took depended on how closely the partition's
+       misses followed each other, because a cluster whose queue had run dry
+       was skipped for another, so neighbours' load could change which
+       address a later victim draw evicted.
+     - Medium
+     - The free line is the lowest free line of the next usable cluster with
+       a free line, a miss retries rather than skip a cluster whose queue
+       has no head yet, and a release flushes and rebuilds the cluster's
+       queue in ascending order.
+     - ``cb_data`` unit test (every free claim checked against the rule),
+       ``s3_noninterference`` (six requests outstanding, neighbour idle and
+       saturating, outcomes and residency compared). The latter also passed
+       on the previous design, whose queues did not run dry in that traffic.
 
 Review of the miss-path plan
 ----------------------------
@@ -214,18 +228,18 @@ choice) and tried to break them.
        the port, so a younger write that merged in between was in the answer
        or not depending on other partitions' traffic.
      - High
-     - A write that finds an MSHR with an unanswered read target retries
-       until the MSHR retires, so an answer is the line as of the read's
-       commit.
-     - ``cb_mshr`` unit test (write behind an unanswered read),
-       ``r5_merge_after_fill``
+     - A write that finds an MSHR whose answer to a read is waiting to leave
+       retries until the MSHR retires, so an answer is the line as it was
+       when the fill arrived or the read merged.
+     - ``cb_mshr`` unit test ``answer_first``, ``r5_merge_after_fill``
    * - P2
      - A write directly behind an install was read as merging after the
        install had read the buffers, so its bytes were lost.
      - High
      - None needed in the design, which masks the K0 match with the active
        bits of the K1 cycle. The text now says so.
-     - ``cb_mshr`` unit test (install followed by a write)
+     - No directed test. The masking is the one the flop design had, and the
+       ``cb_mshr`` random test covers it only by chance.
    * - P3
      - A write-around's memory write could read the write buffer before the
        allocating write's D1 had written it, and send the previous
@@ -233,7 +247,8 @@ choice) and tried to break them.
      - High
      - A written bit per MSHR, cleared at K1 and set by the D1 write, gates
        every reader other than K1.
-     - ``cb_mshr`` unit test (write-around), ``r11_write_order``
+     - ``cb_mshr`` unit tests ``write_around`` and ``random`` (memory
+       contents checked), ``r11_write_order``
    * - P4
      - A line held in a one-entry output register while its partition waited
        for tokens or a channel blocked every other partition's writebacks.
@@ -249,7 +264,8 @@ choice) and tried to break them.
      - K1 reads in every cycle that it holds an op that needs the line, so
        the last read arrives in the op's first D1 cycle, and a held D1 keeps
        its result.
-     - ``cb_mshr`` unit test with random holds
+     - ``cb_mshr`` unit test ``random``, which now holds the pipeline at
+       random
    * - P6
      - The buffers hold lines without check bits, so a flipped bit in a
        waiting victim goes to memory unreported.

@@ -120,26 +120,25 @@ survivor (cb_port, cb_mem) run their mutants in CI.
 Known weaknesses
 ----------------
 
-- An uncorrectable tag entry never matches and the lookup is handled as a
-  miss. If that entry held a dirty line, a later read returns memory's older
-  data with OKAY. The error is logged and interrupts, but the read itself is
-  not marked.
-- A fill that returns a memory error is not installed, and the line it had
-  reserved stays out of use until a later victim draw of the same partition
-  takes it, so the partition's capacity is one line short meanwhile.
-- Which free line a miss takes is not specified, and the free-line queues
-  are refilled at one line per cycle per cluster. The choice therefore
-  depends on how closely a partition's own misses follow each other, which
-  other partitions' load can change through the shared issue pipeline. The
-  noninterference test passes at the sizes it runs, but the property is not
-  proved.
+- A lookup that misses beside an uncorrectable tag entry is refused with
+  SLVERR until the entry is rewritten. No miss installs into those two sets
+  meanwhile, and the maintenance that would invalidate the entry is not
+  built, so in this build the refusals last until reset.
+- A failed fill frees its reserved line when its MSHR has seen the fill,
+  which memory timing places among the partition's own misses. In a run with
+  memory errors the next miss can therefore take that line or draw a victim
+  depending on other partitions' traffic.
+- The free-line rule makes the line choice a function of the partition's
+  own order, and ``s3_noninterference`` compares outcomes and residency with
+  a neighbour idle and saturating, but the property is not proved.
+- The MSHR fill, write and victim buffers have no check bits, so a soft error
+  in a waiting line reaches the requester or memory unreported.
 - The stream counters are 32 bits, so a partition stream repeats after
   2^32 blocks (about 10.7 s at 400 MHz of continuous refill); firmware must
   load a new RAND_KEY before then.
 - The tag unit fetches system draws ahead; a RAND_KEY load does not flush
   them, so up to four SAE choices after a load use draws of the old key.
-- The MSHR line buffers and victim buffers are flops (about 70 kbit per
-  slice), and so are the partition queues. The crossbar alone is far past the
+- The partition queues are flops. The crossbar alone is far past the
   40,000-cell limit of ``make pnr`` even at the reduced configuration.
 - The slice reports at most one error per cycle to the error log; a second
   error in the same cycle is counted but not logged.

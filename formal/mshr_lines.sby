@@ -7,7 +7,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang --allow-use-before-declare cb_pkg.sv cb_fifo.sv cb_rr_arb.sv cb_mshr_part.sv cb_mshr_rsp.sv cb_mshr_wb.sv cb_mshr.sv mshr_lines.sv --top mshr_lines
+read_slang --allow-use-before-declare cb_pkg.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_mshr_buf.sv cb_mshr_part.sv cb_mshr_rsp.sv cb_mshr_wb.sv cb_mshr.sv mshr_lines.sv --top mshr_lines
 prep -top mshr_lines
 async2sync
 
@@ -15,6 +15,8 @@ async2sync
 rtl/cb_pkg.sv
 rtl/cb_fifo.sv
 rtl/cb_rr_arb.sv
+rtl/cb_ram_1r1w.sv
+rtl/cb_mshr_buf.sv
 rtl/cb_mshr_part.sv
 rtl/cb_mshr_rsp.sv
 rtl/cb_mshr_wb.sv

@@ -30,7 +30,7 @@ module cb_data
     output cb_slc_rdrsp_t                   rd_o,
     output logic                            wr_valid_o,
     output cb_slc_wrack_t                   wr_o,
-    output logic                            rd_pending_o,   // D3 will respond when it advances
+    output logic                            rd_pending_o,      // D3 will respond when it advances
     output logic                            wr_pending_o,
     output cb_occ_evt_t                     occ_o,
     output logic                            hold_o,
@@ -447,12 +447,12 @@ module cb_data
   end
 
   // RESERVED LINES
-  logic       k_claim;
-  logic       k_release;
-  logic [1:0] line_busy;
-  logic [1:0] line_held;
-  logic       fail_free;
-  line_idx_t  fail_line;
+  logic            k_claim;
+  logic            k_release;
+  logic      [1:0] line_busy;
+  logic      [1:0] line_held;
+  logic            fail_free;
+  line_idx_t       fail_line;
 
   assign k_claim = advance && is_act(k_i, ActAlloc);
   assign k_release = advance && k_i.valid && (k_i.op.kind == OpInstall) &&
@@ -759,16 +759,16 @@ module cb_data
   logic read_bad;
   logic write_bad;
 
-  assign read_bad = !hit_rptr_ok || (|d3_bad_q);
+  assign read_bad  = !hit_rptr_ok || (|d3_bad_q);
   assign write_bad = !hit_rptr_ok || (|merge_bad);
 
   logic tag_err_read;
   logic tag_err_write;
 
-  assign tag_err_read = d3_tag_err && d3_q.op.kind == OpRead;
+  assign tag_err_read  = d3_tag_err && d3_q.op.kind == OpRead;
   assign tag_err_write = d3_tag_err && d3_q.op.kind != OpRead;
-  assign rd_pending_o = d3_read_hit || tag_err_read;
-  assign wr_pending_o = (d3_write_hit && !d3_q.ack_at_k) || tag_err_write;
+  assign rd_pending_o  = d3_read_hit || tag_err_read;
+  assign wr_pending_o  = (d3_write_hit && !d3_q.ack_at_k) || tag_err_write;
 
   // A refused read carries zeros, not the data register of an older op
   always_comb begin

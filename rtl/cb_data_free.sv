@@ -267,7 +267,7 @@ module cb_data_free
           later[c]  = usable[c] && (cluster_t'(c) > last_d[p]);
         end
         pick_from = (|later) ? later : usable;
-        head_ok = 1'b0;
+        head_ok   = 1'b0;
         any_q[p] <= |usable;
         cand_q[p].line <= '0;
         for (int c = Clusters - 1; c >= 0; c--) begin

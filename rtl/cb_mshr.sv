@@ -31,7 +31,7 @@ module cb_mshr
     input  logic                            decl_hit_i,
     input  logic                            line_ok_i,
     input  cb_victim_t                      victim_i,
-    output logic                            fill_fail_o,      // give back the line of a failed fill
+    output logic                            fill_fail_o,
     output mshr_id_t                        fill_fail_mshr_o,
     input  logic                            rd_pending_i,
     input  logic                            wr_pending_i,
@@ -108,7 +108,6 @@ module cb_mshr
   logic [Entries-1:0][1:0] resp_q;  // answer code of read targets
   inst_e [Entries-1:0] inst_q;
   strb_t [Entries-1:0] mask_q;
-  line_t [Entries-1:0] data_q;
   line_idx_t [Entries-1:0] dline_q;
   logic [Entries-1:0] tie_q;
   logic [Entries-1:0] wr_need_q;
@@ -116,7 +115,6 @@ module cb_mshr
   logic [Entries-1:0][1:0] wr_resp_q;  // answer code of write targets
   vic_e [Entries-1:0] vic_q;
   line_addr_t [Entries-1:0] vic_line_q;
-  line_t [Entries-1:0] vic_data_q;
   logic [Entries-1:0] vic_poison_q;
   logic [Entries-1:0] give_back_q;  // a failed fill still holds its data line
   logic [Entries-1:0][Targets-1:0] tgt_valid_q;
@@ -242,6 +240,19 @@ module cb_mshr
                              k_o.aline == k1_q.hit_line);
   end
 
+  // A write does not merge while a read's answer waits to leave, so every
+  // answer is the line as it was when the fill arrived or the read merged.
+  logic [Entries-1:0] read_open;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      read_open[i] = 1'b0;
+      for (int t = 0; t < Targets; t++) begin
+        if (tgt_due_q[i][t] && !tgt_q[i][t].write) read_open[i] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     free_entry_any = 1'b0;
     free_idx = '0;
@@ -322,6 +333,7 @@ module cb_mshr
       end
     end else if (any_fill_match) begin
       if (kind_q[match_idx] != KindInstall || taken_q[match_idx] ||
+          (op.kind != OpRead && read_open[match_idx]) ||
           (resp_q[match_idx] != RespOkay && filled_q[match_idx]) ||
           (k_o.valid && k_o.act == ActAlloc && k_o.aline == dline_q[match_idx] &&
            k_o.kmshr != mshr_id_t'(match_idx))) begin
@@ -389,6 +401,18 @@ module cb_mshr
   logic k_valid_q;
   k_act_e k_act_q;
   cb_pipe_t k_payload_q;
+  line_t d1_line;  // an install's line, read from the buffers at K1
+  logic k1_wbuf_read;
+  logic k1_write;
+  logic [IdxW-1:0] k1_buf_idx;
+  logic [Entries-1:0] line_busy;
+  logic ans_req;
+  logic [IdxW-1:0] ans_idx;
+  logic ans_gnt;
+  logic [IdxW-1:0] ans_stage_idx;
+  line_t ans_line;
+  logic mw_gnt;
+  line_t mw_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -409,7 +433,7 @@ module cb_mshr
       k_payload_q.aline <= alloc_rsp_i.line;
       k_payload_q.avictim <= alloc_rsp_i.victim;
       k_payload_q.ack_at_k <= ack_now;
-      k_payload_q.wdata <= (op.kind == OpInstall) ? data_q[inst_idx] : wdata;
+      k_payload_q.wdata <= wdata;
       k_payload_q.op.dirty <= (op.kind == OpInstall) ? (|mask_q[inst_idx]) : op.dirty;
     end
   end
@@ -418,6 +442,7 @@ module cb_mshr
     k_o = k_payload_q;
     k_o.valid = k_valid_q;
     k_o.act = k_act_q;
+    if (k_payload_q.op.kind == OpInstall) k_o.wdata = d1_line;
   end
 
   // K0 -> K1 REGISTERS
@@ -540,6 +565,10 @@ module cb_mshr
   // MEMORY WRITES
   // An entry sends its victim first and any write of its own line after the
   // victim's B, so one write per entry is in flight and B needs no sorting.
+  // A granted entry reads its line and offers it for exactly one cycle. If
+  // the line is not taken, it is read again later, and the round-robin
+  // pointer has already moved past the entry, so a partition waiting for
+  // tokens or behind the writeback buffer holds up nobody else.
   logic [Entries-1:0] wr_req;
   // verilator lint_off UNUSEDSIGNAL
   logic [Entries-1:0] wr_gnt;  // the index is used
@@ -548,11 +577,14 @@ module cb_mshr
   logic wr_any;
   logic wr_take;
   logic wr_is_victim;
+  logic wr_offer_q;
+  logic wr_offer_victim_q;
+  logic [IdxW-1:0] wr_offer_idx_q;
 
   for (genvar i = 0; i < Entries; i++) begin : gen_wr_req
     assign wr_req[i] = (vic_q[i] == VicSend ||
-                        (wr_need_q[i] && vic_q[i] == VicNone && !wr_wait_q[i])) &&
-        wr_token_ok_i[pid_q[i]];
+                        (wr_need_q[i] && vic_q[i] == VicNone && !wr_wait_q[i] && !line_busy[i])) &&
+        wr_token_ok_i[pid_q[i]] && !(wr_offer_q && wr_offer_idx_q == IdxW'(i));
   end
 
   cb_rr_arb #(
@@ -561,7 +593,7 @@ module cb_mshr
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (wr_req),
-      .take_i   (wr_take),
+      .take_i   (mw_gnt),
       .gnt_o    (wr_gnt),
       .gnt_idx_o(wr_idx),
       .valid_o  (wr_any)
@@ -569,19 +601,34 @@ module cb_mshr
 
   assign wr_is_victim = vic_q[wr_idx] == VicSend;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_offer_q <= 1'b0;
+    end else begin
+      wr_offer_q <= mw_gnt;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mw_gnt) begin
+      wr_offer_idx_q    <= wr_idx;
+      wr_offer_victim_q <= wr_is_victim;
+    end
+  end
+
   // The writeback buffer is unregulated and goes first
   always_comb begin
     mem_wr_o = '0;
     if (wb_wr_valid) begin
       mem_wr_o = wb_wr;
-    end else if (wr_any) begin
+    end else if (wr_offer_q) begin
       mem_wr_o.valid = 1'b1;
-      mem_wr_o.id = MemIdW'(wr_idx);
-      mem_wr_o.line = wr_is_victim ? vic_line_q[wr_idx] : line_q[wr_idx];
-      mem_wr_o.pid = pid_q[wr_idx];
+      mem_wr_o.id = MemIdW'(wr_offer_idx_q);
+      mem_wr_o.line = wr_offer_victim_q ? vic_line_q[wr_offer_idx_q] : line_q[wr_offer_idx_q];
+      mem_wr_o.pid = pid_q[wr_offer_idx_q];
       mem_wr_o.regulated = 1'b1;
-      mem_wr_o.data = wr_is_victim ? vic_data_q[wr_idx] : data_q[wr_idx];
-      mem_wr_o.strb = wr_is_victim ? '1 : mask_q[wr_idx];
+      mem_wr_o.data = mw_line;
+      mem_wr_o.strb = wr_offer_victim_q ? '1 : mask_q[wr_offer_idx_q];
     end
     wr_wait_o = '0;
     for (int i = 0; i < Entries; i++) begin
@@ -589,7 +636,7 @@ module cb_mshr
     end
   end
   assign wb_wr_take = wb_wr_valid && mem_wr_ready_i;
-  assign wr_take = !wb_wr_valid && wr_any && mem_wr_ready_i;
+  assign wr_take = !wb_wr_valid && wr_offer_q && mem_wr_ready_i;
 
   // MEMORY RETURNS
   logic r_here;
@@ -599,8 +646,50 @@ module cb_mshr
 
   assign r_here = mem_rret_i.valid && (mem_rret_i.id < MemIdW'(Entries));
   assign b_here = mem_bret_i.valid && (mem_bret_i.id < MemIdW'(Entries));
-  assign r_idx  = IdxW'(mem_rret_i.id);
-  assign b_idx  = IdxW'(mem_bret_i.id);
+  assign r_idx = IdxW'(mem_rret_i.id);
+  assign b_idx = IdxW'(mem_bret_i.id);
+
+  // LINE BUFFERS
+  assign k1_wbuf_read = k1_valid && (op.kind == OpInstall ||
+                                     (is_request && op.kind != OpRead && any_fill_match));
+  assign k1_write = k1_valid && ((act == ActMerge && merge_write) ||
+                                 (alloc_new && op.kind != OpRead));
+  assign k1_buf_idx = (op.kind == OpInstall) ? inst_idx : match_idx;
+
+  cb_mshr_buf #(
+      .Cfg(Cfg)
+  ) u_buf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .advance_i     (advance),
+      .k1_wbuf_read_i(k1_wbuf_read),
+      .k1_fill_read_i(k1_valid && op.kind == OpInstall),
+      .k1_idx_i      (k1_buf_idx),
+      .k1_write_i    (k1_write),
+      .k1_merge_i    (!alloc_new),
+      .k1_write_idx_i(alloc_new ? new_idx : match_idx),
+      .k1_mask_i     (op.mask),
+      .k1_inst_mask_i(mask_q[inst_idx]),
+      .d1_wdata_i    (k_payload_q.wdata),
+      .d1_line_o     (d1_line),
+      .busy_o        (line_busy),
+      .fill_we_i     (r_here),
+      .fill_idx_i    (r_idx),
+      .fill_data_i   (mem_rret_i.data),
+      .victim_we_i   (victim_i.valid && victim_i.kind == VictimMiss),
+      .victim_idx_i  (IdxW'(victim_i.mshr)),
+      .victim_data_i (victim_i.data),
+      .ans_req_i     (ans_req),
+      .ans_idx_i     (ans_idx),
+      .ans_gnt_o     (ans_gnt),
+      .ans_mask_i    (mask_q[ans_stage_idx]),
+      .ans_line_o    (ans_line),
+      .mw_req_i      (wr_any),
+      .mw_victim_i   (wr_is_victim),
+      .mw_idx_i      (wr_idx),
+      .mw_gnt_o      (mw_gnt),
+      .mw_line_o     (mw_line)
+  );
 
   // RESPONSES
   logic ack_push;
@@ -618,35 +707,40 @@ module cb_mshr
   cb_mshr_rsp #(
       .Cfg(Cfg)
   ) u_rsp (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .due_i         (tgt_due_q),
-      .target_i      (tgt_q),
-      .rd_resp_i     (resp_q),
-      .wr_resp_i     (wr_resp_q),
-      .data_i        (data_q),
-      .ack_push_i    (ack_push),
-      .ack_i         ('{port: op.port, tag: op.tag, resp: RespOkay}),
-      .ack_need_i    (ack_need),
-      .rd_pending_i  (rd_pending_i),
-      .wr_pending_i  (wr_pending_i),
-      .d_rd_valid_i  (d_rd_valid_i),
-      .d_rd_i        (d_rd_i),
-      .d_wr_valid_i  (d_wr_valid_i),
-      .d_wr_i        (d_wr_i),
-      .rsp_rd_valid_o(rsp_rd_valid_o),
-      .rsp_rd_o      (rsp_rd_o),
-      .rsp_rd_ready_i(rsp_rd_ready_i),
-      .rsp_wr_valid_o(rsp_wr_valid_o),
-      .rsp_wr_o      (rsp_wr_o),
-      .rsp_wr_ready_i(rsp_wr_ready_i),
-      .rsp_hold_o    (rsp_hold_o),
-      .rd_clear_o    (rd_clear),
-      .rd_clear_idx_o(rd_clear_idx),
-      .rd_clear_tgt_o(rd_clear_tgt),
-      .wr_clear_o    (wr_clear),
-      .wr_clear_idx_o(wr_clear_idx),
-      .wr_clear_tgt_o(wr_clear_tgt)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .due_i          (tgt_due_q),
+      .target_i       (tgt_q),
+      .rd_resp_i      (resp_q),
+      .wr_resp_i      (wr_resp_q),
+      .line_ready_i   (~line_busy),
+      .ans_req_o      (ans_req),
+      .ans_idx_o      (ans_idx),
+      .ans_gnt_i      (ans_gnt),
+      .ans_stage_idx_o(ans_stage_idx),
+      .ans_line_i     (ans_line),
+      .ack_push_i     (ack_push),
+      .ack_i          ('{port: op.port, tag: op.tag, resp: RespOkay}),
+      .ack_need_i     (ack_need),
+      .rd_pending_i   (rd_pending_i),
+      .wr_pending_i   (wr_pending_i),
+      .d_rd_valid_i   (d_rd_valid_i),
+      .d_rd_i         (d_rd_i),
+      .d_wr_valid_i   (d_wr_valid_i),
+      .d_wr_i         (d_wr_i),
+      .rsp_rd_valid_o (rsp_rd_valid_o),
+      .rsp_rd_o       (rsp_rd_o),
+      .rsp_rd_ready_i (rsp_rd_ready_i),
+      .rsp_wr_valid_o (rsp_wr_valid_o),
+      .rsp_wr_o       (rsp_wr_o),
+      .rsp_wr_ready_i (rsp_wr_ready_i),
+      .rsp_hold_o     (rsp_hold_o),
+      .rd_clear_o     (rd_clear),
+      .rd_clear_idx_o (rd_clear_idx),
+      .rd_clear_tgt_o (rd_clear_tgt),
+      .wr_clear_o     (wr_clear),
+      .wr_clear_idx_o (wr_clear_idx),
+      .wr_clear_tgt_o (wr_clear_tgt)
   );
 
   // FAILED FILLS
@@ -677,7 +771,8 @@ module cb_mshr
   for (genvar i = 0; i < Entries; i++) begin : gen_retire
     always_comb begin
       retire[i] = valid_q[i] && !(|tgt_due_q[i]) && !wr_need_q[i] && !wr_wait_q[i] &&
-          vic_q[i] == VicNone && !fetch_need_q[i] && !fetch_wait_q[i] && !give_back_q[i];
+          vic_q[i] == VicNone && !fetch_need_q[i] && !fetch_wait_q[i] && !give_back_q[i] &&
+          !line_busy[i];
       unique case (kind_q[i])
         KindInstall:
         retire[i] = retire[i] && (inst_q[i] == InstDone || (filled_q[i] && resp_q[i] != RespOkay));
@@ -750,10 +845,10 @@ module cb_mshr
         fetch_wait_q[rd_idx] <= 1'b1;
       end
       if (wr_take) begin
-        if (wr_is_victim) vic_q[wr_idx] <= VicWaitB;
+        if (wr_offer_victim_q) vic_q[wr_offer_idx_q] <= VicWaitB;
         else begin
-          wr_need_q[wr_idx] <= 1'b0;
-          wr_wait_q[wr_idx] <= 1'b1;
+          wr_need_q[wr_offer_idx_q] <= 1'b0;
+          wr_wait_q[wr_offer_idx_q] <= 1'b1;
         end
       end
       if (b_here) begin
@@ -834,27 +929,16 @@ module cb_mshr
 
   // Entry payloads
   always_ff @(posedge clk_i) begin
-    if (r_here) begin
-      resp_q[r_idx] <= mem_rret_i.resp;
-      for (int b = 0; b < StrbW; b++) begin
-        if (!mask_q[r_idx][b]) data_q[r_idx][8*b+:8] <= mem_rret_i.data[8*b+:8];
-      end
-    end
+    if (r_here) resp_q[r_idx] <= mem_rret_i.resp;
     if (b_here && vic_q[b_idx] != VicWaitB) wr_resp_q[b_idx] <= mem_bret_i.resp;
     if (r_here && mem_rret_i.resp != RespOkay) wr_resp_q[r_idx] <= RespSlvErr;
     if (victim_i.valid && victim_i.kind == VictimMiss) begin
       vic_line_q[IdxW'(victim_i.mshr)]   <= victim_i.line;
-      vic_data_q[IdxW'(victim_i.mshr)]   <= victim_i.data;
       vic_poison_q[IdxW'(victim_i.mshr)] <= victim_i.uncorr;
     end
     if (commit_k1 && act == ActMerge && !alloc_new) begin
       tgt_q[match_idx][next_target] <= '{write: merge_write, port: op.port, tag: op.tag};
-      if (merge_write) begin
-        for (int b = 0; b < StrbW; b++) begin
-          if (op.mask[b]) data_q[match_idx][8*b+:8] <= wdata[8*b+:8];
-        end
-        mask_q[match_idx] <= mask_q[match_idx] | op.mask;
-      end
+      if (merge_write) mask_q[match_idx] <= mask_q[match_idx] | op.mask;
     end
     if (commit_k1 && alloc_new) begin
       pid_q[new_idx] <= op.pid;
@@ -866,7 +950,6 @@ module cb_mshr
       wr_resp_q[new_idx] <= RespOkay;
       tgt_q[new_idx][0] <= '{write: op.kind != OpRead, port: op.port, tag: op.tag};
       mask_q[new_idx] <= (op.kind == OpRead) ? '0 : op.mask;
-      data_q[new_idx] <= wdata;
     end
   end
 
@@ -938,8 +1021,8 @@ module cb_mshr
     hit_pid_o = op.pid;
     miss_o = commit_k1 && is_request && !stale && (alloc_new || act == ActTagErr);
     miss_pid_o = op.pid;
-    wback_o = wr_take && wr_is_victim;
-    wback_pid_o = pid_q[wr_idx];
+    wback_o = wr_take && wr_offer_victim_q;
+    wback_pid_o = pid_q[wr_offer_idx_q];
     mem_err_o = (mem_rret_i.valid && mem_rret_i.resp != RespOkay) ||
         (mem_bret_i.valid && mem_bret_i.resp != RespOkay);
     err_o = '0;
@@ -949,8 +1032,8 @@ module cb_mshr
       err_o = '{valid: 1'b1, kind: ErrMemWrite, where: b_line[31:0]};
     end else if (wb_poison) begin
       err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: wb_poison_line[31:0]};
-    end else if (wr_take && wr_is_victim && vic_poison_q[wr_idx]) begin
-      err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: vic_line_q[wr_idx][31:0]};
+    end else if (wr_take && wr_offer_victim_q && vic_poison_q[wr_offer_idx_q]) begin
+      err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: vic_line_q[wr_offer_idx_q][31:0]};
     end
   end
 
@@ -987,8 +1070,7 @@ module cb_mshr
       take_any |-> inst_offer_o[take_pid].valid);
 
   give_back_once_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r_here |-> !give_back_q[r_idx]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_here |-> !give_back_q[r_idx]);
 
   allocation_has_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,40 +8,46 @@ module cb_mshr_rsp
     localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1,
     localparam int unsigned TgtW = (Targets > 1) ? $clog2(Targets) : 1
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // answers owed by the MSHRs
-    input  logic            [Entries-1:0][Targets-1:0] due_i,
-    input  cb_mshr_target_t [Entries-1:0][Targets-1:0] target_i,
-    input  logic            [Entries-1:0][        1:0] rd_resp_i,
-    input  logic            [Entries-1:0][        1:0] wr_resp_i,
-    input  line_t           [Entries-1:0]              data_i,
+    input logic [Entries-1:0][Targets-1:0] due_i,
+    input cb_mshr_target_t [Entries-1:0][Targets-1:0] target_i,
+    input logic [Entries-1:0][1:0] rd_resp_i,
+    input logic [Entries-1:0][1:0] wr_resp_i,
+    input logic [Entries-1:0] line_ready_i,  // no write into the line pending
+    // reads of the answer line, which arrives in the next cycle
+    output logic ans_req_o,
+    output logic [IdxW-1:0] ans_idx_o,
+    input logic ans_gnt_i,
+    output logic [IdxW-1:0] ans_stage_idx_o,
+    input line_t ans_line_i,
     // full-line write hits acknowledged at K
-    input  logic                                       ack_push_i,
-    input  cb_slc_wrack_t                              ack_i,
-    input  logic                                       ack_need_i,
+    input logic ack_push_i,
+    input cb_slc_wrack_t ack_i,
+    input logic ack_need_i,
     // pipeline responses at D3
-    input  logic                                       rd_pending_i,
-    input  logic                                       wr_pending_i,
-    input  logic                                       d_rd_valid_i,
-    input  cb_slc_rdrsp_t                              d_rd_i,
-    input  logic                                       d_wr_valid_i,
-    input  cb_slc_wrack_t                              d_wr_i,
+    input logic rd_pending_i,
+    input logic wr_pending_i,
+    input logic d_rd_valid_i,
+    input cb_slc_rdrsp_t d_rd_i,
+    input logic d_wr_valid_i,
+    input cb_slc_wrack_t d_wr_i,
     // slice outputs
-    output logic                                       rsp_rd_valid_o,
-    output cb_slc_rdrsp_t                              rsp_rd_o,
-    input  logic                                       rsp_rd_ready_i,
-    output logic                                       rsp_wr_valid_o,
-    output cb_slc_wrack_t                              rsp_wr_o,
-    input  logic                                       rsp_wr_ready_i,
-    output logic                                       rsp_hold_o,
+    output logic rsp_rd_valid_o,
+    output cb_slc_rdrsp_t rsp_rd_o,
+    input logic rsp_rd_ready_i,
+    output logic rsp_wr_valid_o,
+    output cb_slc_wrack_t rsp_wr_o,
+    input logic rsp_wr_ready_i,
+    output logic rsp_hold_o,
     // answers sent this cycle
-    output logic                                       rd_clear_o,
-    output logic            [   IdxW-1:0]              rd_clear_idx_o,
-    output logic            [   TgtW-1:0]              rd_clear_tgt_o,
-    output logic                                       wr_clear_o,
-    output logic            [   IdxW-1:0]              wr_clear_idx_o,
-    output logic            [   TgtW-1:0]              wr_clear_tgt_o
+    output logic rd_clear_o,
+    output logic [IdxW-1:0] rd_clear_idx_o,
+    output logic [TgtW-1:0] rd_clear_tgt_o,
+    output logic wr_clear_o,
+    output logic [IdxW-1:0] wr_clear_idx_o,
+    output logic [TgtW-1:0] wr_clear_tgt_o
 );
 
   localparam int unsigned AckDepth = 4;
@@ -71,17 +77,29 @@ module cb_mshr_rsp
   );
 
   // ANSWERS OWED
-  logic [Entries-1:0] rd_due_any;
-  logic [Entries-1:0] wr_due_any;
-  logic [Entries-1:0][Targets-1:0] rd_due;
-  logic [Entries-1:0][Targets-1:0] wr_due;
+  logic  [Entries-1:0]              rd_due_any;
+  logic  [Entries-1:0]              wr_due_any;
+  logic  [Entries-1:0][Targets-1:0] rd_due;
+  logic  [Entries-1:0][Targets-1:0] wr_due;
+
+  // ANSWER STAGE
+  // A granted answer reads its line and waits here until the channel takes
+  // it. Its MSHR is not read again meanwhile, so a target is never answered
+  // twice.
+  logic                             ans_valid_q;
+  logic                             ans_fresh_q;  // the line is on the RAM output
+  logic  [   IdxW-1:0]              ans_idx_q;
+  logic  [   TgtW-1:0]              ans_tgt_q;
+  line_t                            ans_hold_q;
+  line_t                            ans_line;
 
   for (genvar i = 0; i < Entries; i++) begin : gen_due
     for (genvar t = 0; t < Targets; t++) begin : gen_target
       assign rd_due[i][t] = due_i[i][t] && !target_i[i][t].write;
       assign wr_due[i][t] = due_i[i][t] && target_i[i][t].write;
     end
-    assign rd_due_any[i] = |rd_due[i];
+    assign rd_due_any[i] = (|rd_due[i]) && line_ready_i[i] &&
+                           !(ans_valid_q && ans_idx_q == IdxW'(i));
     assign wr_due_any[i] = |wr_due[i];
   end
 
@@ -93,6 +111,7 @@ module cb_mshr_rsp
   logic [IdxW-1:0] wr_idx;
   logic [TgtW-1:0] rd_tgt;
   logic [TgtW-1:0] wr_tgt;
+  logic rd_candidate;
   logic mshr_rd_any;
   logic mshr_wr_any;
   logic mshr_rd_take;
@@ -104,10 +123,10 @@ module cb_mshr_rsp
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (rd_due_any),
-      .take_i   (mshr_rd_take),
+      .take_i   (ans_gnt_i),
       .gnt_o    (rd_gnt),
       .gnt_idx_o(rd_idx),
-      .valid_o  (mshr_rd_any)
+      .valid_o  (rd_candidate)
   );
 
   cb_rr_arb #(
@@ -133,6 +152,31 @@ module cb_mshr_rsp
     end
   end
 
+  assign ans_req_o = rd_candidate && (!ans_valid_q || mshr_rd_take);
+  assign ans_idx_o = rd_idx;
+  assign ans_stage_idx_o = ans_idx_q;
+  assign mshr_rd_any = ans_valid_q;
+  assign ans_line = ans_fresh_q ? ans_line_i : ans_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ans_valid_q <= 1'b0;
+      ans_fresh_q <= 1'b0;
+    end else begin
+      ans_fresh_q <= ans_gnt_i;
+      if (ans_gnt_i) ans_valid_q <= 1'b1;
+      else if (mshr_rd_take) ans_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ans_gnt_i) begin
+      ans_idx_q <= rd_idx;
+      ans_tgt_q <= rd_tgt;
+    end
+    if (ans_fresh_q) ans_hold_q <= ans_line_i;
+  end
+
   // MERGE
   // The pipeline's response at D3 and the other answers alternate when both
   // wait, so neither side can starve the other. The pipeline is held while the
@@ -152,10 +196,10 @@ module cb_mshr_rsp
     rsp_rd_valid_o = d_rd_valid_i || mshr_rd_any;
     rsp_rd_o = d_rd_i;
     if (!d_rd_valid_i) begin
-      rsp_rd_o.port = target_i[rd_idx][rd_tgt].port;
-      rsp_rd_o.tag  = target_i[rd_idx][rd_tgt].tag;
-      rsp_rd_o.resp = rd_resp_i[rd_idx];
-      rsp_rd_o.data = data_i[rd_idx];
+      rsp_rd_o.port = target_i[ans_idx_q][ans_tgt_q].port;
+      rsp_rd_o.tag  = target_i[ans_idx_q][ans_tgt_q].tag;
+      rsp_rd_o.resp = rd_resp_i[ans_idx_q];
+      rsp_rd_o.data = ans_line;
     end
     rsp_wr_valid_o = d_wr_valid_i || other_wr_any;
     rsp_wr_o = d_wr_i;
@@ -187,8 +231,8 @@ module cb_mshr_rsp
   end
 
   assign rd_clear_o = mshr_rd_take;
-  assign rd_clear_idx_o = rd_idx;
-  assign rd_clear_tgt_o = rd_tgt;
+  assign rd_clear_idx_o = ans_idx_q;
+  assign rd_clear_tgt_o = ans_tgt_q;
   assign wr_clear_o = mshr_wr_take;
   assign wr_clear_idx_o = wr_idx;
   assign wr_clear_tgt_o = wr_tgt;
@@ -202,6 +246,10 @@ module cb_mshr_rsp
 
   ack_not_lost_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_push_i |-> !ack_full);
+
+  answer_still_due_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ans_valid_q |-> rd_due[ans_idx_q][ans_tgt_q]);
 
   rd_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

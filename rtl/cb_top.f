@@ -33,6 +33,7 @@ rtl/cb_data.sv
 rtl/cb_evict.sv
 rtl/cb_mem.sv
 rtl/cb_mshr_wb.sv
+rtl/cb_mshr_buf.sv
 rtl/cb_mshr_rsp.sv
 rtl/cb_mshr_part.sv
 rtl/cb_mshr.sv

@@ -51,7 +51,7 @@ module tb_cb_data_rand;
   cb_alloc_rsp_t                             alloc_rsp;
   logic          [   NumParts-1:0][OccW-1:0] occ;
 
-  assign hold_back = tb_hold || hold;
+  assign hold_back      = tb_hold || hold;
 
   assign fill_fail      = 1'b0;
   assign fill_fail_mshr = '0;
@@ -59,40 +59,40 @@ module tb_cb_data_rand;
   cb_data #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .k_i          (k),
-      .hold_back_i  (hold_back),
-      .d3_o         (d3),
-      .part_cfg_i   (part_cfg),
-      .draining_i   (draining),
-      .free_cand_o  (free_cand),
-      .free_any_o   (free_any),
-      .claim_i      (claim && !hold_back),
-      .claim_line_i (alloc_rsp.line),
-      .k_hit_line_i (k_hit_line),
-      .decl_hit_o   (decl_hit),
-      .k_inst_line_i(k_inst_line),
-      .k_inst_pid_i (k_inst_pid),
-      .k_inst_mshr_i(k_inst_mshr),
-      .fill_fail_i  (fill_fail),
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .k_i             (k),
+      .hold_back_i     (hold_back),
+      .d3_o            (d3),
+      .part_cfg_i      (part_cfg),
+      .draining_i      (draining),
+      .free_cand_o     (free_cand),
+      .free_any_o      (free_any),
+      .claim_i         (claim && !hold_back),
+      .claim_line_i    (alloc_rsp.line),
+      .k_hit_line_i    (k_hit_line),
+      .decl_hit_o      (decl_hit),
+      .k_inst_line_i   (k_inst_line),
+      .k_inst_pid_i    (k_inst_pid),
+      .k_inst_mshr_i   (k_inst_mshr),
+      .fill_fail_i     (fill_fail),
       .fill_fail_mshr_i(fill_fail_mshr),
-      .line_ok_o    (line_ok),
-      .tinv_req_o   (tinv_req),
-      .tinv_rsp_i   (tinv_rsp),
-      .victim_o     (victim),
-      .rd_valid_o   (rd_valid),
-      .rd_o         (rd),
-      .wr_valid_o   (wr_valid),
-      .wr_o         (wr),
-      .rd_pending_o (rd_pending),
-      .wr_pending_o (wr_pending),
-      .occ_o        (occ_evt),
-      .hold_o       (hold),
-      .init_done_o  (init_done),
-      .ecc_corr_o   (ecc_corr),
-      .ecc_uncorr_o (ecc_uncorr),
-      .err_o        (err)
+      .line_ok_o       (line_ok),
+      .tinv_req_o      (tinv_req),
+      .tinv_rsp_i      (tinv_rsp),
+      .victim_o        (victim),
+      .rd_valid_o      (rd_valid),
+      .rd_o            (rd),
+      .wr_valid_o      (wr_valid),
+      .wr_o            (wr),
+      .rd_pending_o    (rd_pending),
+      .wr_pending_o    (wr_pending),
+      .occ_o           (occ_evt),
+      .hold_o          (hold),
+      .init_done_o     (init_done),
+      .ecc_corr_o      (ecc_corr),
+      .ecc_uncorr_o    (ecc_uncorr),
+      .err_o           (err)
   );
 
   cb_evict #(

@@ -2,6 +2,8 @@ rtl/cb_pkg.sv
 rtl/common/cb_fifo.sv
 rtl/common/cb_rr_arb.sv
 rtl/cb_mshr_wb.sv
+rtl/common/cb_ram_1r1w.sv
+rtl/cb_mshr_buf.sv
 rtl/cb_mshr_rsp.sv
 rtl/cb_mshr_part.sv
 rtl/cb_mshr.sv

@@ -122,6 +122,46 @@ task automatic test_write_merge();
   settle();
 endtask
 
+// A WRITE BEHIND A READ WHOSE ANSWER WAITS
+// The write does not merge until the answer has left, so the answer never
+// carries its bytes.
+task automatic test_answer_first();
+  int r1;
+  int r2;
+  int w;
+  int unsigned at;
+  k_result_t result;
+  k_result_t merged;
+  k_result_t inst;
+  cb_pipe_t op;
+  line_addr_t line;
+  test_name = "answer_first";
+  $display("TEST %0d %s", cycle, test_name);
+  line = 42'h340;
+  auto_install = 1'b0;
+  send_read(4'd1, line, r1);
+  expect_act(r1, ActAlloc, result);
+  expect_read(r1, RespOkay, pattern(line));
+  repeat (4) @(negedge clk);
+  send_read(4'd1, line, r2);
+  op = request(OpWrite, 4'd1, line, LowWord, 1'b0, w);
+  wdata_slot[int'({op.op.port, op.op.wslot})] = data_of(2);
+  send(op);
+  expect_act(r2, ActMerge, merged);
+  wait_k(w, merged);
+  if (merged.act != ActRetry || merged.retry != RetryLine) begin
+    fail($sformatf("a write behind a waiting answer: act %s (%s), expected a retry",
+                   merged.act.name(), merged.retry.name()));
+  end
+  expect_read(r2, RespOkay, pattern(line));
+  auto_install = 1'b1;
+  wait_install(result.mshr, inst);
+  k_results[w] = merged;
+  resend_until_done(op, w, merged);
+  expect_write(w, RespOkay, at);
+  settle();
+endtask
+
 // WRITE-AROUND, AND A READ THAT MEETS IT
 task automatic test_write_around();
   int w;
@@ -669,6 +709,7 @@ task automatic run_tests();
   test_fill_error();
   test_no_line();
   test_hits();
+  test_answer_first();
   test_tag_uncorr();
   test_read_through();
   test_stash();
