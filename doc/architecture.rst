@@ -411,22 +411,24 @@ when the victim's data is written.
 
 The other readers take the read ports in cycles that K1 does not use, with
 one cycle of latency and an output register each. They read only lines whose
-written bit is set. An output register holds its line for one cycle. If the
-line is not taken then (the writeback buffer or another answer has the
-channel, or a return queue is full), it is dropped and read again later, and
-the round-robin pointer moves past that MSHR, so a blocked MSHR never holds
-up another partition's traffic. State changes only when a line is taken. The
-readers are:
+written bit is set, and state changes only when a line is taken. The readers
+are:
 
 - answers from the line buffer to merged reads, which read both buffers
 - write-arounds and dropped installs with written bytes, which read the
   write buffer and send the written mask as strobes
 - victim writebacks, which alone read the victim buffer.
 
-The answer and memory-write readers alternate when both wait. A memory
-write is requested only while its partition holds tokens. An answer from the
-line buffer leaves one cycle later than with flops, and hits are not
-affected.
+The answer and memory-write readers alternate when both want the write
+buffer. A memory write is requested only while its partition holds tokens,
+and its output register offers the line for one cycle. If the line is not
+taken then (the writeback buffer has the channel or cb_mem is full), it is
+dropped and read again later, and the round-robin pointer has already moved
+past that MSHR, so a blocked MSHR never holds up another partition's
+writebacks. The answer register keeps its line until the response channel
+takes it, because that channel is shared by every partition in any case (see
+the return path). An answer from the line buffer leaves one cycle later than
+with flops, and hits are not affected.
 
 The buffers have no check bits, as the flops they replace had none, so a
 soft error in a waiting line is not detected.
