@@ -386,6 +386,9 @@ A write that finds an MSHR that will install the same line merges its bytes
 into the MSHR's line buffer. The fill then fills only the bytes not written,
 and the write is acknowledged after the install, or with SLVERR if the fill
 failed (the line is then not installed and the written bytes are dropped).
+While an answer to a read merged into that MSHR is waiting to leave, the
+write does not merge but retries until the MSHR retires, so a read's answer
+never depends on how long it waits for the response channel.
 
 Stash writes
 ~~~~~~~~~~~~
