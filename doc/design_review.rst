@@ -161,3 +161,124 @@ The six cases of the second review and their resolutions follow.
    partial write hit is acknowledged after the check, and a full-line write
    hit is still acknowledged at K. Test: ``r10_poison`` (fails until it uses
    the RAM model's injection task).
+
+Code review of the miss path
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M4
+     - A fill that returned a memory error left its reserved data line
+       neither free nor installed until a victim draw happened to land on
+       it, so the partition lost a line per failed fill.
+     - Medium
+     - The MSHR gives the line back once its miss has passed D3, unless a
+       later miss has taken it, and retires after that.
+     - ``r4_fill_error_capacity``, ``cb_data`` and ``cb_mshr`` unit tests
+   * - M3
+     - An uncorrectable tag entry was treated as a miss, so a dirty line it
+       held was lost and a later read returned memory's older data with
+       OKAY.
+     - High
+     - A lookup that misses beside an uncorrectable entry in its candidate
+       sets is answered SLVERR and allocates nothing, until the entry is
+       rewritten or invalidated by maintenance.
+     - ``r3_tag_uncorrectable`` (double-bit errors injected into both
+       candidate sets), ``cb_mshr`` and ``cb_data`` unit tests
+   * - M5
+     - Which free line a miss took depended on how closely the partition's
+       misses followed each other, because a cluster whose queue had run dry
+       was skipped for another, so neighbours' load could change which
+       address a later victim draw evicted.
+     - Medium
+     - The free line is the lowest free line of the next usable cluster with
+       a free line, a miss retries rather than skip a cluster whose queue
+       has no head yet, and a release flushes and rebuilds the cluster's
+       queue in ascending order.
+     - ``cb_data`` unit test (every free claim checked against the rule),
+       ``s3_noninterference`` (six requests outstanding, neighbour idle and
+       saturating, outcomes and residency compared). The latter also passed
+       on the previous design, whose queues did not run dry in that traffic.
+
+Review of the miss-path plan
+----------------------------
+
+A reviewer had the requirements and the changed sections of
+*Cutbank-SLC architecture* (MSHR line buffers in RAM, partition-ordered line
+choice) and tried to break them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A read merged after the fill was answered when the answer reader got
+       the port, so a younger write that merged in between was in the answer
+       or not depending on other partitions' traffic.
+     - High
+     - A write that finds an MSHR whose answer to a read is waiting to leave
+       retries until the MSHR retires, so an answer is the line as it was
+       when the fill arrived or the read merged.
+     - ``cb_mshr`` unit test ``answer_first``, ``r5_merge_after_fill``
+   * - P2
+     - A write directly behind an install was read as merging after the
+       install had read the buffers, so its bytes were lost.
+     - High
+     - None needed in the design, which masks the K0 match with the active
+       bits of the K1 cycle. The text now says so.
+     - No directed test. The masking is the one the flop design had, and the
+       ``cb_mshr`` random test covers it only by chance.
+   * - P3
+     - A write-around's memory write could read the write buffer before the
+       allocating write's D1 had written it, and send the previous
+       occupant's bytes.
+     - High
+     - A written bit per MSHR, cleared at K1 and set by the D1 write, gates
+       every reader other than K1.
+     - ``cb_mshr`` unit tests ``write_around`` and ``random`` (memory
+       contents checked), ``r11_write_order``
+   * - P4
+     - A line held in a one-entry output register while its partition waited
+       for tokens or a channel blocked every other partition's writebacks.
+     - High
+     - A memory write is requested only with tokens, an output register
+       holds a line for one cycle and drops it if it is not taken, and the
+       round-robin pointer moves past that MSHR.
+     - ``d_tokens``, ``rnd_mem_errors_s4``
+   * - P5
+     - A K1 read issued only when the op entered K1 was lost when a hold kept
+       the op in K1 and another reader took the port.
+     - Medium
+     - K1 reads in every cycle that it holds an op that needs the line, so
+       the last read arrives in the op's first D1 cycle, and a held D1 keeps
+       its result.
+     - ``cb_mshr`` unit test ``random``, which now holds the pipeline at
+       random
+   * - P6
+     - The buffers hold lines without check bits, so a flipped bit in a
+       waiting victim goes to memory unreported.
+     - Low
+     - Not fixed. The flops that the RAMs replace had no check bits either.
+       Listed in the known issues.
+     - None
+   * - P7
+     - A failed fill frees its line at a time set by memory latency, so in a
+       run with memory errors the partition's next miss can take the freed
+       line or draw a victim depending on other partitions' traffic.
+     - Low
+     - Not fixed. Any release point of a failed fill, an install op
+       included, is placed in the partition's order by the fill's arrival,
+       which memory sets. The specification states the exception.
+     - None

@@ -386,6 +386,9 @@ A write that finds an MSHR that will install the same line merges its bytes
 into the MSHR's line buffer. The fill then fills only the bytes not written,
 and the write is acknowledged after the install, or with SLVERR if the fill
 failed (the line is then not installed and the written bytes are dropped).
+While an answer to a read merged into that MSHR is waiting to leave, the
+write does not merge but retries until the MSHR retires, so a read's answer
+never depends on how long it waits for the response channel.
 
 Stash writes
 ~~~~~~~~~~~~
@@ -419,12 +422,10 @@ Allocation and eviction
 
 These rules decide which lines are resident. Whether a miss evicts, and which
 data line it evicts, depend only on the partition's own requests and its own
-random stream, as long as no SAE and no maintenance touches its lines. Which
-free line a miss takes is not specified and can depend on timing (see
-Residual shared channels). A reference model that follows these rules
-predicts every hit and miss of a partition until it first reaches capacity
-in a slice. After that it predicts how many of p's lines each miss evicts
-(one at capacity, none otherwise) but not which address.
+random stream, as long as no SAE, no maintenance and no failed fill touches
+its lines. So does which free line a miss takes. A reference model that
+follows these rules and knows the order of p's commits in a slice predicts
+every hit and miss of p there, and which address each miss evicts.
 
 The partition's usable clusters in a slice are those it owns that are not being
 reassigned. A miss of p that will install (a read miss or a stash miss where p
@@ -433,11 +434,13 @@ order in that slice:
 
 1. It pops one draw of stream p. If p's stream holds no draw, the miss retries
    later, and nothing else changes.
-2. If a data line of p's usable clusters is free, it takes one of them. Which
-   free line is taken is not specified (a verifier checks only that it was
-   free and is p's). A line freed in the previous cycle, by an SAE or
-   maintenance, may not be seen yet, and the miss then draws a victim, which
-   can be that line.
+2. If a data line of p's usable clusters is free, it takes the lowest free
+   line of the first usable cluster, in ascending order after the cluster of
+   p's previous free-line claim in that slice and wrapping around, that holds
+   a free line. After reset the first claim takes the lowest usable cluster
+   with a free line. A line freed in the previous cycle, by an SAE,
+   maintenance or a failed fill, may not be seen yet, and the miss then draws
+   a victim, which can be that line.
 3. Otherwise p is at capacity. With ``n`` usable clusters, ``k = (r * n) >> 21``
    for the draw's cluster field ``r``, and the victim is line ``line`` of the
    k-th usable cluster in ascending order (counting from 0). The victim's line
@@ -463,9 +466,9 @@ merged into the MSHR are acknowledged with that write's B. Otherwise the MSHR
 retires. Reads merged into it have already been answered by the fill, and a
 dirty victim that the miss evicted is still written back first.
 
-A line is freed only by an SAE, by maintenance, or by the error handling of a
-reverse-pointer mismatch. A freed line that a miss has already chosen is not
-freed.
+A line is freed only by an SAE, by maintenance, by a fill that failed, or by
+the error handling of a reverse-pointer mismatch. A freed line that a miss has
+already chosen is not freed.
 
 SAE
 ~~~
@@ -711,7 +714,8 @@ read only.
      - Lookups of p that hit or merged into an MSHR
    * - 0x04
      - ``MISSES``
-     - Lookups of p that allocated an MSHR or read through
+     - Lookups of p that allocated an MSHR, read through, or were refused
+       for an uncorrectable tag
    * - 0x08
      - ``OCCUPANCY``
      - Lines resident in p's clusters now (a level, not a count)
@@ -1404,13 +1408,16 @@ meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
    * - Event
      - Outcome
    * - Uncorrectable tag met by a lookup
-     - The entry never matches. The request is served as a hit if its line
-       is in another way, and otherwise as a miss. The entry counts as
-       invalid for placement, so an install into the set may overwrite it,
-       and it is never an SAE victim. Logged as TAG, one per op (skew 0
-       before skew 1, lowest way first). If the entry held a dirty line, a
-       later read of that line returns memory's older data with OKAY, and
-       the log and interrupt are the only report. Its data line stays
+     - The entry never matches. A read, write or stash whose line is in
+       another way of its candidate sets is served as a hit. Otherwise it is
+       answered SLVERR (R beats or B), because the broken entry may hold its
+       line, dirty. It then allocates no MSHR, merges into none, writes no
+       byte and changes no other state, and it counts as a miss. Every lookup
+       of the sets is refused this way until the entry is rewritten by an
+       install or relocation into the set, or invalidated by maintenance of
+       the data line it held. The entry counts as
+       invalid for placement and is never an SAE victim. Logged as TAG, one
+       per op (skew 0 before skew 1, lowest way first). Its data line stays
        allocated until maintenance over its cluster frees it.
    * - Reverse pointer uncorrectable, or not naming the tag that hit
      - The tag is invalidated, the line is dropped (dirty data lost) and the
@@ -1431,9 +1438,8 @@ meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
      - Every read target gets that response, write targets get SLVERR on B,
        and the line is not installed. A request that meets the failed MSHR
        retries until it retires and then misses. The data line the miss chose
-       stays reserved and empty until a later victim draw of p takes it, so p
-       has one line less until then. Logged as MEM_READ, with
-       ``IRQ_STATUS.MEM_ERR``.
+       is freed, unless a later miss of p has already taken it. Logged as
+       MEM_READ, with ``IRQ_STATUS.MEM_ERR``.
    * - Memory error on a write-around
      - The request's B carries the memory's response. Logged as MEM_WRITE.
    * - Memory error on a writeback
@@ -1527,10 +1533,5 @@ of its own hit and miss outcomes.
 - The writeback buffer, which is not regulated.
 - The issue slots taken by the rekey walker and maintenance.
 - Lines shared by address between partitions.
-- The free-line choice. Free-line candidates refill at one line per cycle per
-  cluster, so which free line a miss takes can depend on how closely p's own
-  misses follow each other, which other partitions' load can change. Which of
-  p's addresses a later victim draw evicts can therefore change with that
-  load, although whether a miss evicts, and which data line, cannot.
 - Tag sets, through SAEs, which are counted and interrupt.
 - The error log, the interrupt and the global counters.

@@ -20,6 +20,8 @@ module cb_data
     input  line_idx_t                       k_inst_line_i,
     input  pid_t                            k_inst_pid_i,
     input  mshr_id_t                        k_inst_mshr_i,
+    input  logic                            fill_fail_i,
+    input  mshr_id_t                        fill_fail_mshr_i,
     output logic                            line_ok_o,
     output cb_tinv_req_t                    tinv_req_o,
     input  cb_tinv_rsp_t                    tinv_rsp_i,
@@ -28,7 +30,7 @@ module cb_data
     output cb_slc_rdrsp_t                   rd_o,
     output logic                            wr_valid_o,
     output cb_slc_wrack_t                   wr_o,
-    output logic                            rd_pending_o,   // D3 will respond when it advances
+    output logic                            rd_pending_o,      // D3 will respond when it advances
     output logic                            wr_pending_o,
     output cb_occ_evt_t                     occ_o,
     output logic                            hold_o,
@@ -141,6 +143,7 @@ module cb_data
   // Decoded D3 op
   logic d3_read_hit;
   logic d3_write_hit;
+  logic d3_tag_err;
   logic d3_install;
   logic d3_evicts;
   logic d3_frees;
@@ -149,6 +152,7 @@ module cb_data
 
   assign d3_read_hit  = is_act(d3_q, ActReadHit);
   assign d3_write_hit = is_act(d3_q, ActWriteHit);
+  assign d3_tag_err   = is_act(d3_q, ActTagErr);
   assign d3_install   = is_act(d3_q, ActInstall);
   assign d3_evicts    = evicts(d3_q);
   assign d3_frees     = frees_sae(d3_q);
@@ -443,10 +447,12 @@ module cb_data
   end
 
   // RESERVED LINES
-  logic       k_claim;
-  logic       k_release;
-  logic [1:0] line_busy;
-  logic [1:0] line_held;
+  logic            k_claim;
+  logic            k_release;
+  logic      [1:0] line_busy;
+  logic      [1:0] line_held;
+  logic            fail_free;
+  line_idx_t       fail_line;
 
   assign k_claim = advance && is_act(k_i, ActAlloc);
   assign k_release = advance && k_i.valid && (k_i.op.kind == OpInstall) &&
@@ -462,6 +468,10 @@ module cb_data
       .claim_line_i  (k_i.aline),
       .release_i     (k_release),
       .release_mshr_i(k_i.op.mshr),
+      .fail_i        (fill_fail_i),
+      .fail_mshr_i   (fill_fail_mshr_i),
+      .fail_free_o   (fail_free),
+      .fail_line_o   (fail_line),
       .held_mshr_i   ({k_i.op.mshr, k_inst_mshr_i}),
       .held_line_i   ({k_i.op.dline, k_inst_line_i}),
       .held_o        (line_held),
@@ -486,7 +496,7 @@ module cb_data
   logic       d1_drop_free_q;
   logic       d2_drop_free_q;
   logic       d3_drop_free_q;
-  logic [1:0] release_line;
+  logic [2:0] release_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -502,6 +512,7 @@ module cb_data
 
   assign release_line[0] = advance && d3_frees && sae_rptr_ok && !line_busy[0];
   assign release_line[1] = advance && d3_drop_free_q && !line_busy[1];
+  assign release_line[2] = fail_free;
 
   cb_data_free #(
       .Cfg(Cfg)
@@ -516,7 +527,7 @@ module cb_data
       .take_i        (advance && evicts(k_i)),
       .take_line_i   (k_i.aline),
       .release_i     (release_line),
-      .release_line_i({d3_q.op.dline, d3_q.sae_dline}),
+      .release_line_i({fail_line, d3_q.op.dline, d3_q.sae_dline}),
       .free_cand_o   (free_cand_o),
       .free_any_o    (free_any_o)
   );
@@ -748,22 +759,32 @@ module cb_data
   logic read_bad;
   logic write_bad;
 
-  assign read_bad = !hit_rptr_ok || (|d3_bad_q);
+  assign read_bad  = !hit_rptr_ok || (|d3_bad_q);
   assign write_bad = !hit_rptr_ok || (|merge_bad);
 
-  assign rd_pending_o = d3_read_hit;
-  assign wr_pending_o = d3_write_hit && !d3_q.ack_at_k;
+  logic tag_err_read;
+  logic tag_err_write;
 
+  assign tag_err_read  = d3_tag_err && d3_q.op.kind == OpRead;
+  assign tag_err_write = d3_tag_err && d3_q.op.kind != OpRead;
+  assign rd_pending_o  = d3_read_hit || tag_err_read;
+  assign wr_pending_o  = (d3_write_hit && !d3_q.ack_at_k) || tag_err_write;
+
+  // A refused read carries zeros, not the data register of an older op
   always_comb begin
-    rd_valid_o = advance && d3_read_hit;
+    rd_valid_o = advance && rd_pending_o;
     rd_o = '{
         port: d3_q.op.port,
         tag: d3_q.op.tag,
-        resp: read_bad ? RespSlvErr : RespOkay,
-        data: d3_data_q
+        resp: (read_bad || tag_err_read) ? RespSlvErr : RespOkay,
+        data: tag_err_read ? '0 : d3_data_q
     };
-    wr_valid_o = advance && d3_write_hit && !d3_q.ack_at_k;
-    wr_o = '{port: d3_q.op.port, tag: d3_q.op.tag, resp: write_bad ? RespSlvErr : RespOkay};
+    wr_valid_o = advance && wr_pending_o;
+    wr_o = '{
+        port: d3_q.op.port,
+        tag: d3_q.op.tag,
+        resp: (write_bad || tag_err_write) ? RespSlvErr : RespOkay
+    };
   end
 
   // OCCUPANCY

@@ -879,18 +879,28 @@ class cb_tests;
     env.read_back(lines, 1);
   endtask
 
-  // One partition's hit and miss outcomes must not change with another's load
-  task s3_run(bit with_neighbour, output bit outcomes[$], output int saes);
-    bit [41:0] cursor = 42'h800_0000;
-    bit [41:0] lines[$];
-    bit [41:0] other[$];
+  // One partition's hit and miss outcomes must not change with another's load.
+  // Partition 1 keeps six requests outstanding in slice 2, past its capacity
+  // there, so free-line claims follow each other closely and victims are
+  // drawn. A request is a miss when it waits for the memory's latency, since
+  // distinct lines in a group never merge. Full-line writes then probe which
+  // lines stay resident, because a write that misses goes around the cache.
+  localparam int S3Latency = 300;
+
+  task s3_run(bit with_neighbour, output bit outcomes[$], output bit resident[$], output int saes);
+    bit [41:0]   cursor = 42'h800_0000;
+    bit [41:0]   lines[$];
+    bit [41:0]   other[$];
     logic [31:0] value;
+    int unsigned draw = 32'd12345;
     outcomes.delete();
+    resident.delete();
     env.wait_init();
     env.firmware_keys(128'h0f1e2d3c4b5a69788796a5b4c3d2e1f0, 128'h0123456789abcdeffedcba9876543210);
-    env.program_part(1, clusters(0, 1));
-    env.program_part(2, clusters(1, 2));
-    lines_of_slice(2, env.cfg.LinesPerCluster * 3 / 2, cursor, lines);
+    env.program_part(1, clusters(0, 2), 1, 4);
+    env.program_part(2, clusters(2, 2));
+    foreach (env.mem[i]) env.mem[i].latency = S3Latency;
+    lines_of_slice(2, env.cfg.LinesPerCluster * 3, cursor, lines);
     lines_of_slice(2, env.cfg.LinesPerCluster * 4, cursor, other);
     background = 1;
     if (with_neighbour) begin
@@ -906,35 +916,63 @@ class cb_tests;
         end
       join_none
     end
-    for (int i = 0; i < 160; i++) begin
-      logic [31:0] misses_before, misses_after;
-      env.read_counter(1, CntRegMisses, misses_before);
-      env.run(env.new_read(0, {lines[(i * 7) % lines.size()], 6'd0}, 1));
-      env.tick(4);
-      env.read_counter(1, CntRegMisses, misses_after);
-      outcomes.push_back(misses_after != misses_before);
+
+    for (int group = 0; group < 40; group++) begin
+      cb_burst sent[$];
+      int      picked[$];
+      while (picked.size() < 6) begin
+        int index;
+        draw  = draw * 32'd1103515245 + 32'd12345;
+        index = int'(draw >> 8) % lines.size();
+        if (!(index inside {picked})) picked.push_back(index);
+      end
+      foreach (picked[i]) begin
+        cb_burst b;
+        if (i == 5) b = env.new_write(0, {lines[picked[i]], 6'd0}, 1, 0, 6, BurstIncr, i);
+        else b = env.new_read(0, {lines[picked[i]], 6'd0}, 1, 0, 6, BurstIncr, i);
+        env.send(b);
+        sent.push_back(b);
+      end
+      foreach (sent[i]) begin
+        env.wait_done(sent[i]);
+        outcomes.push_back(sent[i].t_done - sent[i].t_accept >= S3Latency);
+      end
+    end
+
+    foreach (lines[i]) begin
+      cb_burst b = env.new_write(0, {lines[i], 6'd0}, 1);
+      env.run(b);
+      resident.push_back(b.t_done - b.t_accept < S3Latency);
     end
     background = 0;
     env.wait_idle();
+    env.read_back(lines, 1);
     read_global(RegSaeCount, value);
     saes = int'(value);
   endtask
 
   task s3_noninterference();
     bit alone[$], loaded[$];
+    bit alone_resident[$], loaded_resident[$];
     int saes_alone, saes_loaded;
     int differ = 0;
-    s3_run(0, alone, saes_alone);
+    int resident_differ = 0;
+    s3_run(0, alone, alone_resident, saes_alone);
     env.reset_dut(8);
-    s3_run(1, loaded, saes_loaded);
+    s3_run(1, loaded, loaded_resident, saes_loaded);
     foreach (alone[i]) if (alone[i] != loaded[i]) differ++;
+    foreach (alone_resident[i]) if (alone_resident[i] != loaded_resident[i]) resident_differ++;
     if (alone.sum() with (int'(item)) == 0 || alone.sum() with (int'(item)) == alone.size()) begin
       fail("the partition's requests were all hits or all misses, so the comparison shows nothing");
     end
-    figure = $sformatf("%0d of %0d outcomes differ, SAEs %0d alone and %0d loaded", differ,
-                       alone.size(), saes_alone, saes_loaded);
+    figure = $sformatf("%0d of %0d outcomes and %0d of %0d resident lines differ, SAEs %0d alone and %0d loaded",
+                       differ, alone.size(), resident_differ, alone_resident.size(), saes_alone,
+                       saes_loaded);
     if (saes_alone + saes_loaded != 0) fail("an SAE occurred, so the comparison does not apply");
     if (differ != 0) fail($sformatf("%0d hit/miss outcomes changed with a neighbour's load", differ));
+    if (resident_differ != 0) begin
+      fail($sformatf("%0d lines' residency changed with a neighbour's load", resident_differ));
+    end
   endtask
 
   // Victim positions within a partition at capacity, learned by probing with
@@ -1007,6 +1045,123 @@ class cb_tests;
     figure = $sformatf("%0d victims written to %s", trials, victims_file);
   endtask
 
+  // Fills that fail give their data lines back, so the partition still holds as
+  // many lines as it owns and none of them is evicted on the way there
+  task r4_fill_error_capacity();
+    bit [41:0]   cursor = 42'h500_0000;
+    bit [41:0]   failed[$];
+    bit [41:0]   resident[$];
+    logic [31:0] value;
+    logic [31:0] misses;
+    longint      capacity;
+    env.bring_up();
+    env.program_part(3, clusters(1, 1));
+    capacity = env.capacity_lines(3);
+    foreach (env.mem[i]) env.mem[i].err_permille = 1000;
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, env.cfg.LinesPerCluster / 2, cursor, failed);
+    fill(failed, 3);
+    foreach (env.mem[i]) env.mem[i].err_permille = 0;
+    if (env.total_mem_errors() != failed.size()) fail("not every fill of the first lines failed");
+
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, int'(capacity) / NumSlices, cursor, resident);
+    fill(resident, 3);
+    env.tick(QuiesceCycles);
+    env.read_counter(3, CntRegOcc, value);
+    if (value != 32'(capacity)) fail($sformatf("OCCUPANCY %0d at capacity %0d", value, capacity));
+    env.read_counter(3, CntRegMisses, misses);
+    env.read_back(resident, 3);
+    env.tick(QuiesceCycles);
+    env.read_counter(3, CntRegMisses, value);
+    if (value != misses) begin
+      fail($sformatf("%0d of %0d lines were evicted before the partition was full", value - misses,
+                     resident.size()));
+    end
+    figure = $sformatf("%0d failed fills, then %0d lines resident of %0d", failed.size(),
+                       resident.size() - int'(value - misses), capacity);
+  endtask
+
+  // Candidate sets of a line in skews 0 and 1 under the reset index key
+  function void sets_of(bit [41:0] line, output int sets[2]);
+    bit [127:0] cipher;
+    cbm_aes128('0, {86'd0, line}, cipher);
+    for (int skew = 0; skew < 2; skew++) begin
+      sets[skew] = int'(cipher[SetW*skew+:SetW]) % env.cfg.TagSets;
+    end
+  endfunction
+
+  // Sends a read or a full-line write and tells the model that it may be
+  // answered with an error, as for a memory error on the line
+  task send_refusable(cb_burst b, bit [41:0] line);
+    env.send(b);
+    while (b.t_accept == 0) env.tick();
+    cbm_mem_err(longint'(line), b.t_accept);
+    env.wait_done(b);
+  endtask
+
+  // A dirty line whose tag entry becomes uncorrectable must not be read back
+  // from memory as good data. Every way of both its candidate sets is broken,
+  // so its lookups miss beside an uncorrectable entry and are refused, while
+  // a line with other sets still hits.
+  task r3_tag_uncorrectable();
+    bit [41:0]   cursor = 42'h600_0000;
+    bit [41:0]   found[$];
+    bit [41:0]   line;
+    bit [41:0]   other;
+    int          line_sets[2];
+    int          other_sets[2];
+    logic [31:0] uncorr_before;
+    logic [31:0] value;
+    int          refused = 0;
+    cb_burst     b;
+    env.bring_up();
+    env.program_part(5, clusters(0, 1));
+    lines_of_slice(0, 1, cursor, found);
+    line = found[0];
+    sets_of(line, line_sets);
+    do begin
+      found.delete();
+      lines_of_slice(0, 1, cursor, found);
+      other = found[0];
+      sets_of(other, other_sets);
+    end while (other_sets[0] == line_sets[0] || other_sets[1] == line_sets[1]);
+
+    env.run(env.new_read(0, {line, 6'd0}, 5));
+    env.run(env.new_read(1, {other, 6'd0}, 5));
+    env.run(env.new_write(0, {line, 6'd0}, 5));
+    env.wait_idle();
+    read_global(RegEccUncorrCount, uncorr_before);
+
+    for (int skew = 0; skew < 2; skew++) begin
+      for (int way = 0; way < env.cfg.BaseWays + env.cfg.ReserveWays; way++) begin
+        tag_errors.push_back('{slice: 0, skew: skew, set: line_sets[skew], way: way});
+      end
+    end
+    while (tag_errors.size() != 0) env.tick();
+    env.tick(4);
+
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      b = env.new_read(attempt, {line, 6'd0}, 5);
+      send_refusable(b, line);
+      refused += b.any_error;
+      if (!b.any_error) fail($sformatf("read %0d of the line with a broken tag answered OKAY", attempt));
+    end
+    b = env.new_write(2, {line, 6'd0}, 5);
+    send_refusable(b, line);
+    refused += b.any_error;
+    if (!b.any_error) fail("write to the line with a broken tag answered OKAY");
+
+    b = env.new_read(3, {other, 6'd0}, 5);
+    env.run(b);
+    if (b.any_error) fail("a line with other candidate sets was refused");
+    env.wait_idle();
+    read_global(RegEccUncorrCount, value);
+    if (value < uncorr_before + 3) begin
+      fail($sformatf("ECC_UNCORR_COUNT rose by %0d for three refused lookups", value - uncorr_before));
+    end
+    figure = $sformatf("%0d of 3 lookups refused, ECC_UNCORR_COUNT %0d to %0d", refused,
+                       uncorr_before, value);
+  endtask
+
   // DISPATCH
   task run(string name);
     case (name)
@@ -1035,6 +1190,8 @@ class cb_tests;
       "r1_mshr_max": r1_mshr_max();
       "r2_victim_hazard": r2_victim_hazard();
       "r5_merge_after_fill": r5_merge_after_fill();
+      "r4_fill_error_capacity": r4_fill_error_capacity();
+      "r3_tag_uncorrectable": r3_tag_uncorrectable();
       "r9_port_bandwidth": r9_port_bandwidth();
       "r10_poison": r10_poison();
       "r11_write_order": r11_write_order();

@@ -29,6 +29,8 @@ module tb_cb_data;
   line_idx_t                       k_inst_line;
   pid_t                            k_inst_pid;
   mshr_id_t                        k_inst_mshr;
+  logic                            fill_fail;
+  mshr_id_t                        fill_fail_mshr;
   logic                            line_ok;
   cb_tinv_req_t                    tinv_req;
   cb_tinv_rsp_t                    tinv_rsp;
@@ -50,38 +52,40 @@ module tb_cb_data;
   cb_data #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .k_i          (k),
-      .hold_back_i  (hold_back),
-      .d3_o         (d3),
-      .part_cfg_i   (part_cfg),
-      .draining_i   (draining),
-      .free_cand_o  (free_cand),
-      .free_any_o   (free_any),
-      .claim_i      (claim && !hold_back),
-      .claim_line_i (claim_line),
-      .k_hit_line_i (k_hit_line),
-      .decl_hit_o   (decl_hit),
-      .k_inst_line_i(k_inst_line),
-      .k_inst_pid_i (k_inst_pid),
-      .k_inst_mshr_i(k_inst_mshr),
-      .line_ok_o    (line_ok),
-      .tinv_req_o   (tinv_req),
-      .tinv_rsp_i   (tinv_rsp),
-      .victim_o     (victim),
-      .rd_valid_o   (rd_valid),
-      .rd_o         (rd),
-      .wr_valid_o   (wr_valid),
-      .wr_o         (wr),
-      .rd_pending_o (rd_pending),
-      .wr_pending_o (wr_pending),
-      .occ_o        (occ),
-      .hold_o       (hold),
-      .init_done_o  (init_done),
-      .ecc_corr_o   (ecc_corr),
-      .ecc_uncorr_o (ecc_uncorr),
-      .err_o        (err)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .k_i             (k),
+      .hold_back_i     (hold_back),
+      .d3_o            (d3),
+      .part_cfg_i      (part_cfg),
+      .draining_i      (draining),
+      .free_cand_o     (free_cand),
+      .free_any_o      (free_any),
+      .claim_i         (claim && !hold_back),
+      .claim_line_i    (claim_line),
+      .k_hit_line_i    (k_hit_line),
+      .decl_hit_o      (decl_hit),
+      .k_inst_line_i   (k_inst_line),
+      .k_inst_pid_i    (k_inst_pid),
+      .k_inst_mshr_i   (k_inst_mshr),
+      .fill_fail_i     (fill_fail),
+      .fill_fail_mshr_i(fill_fail_mshr),
+      .line_ok_o       (line_ok),
+      .tinv_req_o      (tinv_req),
+      .tinv_rsp_i      (tinv_rsp),
+      .victim_o        (victim),
+      .rd_valid_o      (rd_valid),
+      .rd_o            (rd),
+      .wr_valid_o      (wr_valid),
+      .wr_o            (wr),
+      .rd_pending_o    (rd_pending),
+      .wr_pending_o    (wr_pending),
+      .occ_o           (occ),
+      .hold_o          (hold),
+      .init_done_o     (init_done),
+      .ecc_corr_o      (ecc_corr),
+      .ecc_uncorr_o    (ecc_uncorr),
+      .err_o           (err)
   );
 
   // CLOCK AND WATCHDOG
@@ -150,6 +154,23 @@ module tb_cb_data;
     loc.set  = set_t'(n * 7 + 3);
     loc.way  = way_t'(n % 12);
     return loc;
+  endfunction
+
+  // The free line a claim must take: the lowest free line of the first usable
+  // cluster after the cluster of the partition's previous claim, wrapping
+  int unsigned last_claim[NumParts];
+
+  function automatic line_idx_t rule_line(pid_t pid);
+    for (int unsigned step = 1; step <= MaxClusters; step++) begin
+      int unsigned c;
+      c = (last_claim[pid] + step) % MaxClusters;
+      if (c < Cfg.Clusters && part_cfg[pid].clusters[c] && !draining[c]) begin
+        for (int unsigned l = 0; l < Lines; l++) begin
+          if (dut.u_free.free_q[c][l]) return line_idx_t'(c * 1024 + l);
+        end
+      end
+    end
+    return '1;
   endfunction
 
   function automatic pid_t owner(line_idx_t line);
@@ -293,6 +314,10 @@ module tb_cb_data;
       if (++wait_cycles > 20) fail("no free candidate");
     end
     line = free_cand[pid].line;
+    if (line != rule_line(pid)) begin
+      fail($sformatf("candidate 0x%04h, the partition's rule gives 0x%04h", line, rule_line(pid)));
+    end
+    last_claim[pid] = line[15:10];
     if (lines.exists(line) && (lines[line].valid)) fail("candidate holds a line");
     if (owner(line) != pid) fail("candidate outside the partition");
     k = '0;
@@ -470,6 +495,8 @@ module tb_cb_data;
     k_inst_line     = '0;
     k_inst_pid      = '0;
     k_inst_mshr     = '0;
+    fill_fail       = 1'b0;
+    fill_fail_mshr  = '0;
     tinv_rsp        = '0;
     last_due        = 0;
     errors_seen     = 0;
@@ -480,8 +507,9 @@ module tb_cb_data;
     hold_cycles     = 0;
     next_loc        = 1;
     for (int p = 0; p < NumParts; p++) begin
-      model_occ[p] = 0;
-      seen_occ[p]  = 0;
+      model_occ[p]  = 0;
+      seen_occ[p]   = 0;
+      last_claim[p] = MaxClusters - 1;
     end
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -835,6 +863,53 @@ module tb_cb_data;
       if (!free_cand[2].valid) fail("no candidate after the drain ended");
     end
 
+    // A miss refused for an uncorrectable tag is answered SLVERR, a read with zeros
+    begin
+      cb_pipe_t op;
+      op = '0;
+      op.valid = 1'b1;
+      op.op.kind = OpRead;
+      op.op.pid = 4'd1;
+      op.act = ActTagErr;
+      rd_expect.push_back('{RespSlvErr, '0, 1'b1});
+      issue(op);
+      op.op.kind = OpWrite;
+      op.op.mask = '1;
+      wr_expect.push_back(RespSlvErr);
+      issue(op);
+      drain();
+    end
+
+    // A failed fill gives its line back, unless a later draw took the line
+    begin
+      line_idx_t line;
+      alloc_free(4'd2, 6'd4, line);
+      drain();
+      if (dut.u_free.free_q[line[15:10]][line[4:0]]) fail("claimed line still free");
+      @(negedge clk);
+      fill_fail = 1'b1;
+      fill_fail_mshr = 6'd4;
+      @(negedge clk);
+      fill_fail = 1'b0;
+      if (!dut.u_free.free_q[line[15:10]][line[4:0]]) fail("failed fill kept its line");
+      lines.delete(line);
+
+      alloc_free(4'd2, 6'd4, line);
+      drain();
+      alloc_victim(4'd2, 6'd5, line);
+      drain();
+      @(negedge clk);
+      fill_fail = 1'b1;
+      fill_fail_mshr = 6'd4;
+      @(negedge clk);
+      fill_fail = 1'b0;
+      if (dut.u_free.free_q[line[15:10]][line[4:0]]) fail("failed fill freed a line taken from it");
+      install(4'd2, 6'd5, line, line_addr_t'({$urandom(), $urandom()}), loc_of(next_loc), 1'b0,
+              random_line(), 1'b1);
+      next_loc++;
+      drain();
+    end
+
     // A victim drawn on a free line that is queued as the candidate
     begin
       line_idx_t taken_line;
@@ -917,6 +992,7 @@ module tb_cb_data;
       tinv_queue.delete();
       tags.delete();
       lines.delete();
+      foreach (last_claim[p]) last_claim[p] = MaxClusters - 1;
       #0.1;
       if (init_done || hold || free_any != '0 || rd_valid || wr_valid || victim.valid ||
           tinv_req.valid) begin

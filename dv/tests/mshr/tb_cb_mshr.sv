@@ -40,6 +40,9 @@ module tb_cb_mshr;
   logic decl_force;
   logic line_ok_force;
   cb_victim_t victim;
+  logic fill_fail;
+  mshr_id_t fill_fail_mshr;
+  int unsigned fill_fails[mshr_id_t];
   logic rd_pending;
   logic wr_pending;
   logic d_rd_valid;
@@ -77,62 +80,64 @@ module tb_cb_mshr;
   cb_mshr #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .t3_i          (t3),
-      .hold_back_i   (hold_back),
-      .rsp_hold_o    (rsp_hold),
-      .k_o           (k_q),
-      .part_gen_i    (part_gen),
-      .part_cfg_i    (part_cfg),
-      .commit_o      (commit),
-      .wake_o        (wake),
-      .inst_offer_o  (inst_offer),
-      .inst_take_i   (inst_take),
-      .wd_rd_o       (wd_rd),
-      .wd_rd_data_i  (wd_rd_data),
-      .rand_avail_i  (rand_avail),
-      .rand_head_i   (rand_head),
-      .part_pop_o    (part_pop),
-      .part_pop_pid_o(part_pop_pid),
-      .alloc_req_o   (alloc_req),
-      .alloc_rsp_i   (alloc_rsp),
-      .decl_hit_i    (decl_hit),
-      .line_ok_i     (line_ok),
-      .victim_i      (victim),
-      .rd_pending_i  (rd_pending),
-      .wr_pending_i  (wr_pending),
-      .d_rd_valid_i  (d_rd_valid),
-      .d_rd_i        (d_rd),
-      .d_wr_valid_i  (d_wr_valid),
-      .d_wr_i        (d_wr),
-      .rsp_rd_valid_o(rsp_rd_valid),
-      .rsp_rd_o      (rsp_rd),
-      .rsp_rd_ready_i(rsp_rd_ready),
-      .rsp_wr_valid_o(rsp_wr_valid),
-      .rsp_wr_o      (rsp_wr),
-      .rsp_wr_ready_i(rsp_wr_ready),
-      .mem_rd_o      (mem_rd),
-      .mem_rd_ready_i(mem_rd_ready),
-      .mem_wr_o      (mem_wr),
-      .mem_wr_ready_i(mem_wr_ready),
-      .mem_rret_i    (mem_rret),
-      .mem_bret_i    (mem_bret),
-      .rd_token_ok_i (rd_token_ok),
-      .wr_token_ok_i (wr_token_ok),
-      .rd_wait_o     (rd_wait),
-      .wr_wait_o     (wr_wait),
-      .hit_o         (hit_stat),
-      .hit_pid_o     (hit_pid),
-      .miss_o        (miss_stat),
-      .miss_pid_o    (miss_pid),
-      .wback_o       (wback_stat),
-      .wback_pid_o   (wback_pid),
-      .stall_quota_o (stall_quota),
-      .stall_hazard_o(stall_hazard),
-      .stall_rand_o  (stall_rand),
-      .mem_err_o     (mem_err),
-      .err_o         (err)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .t3_i            (t3),
+      .hold_back_i     (hold_back),
+      .rsp_hold_o      (rsp_hold),
+      .k_o             (k_q),
+      .part_gen_i      (part_gen),
+      .part_cfg_i      (part_cfg),
+      .commit_o        (commit),
+      .wake_o          (wake),
+      .inst_offer_o    (inst_offer),
+      .inst_take_i     (inst_take),
+      .wd_rd_o         (wd_rd),
+      .wd_rd_data_i    (wd_rd_data),
+      .rand_avail_i    (rand_avail),
+      .rand_head_i     (rand_head),
+      .part_pop_o      (part_pop),
+      .part_pop_pid_o  (part_pop_pid),
+      .alloc_req_o     (alloc_req),
+      .alloc_rsp_i     (alloc_rsp),
+      .decl_hit_i      (decl_hit),
+      .line_ok_i       (line_ok),
+      .victim_i        (victim),
+      .fill_fail_o     (fill_fail),
+      .fill_fail_mshr_o(fill_fail_mshr),
+      .rd_pending_i    (rd_pending),
+      .wr_pending_i    (wr_pending),
+      .d_rd_valid_i    (d_rd_valid),
+      .d_rd_i          (d_rd),
+      .d_wr_valid_i    (d_wr_valid),
+      .d_wr_i          (d_wr),
+      .rsp_rd_valid_o  (rsp_rd_valid),
+      .rsp_rd_o        (rsp_rd),
+      .rsp_rd_ready_i  (rsp_rd_ready),
+      .rsp_wr_valid_o  (rsp_wr_valid),
+      .rsp_wr_o        (rsp_wr),
+      .rsp_wr_ready_i  (rsp_wr_ready),
+      .mem_rd_o        (mem_rd),
+      .mem_rd_ready_i  (mem_rd_ready),
+      .mem_wr_o        (mem_wr),
+      .mem_wr_ready_i  (mem_wr_ready),
+      .mem_rret_i      (mem_rret),
+      .mem_bret_i      (mem_bret),
+      .rd_token_ok_i   (rd_token_ok),
+      .wr_token_ok_i   (wr_token_ok),
+      .rd_wait_o       (rd_wait),
+      .wr_wait_o       (wr_wait),
+      .hit_o           (hit_stat),
+      .hit_pid_o       (hit_pid),
+      .miss_o          (miss_stat),
+      .miss_pid_o      (miss_pid),
+      .wback_o         (wback_stat),
+      .wback_pid_o     (wback_pid),
+      .stall_quota_o   (stall_quota),
+      .stall_hazard_o  (stall_hazard),
+      .stall_rand_o    (stall_rand),
+      .mem_err_o       (mem_err),
+      .err_o           (err)
   );
 
   initial clk = 1'b0;
@@ -298,7 +303,8 @@ module tb_cb_mshr;
 
   // PIPELINE FEED
   cb_pipe_t t3_q[$];
-  assign hold_back = rsp_hold;
+  // The data stages' own holds, at random in the random test
+  assign hold_back = rsp_hold || (random_mode && noise[0] && noise[3]);
 
   always @(posedge clk or negedge rst_n) begin
     cb_pipe_t next;
@@ -318,6 +324,14 @@ module tb_cb_mshr;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) part_gen <= '0;
     else if (commit.valid && commit.retry) part_gen[commit.pid] <= part_gen[commit.pid] + 1'b1;
+  end
+
+  // Lines given back by failed fills, by MSHR
+  always @(posedge clk) begin
+    if (rst_n && fill_fail) begin
+      if (!fill_fails.exists(fill_fail_mshr)) fill_fails[fill_fail_mshr] = 0;
+      fill_fails[fill_fail_mshr]++;
+    end
   end
 
   // K RESULTS AND THE D STAGES
