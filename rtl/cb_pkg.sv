@@ -690,13 +690,11 @@ package cb_pkg;
 
   // Key and epoch control of one slice
   typedef struct packed {
-    logic busy;         // walking or draining
     logic rekey_mode;   // lookups probe both epochs, installs go to the new one
     logic epoch;        // epoch of current-key tags
     logic next_load;    // pulse: expand next_key into datapath B
     key_t next_key;
     logic key_load;     // pulse at the flip: next_key becomes the current key
-    logic rand_slot;    // walker slot that leaves datapath A free for randomness
   } cb_rekey_ctl_t;
 
   // MAINTENANCE
