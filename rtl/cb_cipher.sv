@@ -22,7 +22,9 @@ module cb_cipher
     input  cb_rand_pop_t                  rand_pop_i,
     output logic         [NumStreams-1:0] rand_avail_o,
     output rand_t        [NumStreams-1:0] rand_head_o,
-    input  logic                          rand_slot_i
+    input  logic                          rand_slot_i,
+    output logic                          empty_o,
+    output logic                          key_busy_o
 );
 
   localparam int unsigned Stages = CipherStages;
@@ -232,9 +234,13 @@ module cb_cipher
   assign cipher_current = stage_q[PathA][Stages].state;
   assign cipher_next = stage_q[PathB][Stages].state;
 
+  // A relocation breaks a tie between its new sets with a spare bit of its next-key block
   always_comb begin
     c11_o = pipe_q[Stages];
     c11_o.valid = pipe_valid_q[Stages];
+    if (pipe_q[Stages].op.kind == OpReloc) begin
+      c11_o.op.tie = cipher_next[NumSkews*SetW];
+    end
     for (int unsigned skew = 0; skew < NumSkews; skew++) begin
       c11_o.idx[skew]  = cipher_current[SetW*skew+:SetW] & SetMask;
       c11_o.nidx[skew] = rekey_mode_i ? (cipher_next[SetW*skew+:SetW] & SetMask) : '0;
@@ -324,6 +330,9 @@ module cb_cipher
     assign rand_avail_o[stream] = stored_q[stream] != '0;
     assign rand_head_o[stream]  = blocks_q[stream][read_ptr_q[stream]][RandW*word_q[stream]+:RandW];
   end
+
+  assign empty_o = pipe_valid_q == '0;
+  assign key_busy_o = current_busy || next_busy;
 
   // ASSERTIONS
   NoOpWhileKeyBusy :

@@ -90,7 +90,7 @@ module cb_data
     case (op.act)
       ActReadHit, ActWriteHit: return op.hit_line;
       ActAlloc: return op.aline;
-      ActInstall, ActDrop: return op.op.dline;
+      ActInstall, ActDrop, ActReloc: return op.op.dline;
       default: return '0;
     endcase
   endfunction
@@ -100,7 +100,8 @@ module cb_data
   endfunction
 
   function automatic logic reads_rptr(cb_pipe_t op);
-    return is_act(op, ActReadHit) || is_act(op, ActWriteHit) || evicts(op) || frees_sae(op);
+    return is_act(op, ActReadHit) || is_act(op, ActWriteHit) || is_act(op, ActReloc) ||
+        evicts(op) || frees_sae(op);
   endfunction
 
   // A full-line write does not need the old data.
@@ -111,7 +112,7 @@ module cb_data
 
   function automatic logic declares(cb_pipe_t op, line_idx_t line);
     return (evicts(op) && op.aline == line) || (frees_sae(op) && op.sae_dline == line) ||
-        (drops_tag(op) && op.op.dline == line);
+        (drops_tag(op) && op.op.dline == line) || (is_act(op, ActReloc) && op.op.dline == line);
   endfunction
 
   // verilator lint_on UNUSEDSIGNAL
@@ -141,6 +142,7 @@ module cb_data
   // Decoded D3 op
   logic d3_read_hit;
   logic d3_write_hit;
+  logic d3_reloc;
   logic d3_install;
   logic d3_evicts;
   logic d3_frees;
@@ -149,6 +151,7 @@ module cb_data
 
   assign d3_read_hit  = is_act(d3_q, ActReadHit);
   assign d3_write_hit = is_act(d3_q, ActWriteHit);
+  assign d3_reloc     = is_act(d3_q, ActReloc);
   assign d3_install   = is_act(d3_q, ActInstall);
   assign d3_evicts    = evicts(d3_q);
   assign d3_frees     = frees_sae(d3_q);
@@ -221,6 +224,7 @@ module cb_data
   cb_data_merge u_merge (
       .op_i             (d3_q),
       .write_hit_i      (d3_write_hit),
+      .reloc_i          (d3_reloc),
       .install_i        (d3_install),
       .evicts_i         (d3_evicts),
       .frees_i          (d3_frees),
@@ -538,7 +542,7 @@ module cb_data
   logic               sae_declared;
   logic               sae_mismatch;
 
-  assign hit_op     = d3_read_hit || d3_write_hit;
+  assign hit_op     = d3_read_hit || d3_write_hit || d3_reloc;
   assign hit_error  = hit_op && !hit_rptr_ok;
   assign d3_tracked = hit_error || d3_evicts || d3_frees || d3_drops_tag;
 
@@ -551,9 +555,10 @@ module cb_data
     track_dirty    = 1'b0;
     track_uncorr   = 1'b0;
     if (hit_error) begin
+      // A relocation has already moved the tag, so its new entry is the one cleared
       tinv_req_o = '{
           valid: 1'b1,
-          loc: d3_q.hit_loc,
+          loc: d3_reloc ? d3_q.ins_loc : d3_q.hit_loc,
           line: d3_q.hit_line,
           force_inv: 1'b1,
           check_addr: 1'b0,
@@ -687,6 +692,8 @@ module cb_data
       d2_q, ActReadHit
   ) || is_act(
       d2_q, ActWriteHit
+  ) || is_act(
+      d2_q, ActReloc
   ) || evicts(
       d2_q
   ) || frees_sae(
@@ -718,6 +725,8 @@ module cb_data
           d2_q, ActWriteHit
       ) && !d2_rptr_next.dirty) || is_act(
           d2_q, ActInstall
+      ) || is_act(
+          d2_q, ActReloc
       ) || evicts(
           d2_q
       );
@@ -846,10 +855,9 @@ module cb_data
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance && hit_op && !d3_rptr_bad_q && d3_rptr_q.valid |-> d3_rptr_q.loc == d3_q.hit_loc);
 
-  // Maintenance and relocation reach this unit only once their engines exist.
+  // Maintenance reaches this unit only once its engine exists.
   unbuilt_act_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      k_i.valid |-> k_i.act != ActMaint && k_i.act != ActReloc);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) k_i.valid |-> k_i.act != ActMaint);
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -13,6 +13,7 @@ module cb_data_merge
     input  cb_pipe_t                    op_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                        write_hit_i,
+    input  logic                        reloc_i,
     input  logic                        install_i,
     input  logic                        evicts_i,
     input  logic                        frees_i,            // SAE victim of an install or drop
@@ -80,6 +81,9 @@ module cb_data_merge
       write_main_rptr_o = !rptr_i.dirty;
       write_value_o     = merged;
       main_rptr_o       = '{valid: 1'b1, dirty: 1'b1, loc: op_i.hit_loc};
+    end else if (reloc_i && hit_rptr_ok_o) begin
+      write_main_rptr_o = 1'b1;
+      main_rptr_o       = '{valid: 1'b1, dirty: rptr_i.dirty, loc: op_i.ins_loc};
     end else if (install_i) begin
       write_data_o      = 1'b1;
       write_main_rptr_o = 1'b1;
@@ -114,7 +118,7 @@ module cb_data_merge
   always_comb begin
     assert final (!(write_data_o && !(write_hit_i || install_i)));
     assert final (!(|poison_o) || write_hit_i);
-    assert final ($onehot0({write_hit_i, install_i, evicts_i}));
+    assert final ($onehot0({write_hit_i, reloc_i, install_i, evicts_i}));
   end
 
 endmodule

@@ -180,7 +180,7 @@ module cb_mshr
 
   // K1 DECISION
   // verilator lint_off UNUSEDSIGNAL
-  cb_op_t op;  // relocation and maintenance fields have no engine yet
+  cb_op_t op;  // the old tag location and maintenance fields are not used here
   // verilator lint_on UNUSEDSIGNAL
   logic k1_valid;
   logic is_request;
@@ -234,9 +234,11 @@ module cb_mshr
     wb_match_now = (k1_wb_match_q && wb_busy[k1_wb_match_id_q]) ||
         (prev_sae_q && prev_sae_line_q == op.line);
 
-    // The op ahead may have declared the line this op hit, or taken a reserved line
+    // The op ahead may have declared the line this op hit, taken a reserved line,
+    // or be moving the line's tag
     decl_now = k1_decl_q || (k_o.valid && k_o.act == ActAlloc && k_o.avictim &&
-                             k_o.aline == k1_q.hit_line);
+                             k_o.aline == k1_q.hit_line) ||
+        (k_o.valid && k_o.act == ActReloc && k_o.op.dline == k1_q.hit_line);
   end
 
   always_comb begin
@@ -281,8 +283,11 @@ module cb_mshr
           (k_o.valid && k_o.act == ActAlloc && k_o.aline == dline_q[inst_idx] &&
            k_o.kmshr != mshr_id_t'(inst_idx));
       act = inst_drop ? ActDrop : ActInstall;
+    end else if (op.kind == OpReloc) begin
+      // A relocation whose line is declared read a stale tag and wrote nothing
+      act = (k1_q.hit && k1_q.ins_valid && !decl_now) ? ActReloc : ActDrop;
     end else if (!is_request) begin
-      // Walker and maintenance ops have no engine yet and are dropped
+      // Walk-reads end here, and maintenance has no engine yet
       act = ActDrop;
     end else if (stale) begin
       act = ActNone;

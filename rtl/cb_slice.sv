@@ -29,7 +29,7 @@ module cb_slice
     input  logic                            rsp_wr_ready_i,
     // registers
     // verilator lint_off UNUSEDSIGNAL
-    // The walker that takes rekey_start is not built, and the crossbar takes rekey_share.
+    // The crossbar takes rekey_share.
     input  cb_cfg_regs_t                    cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     // verilator lint_off UNUSEDSIGNAL
@@ -56,8 +56,12 @@ module cb_slice
   logic     data_hold;
   logic     hold_back;
 
+  logic     issue_hold;
+  logic     cipher_issue;
+
   assign hold_back     = rsp_hold || data_hold;
-  assign issue_ready_o = !hold_front;
+  assign issue_ready_o = !hold_front && !issue_hold;
+  assign cipher_issue  = issue_valid_i && !issue_hold;
 
   // RANDOMNESS
   logic         [NumStreams-1:0] rand_avail;
@@ -65,6 +69,8 @@ module cb_slice
   logic                          part_pop;
   pid_t                          part_pop_pid;
   logic                          sys_pop;
+  logic                          tag_sys_pop;
+  logic                          rekey_sys_pop;
   cb_rand_pop_t                  rand_pop;
   logic         [  NumParts-1:0] stream_en;
 
@@ -76,17 +82,15 @@ module cb_slice
     end
   end
 
-  // REKEY AND MAINTENANCE TIE-OFFS
-  // The rekey walker and maintenance engine are not built, so their controls are tied off.
-  localparam logic NoRekey = 1'b0;
+  assign sys_pop = tag_sys_pop || rekey_sys_pop;
 
+  // MAINTENANCE TIE-OFFS
+  // The maintenance engine is not built, so its service requests are tied off.
   logic   rekey_svc_valid;
   cb_op_t rekey_svc_op;
   logic   maint_svc_valid;
   cb_op_t maint_svc_op;
 
-  assign rekey_svc_valid = 1'b0;
-  assign rekey_svc_op    = '0;
   assign maint_svc_valid = 1'b0;
   assign maint_svc_op    = '0;
 
@@ -98,7 +102,7 @@ module cb_slice
   logic [1:0] svc_req;
   logic [1:0] svc_gnt;
   // verilator lint_off UNUSEDSIGNAL
-  // Each engine's take is its grant while the crossbar takes the op.
+  // The maintenance take has no engine yet.
   logic [1:0] svc_take;
   // verilator lint_on UNUSEDSIGNAL
   logic       svc_idx;
@@ -121,6 +125,44 @@ module cb_slice
   assign svc_op_o = (svc_idx == 1'(SvcMaint)) ? maint_svc_op : rekey_svc_op;
   assign svc_take = svc_gnt & {2{svc_take_i}};
 
+  // REKEY
+  cb_rekey_ctl_t rekey_ctl;
+  cb_walk_rsp_t  walk_rsp;
+  logic          cipher_empty;
+  logic          tag_empty;
+  logic          key_busy;
+  logic          rekey_busy;
+  logic          rekey_done;
+  logic          walker_op_done;
+
+  // A walk-read or relocation leaves the pipeline as the K register advances
+  assign walker_op_done = k_stage.valid && (k_stage.op.kind inside {OpWalk, OpReloc}) && !hold_back;
+
+  cb_rekey #(
+      .Cfg(Cfg)
+  ) u_rekey (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (cfg_i.rekey_start),
+      .key_next_i   (cfg_i.key_next),
+      .sae_i        (tag_sae),
+      .sys_avail_i  (rand_avail[SysStream]),
+      .sys_draw_i   (rand_head[SysStream]),
+      .sys_taken_i  (tag_sys_pop),
+      .sys_pop_o    (rekey_sys_pop),
+      .front_empty_i(cipher_empty && tag_empty),
+      .key_busy_i   (key_busy),
+      .issue_hold_o (issue_hold),
+      .svc_valid_o  (rekey_svc_valid),
+      .svc_op_o     (rekey_svc_op),
+      .svc_take_i   (svc_take[SvcRekey]),
+      .walk_rsp_i   (walk_rsp),
+      .op_done_i    (walker_op_done),
+      .ctl_o        (rekey_ctl),
+      .busy_o       (rekey_busy),
+      .done_o       (rekey_done)
+  );
+
   // CIPHER
   cb_cipher #(
       .Cfg(Cfg)
@@ -128,21 +170,23 @@ module cb_slice
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .hold_front_i   (hold_front),
-      .issue_valid_i  (issue_valid_i),
+      .issue_valid_i  (cipher_issue),
       .issue_op_i     (issue_op_i),
       .c11_o          (c11),
-      .key_load_i     (1'b0),
-      .key_i          ('0),
-      .next_load_i    (1'b0),
-      .next_key_i     (cfg_i.key_next),
-      .rekey_mode_i   (NoRekey),
+      .key_load_i     (rekey_ctl.key_load),
+      .key_i          (rekey_ctl.next_key),
+      .next_load_i    (rekey_ctl.next_load),
+      .next_key_i     (rekey_ctl.next_key),
+      .rekey_mode_i   (rekey_ctl.rekey_mode),
       .rand_key_load_i(cfg_i.rand_key_load),
       .rand_key_i     (cfg_i.rand_key),
       .stream_en_i    (stream_en),
       .rand_pop_i     (rand_pop),
       .rand_avail_o   (rand_avail),
       .rand_head_o    (rand_head),
-      .rand_slot_i    (1'b0)
+      .rand_slot_i    (cipher_issue && (issue_op_i.kind inside {OpWalk, OpReloc})),
+      .empty_o        (cipher_empty),
+      .key_busy_o     (key_busy)
   );
 
   // TAGS
@@ -163,17 +207,20 @@ module cb_slice
       .hold_front_o(hold_front),
       .t3_o        (t3),
       .rsv_ways_i  (cfg_i.rsv_ways),
-      .epoch_i     (NoRekey),
-      .rekey_mode_i(NoRekey),
+      .epoch_i     (rekey_ctl.epoch),
+      .rekey_mode_i(rekey_ctl.rekey_mode),
       .sys_avail_i (rand_avail[SysStream]),
       .sys_draw_i  (rand_head[SysStream]),
-      .sys_pop_o   (sys_pop),
+      .sys_pop_o   (tag_sys_pop),
       .tinv_req_i  (tinv_req),
       .tinv_rsp_o  (tinv_rsp),
       .init_done_o (tag_init_done),
       .sae_o       (tag_sae),
       .err_o       (tag_err),
-      .ecc_corr_o  (tag_ecc_corr)
+      .ecc_corr_o  (tag_ecc_corr),
+      .k_i         (k_stage),
+      .walk_rsp_o  (walk_rsp),
+      .empty_o     (tag_empty)
   );
 
   // MSHRS
@@ -380,6 +427,7 @@ module cb_slice
     evt_o.stall_token  = stall_token;
     evt_o.stall_rand   = stall_rand;
     evt_o.sae          = tag_sae;
+    evt_o.rekey_done   = rekey_done;
     evt_o.ecc_corr     = tag_ecc_corr || data_ecc_corr;
     evt_o.ecc_uncorr   = tag_err.valid || data_ecc_uncorr;
     evt_o.mem_err      = mem_err;
@@ -389,6 +437,7 @@ module cb_slice
   always_comb begin
     status_o           = '0;
     status_o.init_done = tag_init_done && data_init_done;
+    status_o.rekey_busy = rekey_busy;
     status_o.occ       = occupancy;
   end
 
@@ -396,8 +445,8 @@ module cb_slice
   claim_is_free_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> !alloc_rsp.no_cluster);
 
-  no_service_ops_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !svc_take_i);
+  no_maintenance_ops_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !svc_take[SvcMaint]);
 
   if (SliceId >= NumSlices) begin : g_slice_check
     $error("cb_slice: SliceId out of range");

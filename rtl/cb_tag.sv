@@ -22,7 +22,14 @@ module cb_tag
     output logic                    init_done_o,
     output logic                    sae_o,
     output cb_err_evt_t             err_o,
-    output logic                    ecc_corr_o
+    output logic                    ecc_corr_o,
+    // rekey
+    // verilator lint_off UNUSEDSIGNAL
+    // Only a relocation's act, locations, line and data line are used.
+    input  cb_pipe_t                k_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output cb_walk_rsp_t            walk_rsp_o,
+    output logic                    empty_o      // no op in T1 to T3
 );
 
   // SIZES
@@ -39,15 +46,26 @@ module cb_tag
   localparam int unsigned WayIndexWidth = $clog2(Ways);
   localparam set_t SetMask = set_t'(Sets - 1);
 
-  // After the front holds, each op already in T1 to D3 can still post one write
-  // (its install, or its invalidation), as can every invalidation waiting in
-  // cb_data and the two in this unit. The front therefore holds while fewer
-  // free entries remain than that bound.
+  // Probe groups: old-key sets, and next-key sets during a rekey
+  localparam int unsigned Groups = 2;
+  localparam int unsigned GroupOld = 0;
+  localparam int unsigned GroupNew = 1;
+  localparam int unsigned Probes = Groups * NumSkews;
+  localparam int unsigned DeferLevel = Ways - 2;  // 12 of 14 at full size
+  localparam int unsigned WayCountWidth = $clog2(Ways + 1);
+
+  // After the front holds, each op already in T1 to D3 can still post up to two
+  // writes (a relocation moves one tag and clears another), as can every
+  // invalidation waiting in cb_data and the two in this unit. The front therefore
+  // holds while fewer free entries remain than that bound.
   localparam int unsigned OpsPastFront = 7;
+  localparam int unsigned WritesPerOp = 2;
   localparam int unsigned TinvBacklog = 4;  // invalidations cb_data may hold back
   localparam int unsigned TinvStages = 2;
-  localparam int unsigned WbufDepth = 24;
-  localparam int unsigned WbufHoldLevel = WbufDepth - OpsPastFront - TinvBacklog - TinvStages;
+  localparam int unsigned WbufDepth = 32;
+  localparam int unsigned WbufLanes = 4;
+  localparam int unsigned WbufHoldLevel =
+      WbufDepth - WritesPerOp * OpsPastFront - TinvBacklog - TinvStages;
   localparam int unsigned WbufCountWidth = $clog2(WbufDepth + 1);
 
   // Three draws cover installs in C11, T1 and T2. The fourth entry keeps the
@@ -55,17 +73,32 @@ module cb_tag
   localparam int unsigned DrawDepth = 4;
   localparam int unsigned DrawCountWidth = $clog2(DrawDepth + 1);
 
+  // The helpers read a few fields of a set or pipe struct.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [RowWidth-1:0] row_of(set_t set);
     return RowWidth'(set >> BankWidth);
   endfunction
 
-  function automatic logic reads_tags(op_kind_e kind);
-    return kind inside {OpRead, OpWrite, OpStash, OpInstall, OpMaintAddr};
+  function automatic logic [BankWidth-1:0] bank_of(set_t set);
+    return set[BankWidth-1:0];
   endfunction
 
-  function automatic logic declares(logic valid, op_kind_e kind, set_t stage_set, set_t set);
-    return valid && kind == OpInstall && stage_set == set;
+  function automatic logic reads_tags(op_kind_e kind);
+    return kind inside {OpRead, OpWrite, OpStash, OpInstall, OpMaintAddr, OpWalk, OpReloc};
   endfunction
+
+  // Installs declare their candidate sets. A relocation declares its old set and
+  // both new candidate sets until its writes are posted from K.
+  function automatic logic declares(cb_pipe_t stage, logic dual, logic skew, set_t set);
+    if (!stage.valid) return 1'b0;
+    unique case (stage.op.kind)
+      OpInstall: return (dual ? stage.nidx[skew] : stage.idx[skew]) == set;
+      OpReloc:
+      return stage.nidx[skew] == set || (stage.op.tloc.skew == skew && stage.op.tloc.set == set);
+      default: return 1'b0;
+    endcase
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [31:0] tag_where(cb_tag_loc_t loc);
     return {15'b0, loc.skew, loc.set, loc.way};
@@ -76,8 +109,9 @@ module cb_tag
   logic t1_read_q;
   cb_pipe_t t2_q;
   logic t2_read_q;
-  cb_tag_entry_t [NumSkews-1:0][Ways-1:0] t2_entry_q;
-  logic [NumSkews-1:0][Ways-1:0] t2_uncorr_q;
+  cb_tag_entry_t [Groups-1:0][NumSkews-1:0][Ways-1:0] t2_entry_q;
+  logic [Groups-1:0][NumSkews-1:0][Ways-1:0] t2_uncorr_q;
+  set_t [Groups-1:0][NumSkews-1:0] t2_set_q;
   logic t2_corr_q;
   cb_pipe_t t3_q;
   logic t3_epoch_q;
@@ -133,9 +167,9 @@ module cb_tag
   end
 
   // WRITE BUFFER
-  logic [1:0] wbuf_push;
-  cb_tag_loc_t [1:0] wbuf_push_loc;
-  cb_tag_entry_t [1:0] wbuf_push_entry;
+  logic [WbufLanes-1:0] wbuf_push;
+  cb_tag_loc_t [WbufLanes-1:0] wbuf_push_loc;
+  cb_tag_entry_t [WbufLanes-1:0] wbuf_push_entry;
   logic wbuf_pop;
   logic wbuf_head_valid;
   cb_tag_loc_t wbuf_head_loc;
@@ -144,10 +178,15 @@ module cb_tag
   logic wbuf_find_hit;
   cb_tag_entry_t wbuf_find_entry;
   set_t [NumSkews-1:0] c11_set;
-  logic [NumSkews-1:0] wbuf_probe_hit;
+  logic [Groups-1:0][NumSkews-1:0] probe_en;
+  set_t [Groups-1:0][NumSkews-1:0] probe_set;
+  logic [Groups-1:0][NumSkews-1:0] probe_skew;
+  logic [Groups-1:0][NumSkews-1:0] wbuf_probe_hit;
 
   cb_tag_wbuf #(
-      .Depth(WbufDepth)
+      .Depth (WbufDepth),
+      .Lanes (WbufLanes),
+      .Probes(Probes)
   ) u_wbuf (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -162,7 +201,8 @@ module cb_tag
       .find_loc_i  (tinv_q.loc),
       .find_hit_o  (wbuf_find_hit),
       .find_entry_o(wbuf_find_entry),
-      .probe_set_i (c11_set),
+      .probe_skew_i(probe_skew),
+      .probe_set_i (probe_set),
       .probe_hit_o (wbuf_probe_hit)
   );
 
@@ -238,14 +278,28 @@ module cb_tag
   assign tinv_rsp_o = tinv_rsp_q;
 
   // POSTED WRITES
-  // Lane 0 takes invalidations, lane 1 installs leaving T3.
+  // Lanes in age order: invalidations, the relocation leaving K (old entry
+  // cleared, then the new one written), and the install leaving T3. A relocation
+  // that stays in its own way writes both to one location, and the younger wins.
+  logic reloc_post;
+
+  assign reloc_post = k_i.valid && k_i.act == ActReloc && !hold_back_i;
+
   assign wbuf_push[0] = tinv_write;
   assign wbuf_push_loc[0] = tinv_q.loc;
   assign wbuf_push_entry[0] = '0;
 
-  assign wbuf_push[1] = t3_q.valid && t3_q.ins_valid && !hold_back_i;
-  assign wbuf_push_loc[1] = t3_q.ins_loc;
-  assign wbuf_push_entry[1] = '{
+  assign wbuf_push[1] = reloc_post;
+  assign wbuf_push_loc[1] = k_i.op.tloc;
+  assign wbuf_push_entry[1] = '0;
+
+  assign wbuf_push[2] = reloc_post;
+  assign wbuf_push_loc[2] = k_i.ins_loc;
+  assign wbuf_push_entry[2] = '{valid: 1'b1, epoch: !epoch_i, line: k_i.op.line, fwd: k_i.op.dline};
+
+  assign wbuf_push[3] = t3_q.valid && t3_q.op.kind == OpInstall && t3_q.ins_valid && !hold_back_i;
+  assign wbuf_push_loc[3] = t3_q.ins_loc;
+  assign wbuf_push_entry[3] = '{
           valid: 1'b1,
           epoch: t3_epoch_q,
           line: t3_q.op.line,
@@ -276,39 +330,132 @@ module cb_tag
       .count_o(draw_count)
   );
 
-  // FRONT STALL
+  // PROBES
+  // A lookup reads its old-key sets, and during a rekey also its next-key sets.
+  // An install reads the sets it may go to. A walk-read reads one old set, and a
+  // relocation its old set and both next-key sets.
   logic c11_reads;
   logic c11_install;
-  logic [NumSkews-1:0] bank_busy;
-  logic [NumSkews-1:0] declared;
-  logic [NumSkews-1:0] tinv_pending;
-  logic [DrawCountWidth-1:0] installs_ahead;
-  logic draw_short;
-  logic read_stall;
-  logic front_stall;
-  logic c11_go;
-  logic c11_read;
-
-  always_comb begin
-    for (int unsigned skew = 0; skew < NumSkews; skew++) begin
-      c11_set[skew] = c11_i.idx[skew] & SetMask;
-    end
-  end
 
   assign c11_reads   = c11_i.valid && reads_tags(c11_i.op.kind);
   assign c11_install = c11_i.valid && c11_i.op.kind == OpInstall;
 
   always_comb begin
     for (int unsigned skew = 0; skew < NumSkews; skew++) begin
-      bank_busy[skew] = (tinv_read && tinv_req_i.loc.skew == skew[0] &&
-          tinv_req_i.loc.set[BankWidth-1:0] == c11_set[skew][BankWidth-1:0]) ||
-          (wbuf_pop && wbuf_head_loc.skew == skew[0] &&
-          wbuf_head_loc.set[BankWidth-1:0] == c11_set[skew][BankWidth-1:0]);
-      declared[skew] = declares(t1_q.valid, t1_q.op.kind, t1_q.idx[skew], c11_set[skew]) ||
-          declares(t2_q.valid, t2_q.op.kind, t2_q.idx[skew], c11_set[skew]) ||
-          declares(t3_q.valid, t3_q.op.kind, t3_q.idx[skew], c11_set[skew]);
-      tinv_pending[skew] = tinv_q.valid && tinv_q.loc.skew == skew[0] &&
-          tinv_q.loc.set == c11_set[skew];
+      c11_set[skew] = c11_i.idx[skew] & SetMask;
+      probe_set[GroupOld][skew] = c11_set[skew];
+      probe_set[GroupNew][skew] = c11_i.nidx[skew] & SetMask;
+      probe_skew[GroupOld][skew] = skew[0];
+      probe_skew[GroupNew][skew] = skew[0];
+    end
+    probe_en = '0;
+    unique case (c11_i.op.kind)
+      OpWalk, OpReloc: begin
+        probe_en[GroupOld][c11_i.op.tloc.skew]  = 1'b1;
+        probe_set[GroupOld][c11_i.op.tloc.skew] = c11_i.op.tloc.set & SetMask;
+        if (c11_i.op.kind == OpReloc) probe_en[GroupNew] = '1;
+      end
+      OpInstall: begin
+        if (rekey_mode_i) probe_en[GroupNew] = '1;
+        else probe_en[GroupOld] = '1;
+      end
+      default: begin
+        probe_en[GroupOld] = '1;
+        if (rekey_mode_i) probe_en[GroupNew] = '1;
+      end
+    endcase
+    if (!c11_reads) probe_en = '0;
+  end
+
+  // SPLIT READS
+  // Old and new sets of one skew in the same bank but different rows take two
+  // reads. The old sets are read first while C11 holds, and their codes are kept
+  // until the op enters T1 with the new sets.
+  logic [NumSkews-1:0] split_skew;
+  logic split;
+  logic phase_q;  // old sets of the op in C11 already read
+  logic [Groups-1:0] read_group;
+  logic [Groups-1:0][NumSkews-1:0] probe_read;
+
+  always_comb begin
+    for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+      split_skew[skew] = probe_en[GroupOld][skew] && probe_en[GroupNew][skew] &&
+          bank_of(probe_set[GroupOld][skew]) == bank_of(probe_set[GroupNew][skew]) &&
+          probe_set[GroupOld][skew] != probe_set[GroupNew][skew];
+    end
+  end
+
+  assign split = |split_skew;
+  assign read_group[GroupOld] = !split || !phase_q;
+  assign read_group[GroupNew] = !split || phase_q;
+
+  always_comb begin
+    for (int unsigned group = 0; group < Groups; group++) begin
+      probe_read[group] = probe_en[group] & {NumSkews{read_group[group]}};
+    end
+  end
+
+  // FRONT STALL
+  logic [Groups-1:0][NumSkews-1:0] bank_busy;
+  logic [Groups-1:0][NumSkews-1:0] declared;
+  logic [Groups-1:0][NumSkews-1:0] tinv_pending;
+  logic [DrawCountWidth-1:0] installs_ahead;
+  logic draw_short;
+  logic read_stall;
+  logic front_stall;
+  logic early_read;
+  logic c11_go;
+  logic c11_read;
+  logic bank_access;
+
+  typedef struct packed {
+    logic                valid;
+    cb_tag_loc_t         tloc;
+    set_t [NumSkews-1:0] nidx;
+  } reloc_shadow_t;
+
+  // Relocations in K1 and in the K register still declare their sets
+  reloc_shadow_t k1_reloc_q;
+  reloc_shadow_t kreg_reloc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      k1_reloc_q   <= '0;
+      kreg_reloc_q <= '0;
+    end else if (!hold_back_i) begin
+      k1_reloc_q <= '{
+          valid: t3_q.valid && t3_q.op.kind == OpReloc,
+          tloc: t3_q.op.tloc,
+          nidx: t3_q.nidx
+      };
+      kreg_reloc_q <= k1_reloc_q;
+    end
+  end
+
+  function automatic logic shadow_declares(reloc_shadow_t shadow, logic skew, set_t set);
+    return shadow.valid &&
+        (shadow.nidx[skew] == set || (shadow.tloc.skew == skew && shadow.tloc.set == set));
+  endfunction
+
+  always_comb begin
+    for (int unsigned group = 0; group < Groups; group++) begin
+      for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+        set_t set;
+        set = probe_set[group][skew];
+        bank_busy[group][skew] = probe_read[group][skew] &&
+            ((tinv_read && tinv_req_i.loc.skew == skew[0] &&
+              bank_of(tinv_req_i.loc.set) == bank_of(set)) ||
+             (wbuf_pop && wbuf_head_loc.skew == skew[0] &&
+              bank_of(wbuf_head_loc.set) == bank_of(set)));
+        declared[group][skew] = probe_en[group][skew] &&
+            (declares(t1_q, rekey_mode_i, skew[0], set) ||
+             declares(t2_q, rekey_mode_i, skew[0], set) ||
+             declares(t3_q, rekey_mode_i, skew[0], set) ||
+             shadow_declares(k1_reloc_q, skew[0], set) ||
+             shadow_declares(kreg_reloc_q, skew[0], set));
+        tinv_pending[group][skew] = probe_en[group][skew] && tinv_q.valid &&
+            tinv_q.loc.skew == skew[0] && tinv_q.loc.set == set;
+      end
     end
   end
 
@@ -317,13 +464,27 @@ module cb_tag
       DrawCountWidth'(t2_q.valid && t2_q.op.kind == OpInstall);
   assign draw_short = c11_install && (draw_count <= installs_ahead);
 
-  assign read_stall = c11_reads && ((|bank_busy) || (|declared) || (|wbuf_probe_hit) ||
+  assign read_stall = c11_reads && ((|bank_busy) || (|declared) || (|(wbuf_probe_hit & probe_en)) ||
       (|tinv_pending) || draw_short);
-  assign front_stall = init_busy_q || (wbuf_count >= WbufCountWidth'(WbufHoldLevel)) || read_stall;
+  assign front_stall = init_busy_q || (wbuf_count >= WbufCountWidth'(WbufHoldLevel)) ||
+      read_stall || (c11_reads && split && !phase_q);
   assign hold_front_o = hold_back_i || front_stall;
 
+  assign early_read = c11_reads && split && !phase_q && !hold_back_i && !init_busy_q &&
+      (wbuf_count < WbufCountWidth'(WbufHoldLevel)) && !read_stall;
   assign c11_go = c11_i.valid && !hold_back_i && !front_stall;
   assign c11_read = c11_go && c11_reads;
+  assign bank_access = c11_read || early_read;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= 1'b0;
+    end else if (early_read) begin
+      phase_q <= 1'b1;
+    end else if (c11_go) begin
+      phase_q <= 1'b0;
+    end
+  end
 
   // BANKS
   for (genvar skew = 0; skew < NumSkews; skew++) begin : g_skew
@@ -336,14 +497,22 @@ module cb_tag
           tinv_req_i.loc.set[BankWidth-1:0] == BankWidth'(bank);
       assign drain_here = wbuf_pop && wbuf_head_loc.skew == 1'(skew) &&
           wbuf_head_loc.set[BankWidth-1:0] == BankWidth'(bank);
-      assign read_here = c11_read && c11_set[skew][BankWidth-1:0] == BankWidth'(bank);
+      logic read_old;
+      logic read_new;
+
+      assign read_old = bank_access && probe_read[GroupOld][skew] &&
+          bank_of(probe_set[GroupOld][skew]) == BankWidth'(bank);
+      assign read_new = bank_access && probe_read[GroupNew][skew] &&
+          bank_of(probe_set[GroupNew][skew]) == BankWidth'(bank);
+      assign read_here = read_old || read_new;
 
       // Priority: init walk, invalidation read, posted write, lookup read
       always_comb begin
         bank_req[skew][bank]    = 1'b0;
         bank_we[skew][bank]     = 1'b0;
         bank_way_en[skew][bank] = '0;
-        bank_row[skew][bank]    = row_of(c11_set[skew]);
+        bank_row[skew][bank]    = read_old ? row_of(probe_set[GroupOld][skew]) :
+            row_of(probe_set[GroupNew][skew]);
         if (init_busy_q) begin
           bank_req[skew][bank]    = 1'b1;
           bank_we[skew][bank]     = 1'b1;
@@ -397,15 +566,45 @@ module cb_tag
   end
 
   // T1
+  logic [Groups-1:0][NumSkews-1:0] t1_en_q;
+  set_t [Groups-1:0][NumSkews-1:0] t1_set_q;
+  logic t1_split_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      t1_q      <= '0;
-      t1_read_q <= 1'b0;
+      t1_q       <= '0;
+      t1_read_q  <= 1'b0;
+      t1_en_q    <= '0;
+      t1_set_q   <= '0;
+      t1_split_q <= 1'b0;
     end else if (!hold_back_i) begin
       t1_q       <= c11_i;
       t1_q.valid <= c11_go;
       t1_q.idx   <= c11_set;
       t1_read_q  <= c11_read;
+      t1_en_q    <= c11_read ? probe_en : '0;
+      t1_set_q   <= probe_set;
+      t1_split_q <= split;
+    end
+  end
+
+  // Old-set codes of a split read, taken in the cycle after their read
+  logic pre_fresh_q;
+  logic [NumSkews-1:0][Ways-1:0][CodeWidth-1:0] pre_code_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_fresh_q <= 1'b0;
+    end else begin
+      pre_fresh_q <= early_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pre_fresh_q) begin
+      for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+        pre_code_q[skew] <= bank_rdata[skew][bank_of(probe_set[GroupOld][skew])];
+      end
     end
   end
 
@@ -414,15 +613,15 @@ module cb_tag
   // may read a bank while T1 is frozen, so the decoded sets are saved in that
   // first cycle and used until T1 advances.
   logic t1_fresh_q;
-  logic [NumSkews-1:0][Ways-1:0][CodeWidth-1:0] t1_code;
-  cb_tag_entry_t [NumSkews-1:0][Ways-1:0] t1_live_entry;
-  logic [NumSkews-1:0][Ways-1:0] t1_live_corr;
-  logic [NumSkews-1:0][Ways-1:0] t1_live_uncorr;
-  cb_tag_entry_t [NumSkews-1:0][Ways-1:0] t1_saved_entry_q;
-  logic [NumSkews-1:0][Ways-1:0] t1_saved_uncorr_q;
+  logic [Groups-1:0][NumSkews-1:0][Ways-1:0][CodeWidth-1:0] t1_code;
+  cb_tag_entry_t [Groups-1:0][NumSkews-1:0][Ways-1:0] t1_live_entry;
+  logic [Groups-1:0][NumSkews-1:0][Ways-1:0] t1_live_corr;
+  logic [Groups-1:0][NumSkews-1:0][Ways-1:0] t1_live_uncorr;
+  cb_tag_entry_t [Groups-1:0][NumSkews-1:0][Ways-1:0] t1_saved_entry_q;
+  logic [Groups-1:0][NumSkews-1:0][Ways-1:0] t1_saved_uncorr_q;
   logic t1_saved_corr_q;
-  cb_tag_entry_t [NumSkews-1:0][Ways-1:0] t1_entry;
-  logic [NumSkews-1:0][Ways-1:0] t1_uncorr;
+  cb_tag_entry_t [Groups-1:0][NumSkews-1:0][Ways-1:0] t1_entry;
+  logic [Groups-1:0][NumSkews-1:0][Ways-1:0] t1_uncorr;
   logic t1_corr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -434,21 +633,31 @@ module cb_tag
   end
 
   always_comb begin
-    for (int unsigned skew = 0; skew < NumSkews; skew++) begin
-      t1_code[skew] = t1_fresh_q ? bank_rdata[skew][t1_q.idx[skew][BankWidth-1:0]] : '0;
+    for (int unsigned group = 0; group < Groups; group++) begin
+      for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+        if (!t1_en_q[group][skew]) begin
+          t1_code[group][skew] = '0;
+        end else if (group == GroupOld && t1_split_q) begin
+          t1_code[group][skew] = pre_code_q[skew];
+        end else begin
+          t1_code[group][skew] = t1_fresh_q ? bank_rdata[skew][bank_of(t1_set_q[group][skew])] : '0;
+        end
+      end
     end
   end
 
-  for (genvar skew = 0; skew < NumSkews; skew++) begin : g_decode
-    for (genvar way = 0; way < Ways; way++) begin : g_way
-      cb_secded_dec #(
-          .DataWidth(EntryWidth)
-      ) u_dec (
-          .code_i         (t1_code[skew][way]),
-          .data_o         (t1_live_entry[skew][way]),
-          .corrected_o    (t1_live_corr[skew][way]),
-          .uncorrectable_o(t1_live_uncorr[skew][way])
-      );
+  for (genvar group = 0; group < Groups; group++) begin : g_decode_group
+    for (genvar skew = 0; skew < NumSkews; skew++) begin : g_decode
+      for (genvar way = 0; way < Ways; way++) begin : g_way
+        cb_secded_dec #(
+            .DataWidth(EntryWidth)
+        ) u_dec (
+            .code_i         (t1_code[group][skew][way]),
+            .data_o         (t1_live_entry[group][skew][way]),
+            .corrected_o    (t1_live_corr[group][skew][way]),
+            .uncorrectable_o(t1_live_uncorr[group][skew][way])
+        );
+      end
     end
   end
 
@@ -474,11 +683,13 @@ module cb_tag
       t2_read_q   <= 1'b0;
       t2_entry_q  <= '0;
       t2_uncorr_q <= '0;
+      t2_set_q    <= '0;
       t2_corr_q   <= 1'b0;
     end else if (!hold_back_i) begin
       t2_q      <= t1_q;
       t2_read_q <= t1_read_q;
       t2_corr_q <= t1_read_q && t1_corr;
+      t2_set_q  <= t1_set_q;
       if (t1_read_q) begin
         t2_entry_q  <= t1_entry;
         t2_uncorr_q <= t1_uncorr;
@@ -487,45 +698,118 @@ module cb_tag
   end
 
   // T3: SELECT
-  logic [NumSkews-1:0][Ways-1:0] sel_match;
-  logic sel_hit;
-  logic sel_hit_skew;
-  way_t sel_hit_way;
-  line_idx_t sel_hit_line;
-  logic sel_ins_skew;
-  way_t sel_ins_way;
-  logic sel_sae;
-  line_addr_t sel_sae_line;
-  line_idx_t sel_sae_dline;
+  // Tags of the current epoch are found only in old-key sets and tags of the next
+  // epoch only in next-key sets, so a set read in both roles never matches twice.
+  logic [Groups-1:0][NumSkews-1:0][Ways-1:0] sel_match;
+  logic [Groups-1:0] sel_hit;
+  logic [Groups-1:0] sel_hit_skew;
+  way_t [Groups-1:0] sel_hit_way;
+  line_idx_t [Groups-1:0] sel_hit_line;
+  logic [Groups-1:0] sel_ins_skew;
+  way_t [Groups-1:0] sel_ins_way;
+  logic [Groups-1:0] sel_sae;
+  line_addr_t [Groups-1:0] sel_sae_line;
+  line_idx_t [Groups-1:0] sel_sae_dline;
+  logic [Groups-1:0] group_epoch;
   logic t2_install;
+  logic t2_reloc;
+  logic t2_walk;
+  logic place_group;
+
+  assign group_epoch[GroupOld] = epoch_i;
+  assign group_epoch[GroupNew] = !epoch_i;
+  assign t2_install = t2_read_q && t2_q.op.kind == OpInstall;
+  assign t2_reloc = t2_read_q && t2_q.op.kind == OpReloc;
+  assign t2_walk = t2_read_q && t2_q.op.kind == OpWalk;
+  assign place_group = rekey_mode_i;
 
   // The tie bit is gated because a bubble's payload is not reset and may be
   // unknown, which would reach the placement check.
-  cb_tag_sel #(
-      .BaseWays   (Cfg.BaseWays),
-      .ReserveWays(Cfg.ReserveWays)
-  ) u_sel (
-      .entry_i    (t2_entry_q),
-      .uncorr_i   (t2_uncorr_q),
-      .line_i     (t2_q.op.line),
-      .epoch_i    (epoch_i),
-      .rsv_ways_i (rsv_ways_i),
-      .tie_i      (t2_install && t2_q.op.tie),
-      .draw_i     (draw_head),
-      .match_o    (sel_match),
-      .hit_o      (sel_hit),
-      .hit_skew_o (sel_hit_skew),
-      .hit_way_o  (sel_hit_way),
-      .hit_line_o (sel_hit_line),
-      .ins_skew_o (sel_ins_skew),
-      .ins_way_o  (sel_ins_way),
-      .sae_o      (sel_sae),
-      .sae_line_o (sel_sae_line),
-      .sae_dline_o(sel_sae_dline)
-  );
+  for (genvar group = 0; group < Groups; group++) begin : g_sel
+    cb_tag_sel #(
+        .BaseWays   (Cfg.BaseWays),
+        .ReserveWays(Cfg.ReserveWays)
+    ) u_sel (
+        .entry_i    (t2_entry_q[group]),
+        .uncorr_i   (t2_uncorr_q[group]),
+        .line_i     (t2_q.op.line),
+        .epoch_i    (group_epoch[group]),
+        .rsv_ways_i (rsv_ways_i),
+        .tie_i      ((t2_install || t2_reloc) && t2_q.op.tie),
+        .draw_i     (draw_head),
+        .match_o    (sel_match[group]),
+        .hit_o      (sel_hit[group]),
+        .hit_skew_o (sel_hit_skew[group]),
+        .hit_way_o  (sel_hit_way[group]),
+        .hit_line_o (sel_hit_line[group]),
+        .ins_skew_o (sel_ins_skew[group]),
+        .ins_way_o  (sel_ins_way[group]),
+        .sae_o      (sel_sae[group]),
+        .sae_line_o (sel_sae_line[group]),
+        .sae_dline_o(sel_sae_dline[group])
+    );
+  end
 
-  assign t2_install = t2_read_q && t2_q.op.kind == OpInstall;
-  assign draw_pop   = t2_install && sel_sae && !hold_back_i;
+  assign draw_pop = t2_install && sel_sae[place_group] && !hold_back_i;
+
+  // RELOCATION CHECK
+  // The old entry must still hold the line the walk-read saw. The move is
+  // deferred while both new sets are nearly full, except on the last pass. With
+  // both new sets full it can only stay where it is, when its old set is also a
+  // new candidate, and otherwise waits for a later pass.
+  cb_tag_entry_t reloc_old;
+  logic reloc_old_uncorr;
+  logic reloc_still;
+  logic [NumSkews-1:0][WayCountWidth-1:0] new_valid_count;
+  logic reloc_defer;
+  logic reloc_in_place;
+  logic reloc_move;
+  cb_tag_loc_t reloc_loc;
+
+  assign reloc_old = t2_entry_q[GroupOld][t2_q.op.tloc.skew][WayIndexWidth'(t2_q.op.tloc.way)];
+  assign reloc_old_uncorr =
+      t2_uncorr_q[GroupOld][t2_q.op.tloc.skew][WayIndexWidth'(t2_q.op.tloc.way)];
+  assign reloc_still = t2_reloc && reloc_old.valid && !reloc_old_uncorr &&
+      reloc_old.epoch == epoch_i && reloc_old.line == t2_q.op.line &&
+      reloc_old.fwd == t2_q.op.dline;
+
+  always_comb begin
+    for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+      new_valid_count[skew] = '0;
+      for (int unsigned way = 0; way < Ways; way++) begin
+        new_valid_count[skew] += WayCountWidth'(t2_entry_q[GroupNew][skew][way].valid &&
+                                                !t2_uncorr_q[GroupNew][skew][way]);
+      end
+    end
+  end
+
+  assign reloc_defer = !t2_q.op.no_defer &&
+      new_valid_count[0] >= WayCountWidth'(DeferLevel) &&
+      new_valid_count[1] >= WayCountWidth'(DeferLevel);
+  assign reloc_in_place = t2_set_q[GroupNew][t2_q.op.tloc.skew] == t2_q.op.tloc.set;
+  assign reloc_move = reloc_still && !reloc_defer && (!sel_sae[GroupNew] || reloc_in_place);
+  assign reloc_loc = sel_sae[GroupNew] ? t2_q.op.tloc : '{
+          skew: sel_ins_skew[GroupNew],
+          set: t2_set_q[GroupNew][sel_ins_skew[GroupNew]],
+          way: sel_ins_way[GroupNew]
+      };
+
+  // WALK ANSWER
+  // The walker takes the set's current-epoch tags as the walk-read leaves T2.
+  always_comb begin
+    walk_rsp_o       = '0;
+    walk_rsp_o.valid = t2_walk && !hold_back_i;
+    walk_rsp_o.skew  = t2_q.op.tloc.skew;
+    walk_rsp_o.set   = t2_q.op.tloc.set;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      cb_tag_entry_t entry;
+      entry = t2_entry_q[GroupOld][t2_q.op.tloc.skew][way];
+      walk_rsp_o.ways[way] = entry.valid && entry.epoch == epoch_i &&
+          !t2_uncorr_q[GroupOld][t2_q.op.tloc.skew][way];
+      walk_rsp_o.line[way] = entry.line;
+      walk_rsp_o.fwd[way] = entry.fwd;
+    end
+  end
 
   cb_pipe_t t3_d;
   cb_tag_loc_t t2_err_loc;
@@ -545,30 +829,50 @@ module cb_tag
     if (t2_read_q) begin
       t3_d.tag_uncorr = |t2_uncorr_q;
     end
-    if (t2_read_q && sel_hit) begin
-      t3_d.hit      = 1'b1;
-      t3_d.hit_loc  = '{skew: sel_hit_skew, set: t2_q.idx[sel_hit_skew], way: sel_hit_way};
-      t3_d.hit_line = sel_hit_line;
+    if (t2_reloc) begin
+      t3_d.hit       = reloc_still;
+      t3_d.hit_loc   = t2_q.op.tloc;
+      t3_d.hit_line  = t2_q.op.dline;
+      t3_d.ins_valid = reloc_move;
+      t3_d.ins_loc   = reloc_loc;
+    end else if (t2_read_q && !t2_walk) begin
+      for (int unsigned group = 0; group < Groups; group++) begin
+        if (sel_hit[group]) begin
+          t3_d.hit     = 1'b1;
+          t3_d.hit_loc = '{
+              skew: sel_hit_skew[group],
+              set: t2_set_q[group][sel_hit_skew[group]],
+              way: sel_hit_way[group]
+          };
+          t3_d.hit_line = sel_hit_line[group];
+        end
+      end
     end
     if (t2_install) begin
       t3_d.ins_valid = 1'b1;
-      t3_d.ins_loc   = '{skew: sel_ins_skew, set: t2_q.idx[sel_ins_skew], way: sel_ins_way};
-      if (sel_sae) begin
+      t3_d.ins_loc = '{
+          skew: sel_ins_skew[place_group],
+          set: t2_set_q[place_group][sel_ins_skew[place_group]],
+          way: sel_ins_way[place_group]
+      };
+      if (sel_sae[place_group]) begin
         t3_d.sae       = 1'b1;
         t3_d.sae_loc   = t3_d.ins_loc;
-        t3_d.sae_line  = sel_sae_line;
-        t3_d.sae_dline = sel_sae_dline;
+        t3_d.sae_line  = sel_sae_line[place_group];
+        t3_d.sae_dline = sel_sae_dline[place_group];
       end
     end
   end
 
-  // First uncorrectable entry, skew 0 and low ways first
+  // First uncorrectable entry, old sets before new, skew 0 and low ways first
   always_comb begin
     t2_err_loc = '0;
-    for (int skew = NumSkews - 1; skew >= 0; skew--) begin
-      for (int way = Ways - 1; way >= 0; way--) begin
-        if (t2_uncorr_q[skew][way]) begin
-          t2_err_loc = '{skew: skew[0], set: t2_q.idx[skew], way: WayW'(way)};
+    for (int group = Groups - 1; group >= 0; group--) begin
+      for (int skew = NumSkews - 1; skew >= 0; skew--) begin
+        for (int way = Ways - 1; way >= 0; way--) begin
+          if (t2_uncorr_q[group][skew][way]) begin
+            t2_err_loc = '{skew: skew[0], set: t2_set_q[group][skew], way: WayW'(way)};
+          end
         end
       end
     end
@@ -583,7 +887,7 @@ module cb_tag
       t3_where_q <= '0;
     end else if (!hold_back_i) begin
       t3_q       <= t3_d;
-      t3_epoch_q <= epoch_i;
+      t3_epoch_q <= place_group ? !epoch_i : epoch_i;
       t3_corr_q  <= t2_corr_q;
       t3_err_q   <= t2_read_q && (|t2_uncorr_q);
       t3_where_q <= tag_where(t2_err_loc);
@@ -591,6 +895,7 @@ module cb_tag
   end
 
   assign t3_o = t3_q;
+  assign empty_o = !t1_q.valid && !t2_q.valid && !t3_q.valid;
 
   // EVENTS
   // An uncorrectable entry met by an invalidation is answered with uncorr and
@@ -638,26 +943,33 @@ module cb_tag
   tinv_answer_latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tinv_read |-> ##2 tinv_rsp_o.valid);
 
-  // Dual-epoch probing during a rekey is not built.
-  no_rekey_mode_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !rekey_mode_i);
-
   hit_in_one_way_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) t2_read_q |-> $onehot0(sel_match));
 
   install_line_absent_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) t2_install |-> !sel_hit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t2_install |-> !(|sel_hit));
 
   install_into_free_way_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      t2_install && !sel_sae |->
-      !t2_entry_q[sel_ins_skew][WayIndexWidth'(sel_ins_way)].valid ||
-      t2_uncorr_q[sel_ins_skew][WayIndexWidth'(sel_ins_way)]);
+      t2_install && !sel_sae[place_group] |->
+      !t2_entry_q[place_group][sel_ins_skew[place_group]][WayIndexWidth'(sel_ins_way[place_group])].valid ||
+      t2_uncorr_q[place_group][sel_ins_skew[place_group]][WayIndexWidth'(sel_ins_way[place_group])]);
 
   sae_victim_usable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      t2_install && sel_sae |-> 32'(sel_ins_way) < Cfg.BaseWays +
+      t2_install && sel_sae[place_group] |-> 32'(sel_ins_way[place_group]) < Cfg.BaseWays +
       ((32'(rsv_ways_i) < Cfg.ReserveWays) ? 32'(rsv_ways_i) : Cfg.ReserveWays));
+
+  walk_outside_rekey_never_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c11_reads && (c11_i.op.kind inside {OpWalk, OpReloc}) |-> rekey_mode_i);
+
+  relocation_keeps_its_line_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t2_reloc && reloc_still |-> !sel_hit[GroupNew]);
+
+  split_read_completes_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q |-> c11_reads && split);
 
   sae_has_draw_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) draw_pop |-> !draw_empty);
@@ -675,7 +987,7 @@ module cb_tag
 
   read_after_posted_writes_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      c11_read |-> !(|wbuf_probe_hit) && !(|tinv_pending) && !(|declared));
+      bank_access |-> !(|(wbuf_probe_hit & probe_en)) && !(|tinv_pending) && !(|declared));
 
   install_leaves_with_placement_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,12 +4,13 @@ module cb_tag_wbuf
 #(
     parameter int unsigned Depth = 16,
     localparam int unsigned CountWidth = $clog2(Depth + 1),
-    localparam int unsigned SlotWidth = $clog2(Depth),
-    localparam int unsigned Lanes = 2
+    parameter int unsigned Lanes = 2,
+    parameter int unsigned Probes = NumSkews,
+    localparam int unsigned SlotWidth = $clog2(Depth)
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    // lane 0 is older than lane 1 in the same cycle
+    // a lower lane is older than a higher one in the same cycle
     input  logic          [     Lanes-1:0] push_i,
     input  cb_tag_loc_t   [     Lanes-1:0] push_loc_i,
     input  cb_tag_entry_t [     Lanes-1:0] push_entry_i,
@@ -22,9 +23,10 @@ module cb_tag_wbuf
     input  cb_tag_loc_t                    find_loc_i,
     output logic                           find_hit_o,
     output cb_tag_entry_t                  find_entry_o,
-    // any pending write to one set per skew
-    input  set_t          [  NumSkews-1:0] probe_set_i,
-    output logic          [  NumSkews-1:0] probe_hit_o
+    // any pending write to one set per probe
+    input  logic          [    Probes-1:0] probe_skew_i,
+    input  set_t          [    Probes-1:0] probe_set_i,
+    output logic          [    Probes-1:0] probe_hit_o
 );
 
   cb_tag_loc_t   loc_q   [Depth];
@@ -34,8 +36,7 @@ module cb_tag_wbuf
   logic [CountWidth-1:0] count_q;
   logic [CountWidth-1:0] count_d;
   logic [CountWidth-1:0] base;
-  logic [SlotWidth-1:0] first_slot;
-  logic [SlotWidth-1:0] second_slot;
+  logic [CountWidth-1:0] slot_next;
   logic [Depth-1:0] occupied;
 
   always_comb begin
@@ -58,19 +59,17 @@ module cb_tag_wbuf
       end
     end
 
-    base        = count_q - CountWidth'(pop_i);
-    first_slot  = SlotWidth'(base);
-    second_slot = SlotWidth'(base + CountWidth'(push_i[0]));
-    if (push_i[0]) begin
-      loc_d[first_slot]   = push_loc_i[0];
-      entry_d[first_slot] = push_entry_i[0];
-    end
-    if (push_i[1]) begin
-      loc_d[second_slot]   = push_loc_i[1];
-      entry_d[second_slot] = push_entry_i[1];
+    base      = count_q - CountWidth'(pop_i);
+    slot_next = base;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (push_i[lane]) begin
+        loc_d[SlotWidth'(slot_next)]   = push_loc_i[lane];
+        entry_d[SlotWidth'(slot_next)] = push_entry_i[lane];
+        slot_next = slot_next + 1'b1;
+      end
     end
 
-    count_d = base + CountWidth'(push_i[0]) + CountWidth'(push_i[1]);
+    count_d = slot_next;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -107,11 +106,11 @@ module cb_tag_wbuf
 
   always_comb begin
     probe_hit_o = '0;
-    for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+    for (int unsigned probe = 0; probe < Probes; probe++) begin
       for (int unsigned slot = 0; slot < Depth; slot++) begin
-        if (occupied[slot] && loc_q[slot].skew == skew[0] &&
-            loc_q[slot].set == probe_set_i[skew]) begin
-          probe_hit_o[skew] = 1'b1;
+        if (occupied[slot] && loc_q[slot].skew == probe_skew_i[probe] &&
+            loc_q[slot].set == probe_set_i[probe]) begin
+          probe_hit_o[probe] = 1'b1;
         end
       end
     end
@@ -123,7 +122,7 @@ module cb_tag_wbuf
 
   no_overflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(count_q) - 32'(pop_i) + 32'(push_i[0]) + 32'(push_i[1]) <= Depth);
+      32'(count_q) - 32'(pop_i) + 32'($countones(push_i)) <= Depth);
 
   count_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth);

@@ -23,6 +23,7 @@ rtl/cb_tag_bank.sv
 rtl/cb_tag_sel.sv
 rtl/cb_tag_wbuf.sv
 rtl/cb_tag.sv
+rtl/cb_rekey.sv
 rtl/cb_data_bank.sv
 rtl/cb_data_free.sv
 rtl/cb_data_resv.sv

@@ -52,7 +52,9 @@ module tb_cipher;
         .rand_pop_i     (rand_pop[d]),
         .rand_avail_o   (rand_avail[d]),
         .rand_head_o    (rand_head[d]),
-        .rand_slot_i    (1'b0)
+        .rand_slot_i    (1'b0),
+        .empty_o        (),
+        .key_busy_o     ()
     );
   end
 

@@ -66,7 +66,10 @@ module tb_cb_tag;
       .init_done_o (init_done),
       .sae_o       (sae),
       .err_o       (err),
-      .ecc_corr_o  (ecc_corr)
+      .ecc_corr_o  (ecc_corr),
+      .k_i         ('0),
+      .walk_rsp_o  (),
+      .empty_o     ()
   );
 
   // BACKDOOR
