@@ -586,7 +586,8 @@ class cb_tests;
   endtask
 
   // All-hit or all-write-hit stream from every port over a resident working set
-  task stream_measure(int ports, bit writes, int window, output real worst_rate, output real rates[NumSlices]);
+  task stream_measure(int ports, bit writes, int window, output real worst_rate, output real rates[NumSlices],
+                      input bit rekey = 0);
     bit [41:0] cursor = 42'h300_0000;
     bit [41:0] groups[$];
     longint    baseline[NumSlices];
@@ -620,6 +621,10 @@ class cb_tests;
       end
     join_none
     env.tick(1000);
+    if (rekey) begin
+      env.write_key(RegKeyNext, 128'h2b7e151628aed2a6abf7158809cf4f3c);
+      env.reg_write(RegCtrl, {20'd0, 4'(env.cfg.ReserveWays), 8'h01});
+    end
     foreach (baseline[s]) begin
       baseline[s] = 0;
       foreach (env.up[p]) baseline[s] += writes ? 0 : env.up[p].slice_beats[s];
@@ -653,6 +658,20 @@ class cb_tests;
     figure = $sformatf("all-hit four-port stream: %.3f %.3f %.3f %.3f lookups per cycle per slice (target 0.9)",
                        rates[0], rates[1], rates[2], rates[3]);
     if (worst < 0.9) fail($sformatf("all-hit stream %.3f lookups per cycle in the slowest slice, target 0.9", worst));
+  endtask
+
+  // The same stream while every slice rekeys; the window must end inside the rekey
+  task m_rekey_lookups();
+    real         worst, rates[NumSlices];
+    logic [31:0] value;
+    env.bring_up();
+    env.program_part(0, clusters(0, 16));
+    stream_measure(NumPorts, 0, 5000, worst, rates, 1);
+    env.reg_read(RegStatus, value);
+    if (!value[0]) fail("the rekey ended inside the measurement window");
+    figure = $sformatf("all-hit four-port stream during a rekey: %.3f %.3f %.3f %.3f lookups per cycle per slice (target 0.75)",
+                       rates[0], rates[1], rates[2], rates[3]);
+    if (worst < 0.75) fail($sformatf("all-hit stream during a rekey %.3f lookups per cycle in the slowest slice, target 0.75", worst));
   endtask
 
   task r9_port_bandwidth();
@@ -1031,6 +1050,7 @@ class cb_tests;
       "rnd_hot": rnd_mixed(1, 400, 50, 1, 0);
       "m_hit_latency": m_hit_latency();
       "m_all_hit": m_all_hit();
+      "m_rekey_lookups": m_rekey_lookups();
       "m_drr_weights": m_drr_weights();
       "r1_mshr_max": r1_mshr_max();
       "r2_victim_hazard": r2_victim_hazard();
