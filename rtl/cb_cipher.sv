@@ -3,7 +3,8 @@ module cb_cipher
   import cb_pkg::*;
   import cb_aes_pkg::state_t;
 #(
-    parameter cb_cfg_t Cfg = CbCfgFull
+    parameter cb_cfg_t     Cfg     = CbCfgFull,
+    parameter int unsigned SliceId = 0
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -35,7 +36,10 @@ module cb_cipher
   localparam int unsigned FifoDepth = Cfg.RandFifoBlocks;
   localparam int unsigned FifoPtrW = (FifoDepth > 1) ? $clog2(FifoDepth) : 1;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
-  localparam int unsigned CounterW = 32;
+  localparam int unsigned CounterW = 64;  // never wraps in the life of the part
+  localparam int unsigned StreamFieldW = 8;
+  localparam int unsigned SliceFieldW = 8;
+  localparam int unsigned BlockPadW = BlockW - StreamFieldW - SliceFieldW - CounterW;
   localparam int unsigned DrawsPerBlock = BlockW / RandW;
   localparam int unsigned WordW = $clog2(DrawsPerBlock);
   localparam logic [SetW-1:0] SetMask = SetW'(Cfg.TagSets - 1);
@@ -147,7 +151,9 @@ module cb_cipher
   assign rand_issue_path[PathA] = rekey_mode_i && rand_issue;
   assign rand_issue_path[PathB] = !rekey_mode_i && rand_issue;
 
-  assign rand_block = {3'b000, slot_stream, 88'b0, counter_q[slot_stream]};
+  assign rand_block = {
+    StreamFieldW'(slot_stream), SliceFieldW'(SliceId), BlockPadW'(0), counter_q[slot_stream]
+  };
 
   function automatic state_t line_block(line_addr_t line);
     return state_t'({{(BlockW - LineAddrW) {1'b0}}, line});

@@ -165,7 +165,8 @@ module cb_slice
 
   // CIPHER
   cb_cipher #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .SliceId(SliceId)
   ) u_cipher (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -212,6 +213,7 @@ module cb_slice
       .sys_avail_i (rand_avail[SysStream]),
       .sys_draw_i  (rand_head[SysStream]),
       .sys_pop_o   (tag_sys_pop),
+      .rand_key_load_i(cfg_i.rand_key_load),
       .tinv_req_i  (tinv_req),
       .tinv_rsp_o  (tinv_rsp),
       .init_done_o (tag_init_done),

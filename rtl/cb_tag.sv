@@ -16,6 +16,7 @@ module cb_tag
     input  logic                    sys_avail_i,
     input  rand_t                   sys_draw_i,
     output logic                    sys_pop_o,
+    input  logic                    rand_key_load_i,
     // invalidation: answered two cycles after the request, in any cycle
     input  cb_tinv_req_t            tinv_req_i,
     output cb_tinv_rsp_t            tinv_rsp_o,
@@ -68,8 +69,8 @@ module cb_tag
       WbufDepth - WritesPerOp * OpsPastFront - TinvBacklog - TinvStages;
   localparam int unsigned WbufCountWidth = $clog2(WbufDepth + 1);
 
-  // Three draws cover installs in C11, T1 and T2. The fourth entry keeps the
-  // FIFO's count assertion from comparing against a constant.
+  // Three draws cover installs in C11, T1 and T2, and the fourth lets the
+  // store refill while they are held.
   localparam int unsigned DrawDepth = 4;
   localparam int unsigned DrawCountWidth = $clog2(DrawDepth + 1);
 
@@ -307,28 +308,44 @@ module cb_tag
       };
 
   // SYSTEM DRAWS
+  // Prefetched draws sit in a shift store with the head in entry 0. A RAND_KEY
+  // load keeps only the draws owed to installs already in T1 and T2, so every
+  // later SAE uses a draw of the new key.
   logic draw_full;
   logic draw_empty;
   logic draw_pop;
   rand_t draw_head;
   logic [DrawCountWidth-1:0] draw_count;
+  rand_t [DrawDepth-1:0] draw_q;
+  logic [DrawCountWidth-1:0] draw_keep;
+  logic [DrawCountWidth-1:0] draw_base;
 
-  assign sys_pop_o = sys_avail_i && !draw_full;
+  assign draw_full  = draw_count == DrawCountWidth'(DrawDepth);
+  assign draw_empty = draw_count == '0;
+  assign draw_head  = draw_q[0];
+  assign sys_pop_o  = sys_avail_i && !draw_full && !rand_key_load_i;
 
-  cb_fifo #(
-      .T    (rand_t),
-      .Depth(DrawDepth)
-  ) u_draws (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (sys_pop_o),
-      .data_i (sys_draw_i),
-      .full_o (draw_full),
-      .pop_i  (draw_pop),
-      .data_o (draw_head),
-      .empty_o(draw_empty),
-      .count_o(draw_count)
-  );
+  always_comb begin
+    draw_base = draw_count - DrawCountWidth'(draw_pop);
+    if (rand_key_load_i && draw_base > draw_keep) draw_base = draw_keep;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      draw_count <= '0;
+    end else begin
+      draw_count <= draw_base + DrawCountWidth'(sys_pop_o);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (draw_pop) begin
+      for (int unsigned entry = 0; entry + 1 < DrawDepth; entry++) begin
+        draw_q[entry] <= draw_q[entry+1];
+      end
+    end
+    if (sys_pop_o) draw_q[draw_base[DrawCountWidth-2:0]] <= sys_draw_i;
+  end
 
   // PROBES
   // A lookup reads its old-key sets, and during a rekey also its next-key sets.
@@ -463,6 +480,8 @@ module cb_tag
   assign installs_ahead = DrawCountWidth'(t1_q.valid && t1_q.op.kind == OpInstall) +
       DrawCountWidth'(t2_q.valid && t2_q.op.kind == OpInstall);
   assign draw_short = c11_install && (draw_count <= installs_ahead);
+  assign draw_keep = hold_back_i ? installs_ahead :
+      DrawCountWidth'(t1_q.valid && t1_q.op.kind == OpInstall) + DrawCountWidth'(c11_go && c11_install);
 
   assign read_stall = c11_reads && ((|bank_busy) || (|declared) || (|(wbuf_probe_hit & probe_en)) ||
       (|tinv_pending) || draw_short);
@@ -973,6 +992,9 @@ module cb_tag
 
   sae_has_draw_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) draw_pop |-> !draw_empty);
+
+  draws_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(draw_count) <= DrawDepth);
 
   sys_pop_when_available_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sys_pop_o |-> sys_avail_i);

@@ -3,7 +3,8 @@ module cb_cipher_check
   import cb_pkg::*;
   import cb_tb_pkg::*;
 #(
-    parameter cb_cfg_t Cfg = CbCfgFull
+    parameter cb_cfg_t     Cfg     = CbCfgFull,
+    parameter int unsigned SliceId = 0
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -57,7 +58,7 @@ module cb_cipher_check
   function automatic rand_t expected_draw(int stream, longint draw);
     bit [127:0] cipher;
     if (block_counter[stream] != draw / 4 || block_key[stream] != rand_key) begin
-      cbm_aes128(rand_key, {8'(stream), 120'(draw / 4)}, cipher);
+      cbm_aes128(rand_key, {8'(stream), 8'(SliceId), 48'd0, 64'(draw / 4)}, cipher);
       block_cache[stream] = cipher;
       block_counter[stream] = draw / 4;
       block_key[stream] = rand_key;
@@ -138,4 +139,4 @@ module cb_cipher_check
 
 endmodule
 
-bind cb_cipher cb_cipher_check #(.Cfg(Cfg)) u_cipher_check (.*);
+bind cb_cipher cb_cipher_check #(.Cfg(Cfg), .SliceId(SliceId)) u_cipher_check (.*);

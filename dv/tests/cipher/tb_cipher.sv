@@ -33,7 +33,8 @@ module tb_cipher;
 
   for (genvar d = 0; d < NumDuts; d++) begin : gen_dut
     cb_cipher #(
-        .Cfg(Cfg)
+        .Cfg    (Cfg),
+        .SliceId(d)
     ) u_dut (
         .clk_i          (clk),
         .rst_ni         (rst_n),
@@ -65,7 +66,7 @@ module tb_cipher;
   key_t current_key;
   key_t current_rand_key;
   line_addr_t issued_lines[$];
-  int unsigned counter_model[NumDuts][NumStreams];
+  longint unsigned counter_model[NumDuts][NumStreams];
   int unsigned word_model[NumDuts][NumStreams];
   int unsigned checked_index;
   int unsigned checked_draws;
@@ -80,7 +81,7 @@ module tb_cipher;
   function automatic rand_t expected_draw(int unsigned d, int unsigned stream);
     block_t plain;
     block_t cipher;
-    plain  = {3'b000, 5'(stream), 88'b0, 32'(counter_model[d][stream])};
+    plain  = {8'(stream), 8'(d), 48'b0, 64'(counter_model[d][stream])};
     cipher = aes(current_rand_key, plain);
     return cipher[RandW*word_model[d][stream]+:RandW];
   endfunction

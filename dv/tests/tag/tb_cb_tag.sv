@@ -61,6 +61,7 @@ module tb_cb_tag;
       .sys_avail_i (sys_avail),
       .sys_draw_i  (sys_draw),
       .sys_pop_o   (sys_pop),
+      .rand_key_load_i(1'b0),
       .tinv_req_i  (tinv_req),
       .tinv_rsp_o  (tinv_rsp),
       .init_done_o (init_done),
