@@ -344,8 +344,9 @@ Cipher and randomness
 ``cb_cipher`` has two AES-128 datapaths of 11 stages that advance with the
 pipeline. Datapath A indexes every op under the current key. Datapath B
 indexes under the next key during a rekey, and otherwise encrypts counter
-blocks ``{stream, counter}`` under ``RAND_KEY`` for the 16 partition streams
-and the system stream. Round keys for every key in use are expanded when the
+blocks ``{stream, slice, counter}`` under ``RAND_KEY`` for the 16 partition
+streams and the system stream. The counter is 64 bits, and the slice number
+keeps the four slices' streams apart. Round keys for every key in use are expanded when the
 key is loaded and held in registers, and a key select travels with each op.
 
 Refill follows a fixed rotation over the streams of partitions that own a
@@ -360,26 +361,89 @@ Rekey
 -----
 
 ``CTRL.REKEY`` starts a rekey in every slice under ``KEY_NEXT``, and an SAE
-starts one in its own slice under a key taken from the system stream.
-``cb_rekey`` walks both skews' old-epoch sets in order at ``REKEY_SHARE``. A
-walk-read returns a set's old-epoch tags, and each becomes a relocation op,
-which re-checks the old entry at T1 (dropped if it changed), installs the tag
-in the new epoch by the load-aware rule, invalidates the old entry and
-rewrites the reverse pointer. Data never moves.
+starts one in its own slice under a key made of the next four draws of the
+system stream. ``cb_rekey`` walks both skews' old-epoch sets in order in the
+service slots. A walk-read returns a set's old-epoch tags, and each becomes a
+relocation op, which re-checks the old entry, installs the tag in the new
+epoch by the load-aware rule, invalidates the old entry and rewrites the
+reverse pointer. Data never moves.
 
-During a rekey every lookup probes both epochs in every pass, and every
-install goes to the new epoch. Skipping the old-epoch probe for a set the
-walker has passed is not safe, because a tag's relocation can still be waiting
-for a slot after the walker has read its set.
+Entering and leaving rekey mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Relocations empty old sets in order while new tags land everywhere, so the
-unwalked sets fill up toward the end of a walk (about 12 of 14 ways). A
-relocation whose two new candidate sets both hold 12 or more valid tags leaves
-the tag in its old set, and the walker makes further passes over the old
-epoch until none remains. The third pass does not defer. When the walk ends
-the slice drains its pipeline, flips its epoch, loads the new key into
-datapath A and returns datapath B to randomness. An SAE during a rekey is
-counted and queues one more rekey.
+The slice holds issue until nothing is left between C1 and T3, loads the next
+key into datapath B, waits the 11 cycles of its key schedule and then enters
+rekey mode. Every op from C1 to T3 therefore carries both indices or neither,
+and the mode never changes under an op that has not read its tags. The end
+of the rekey uses the same drain. The epoch flips, the next key is loaded into
+datapath A and the slice leaves rekey mode while the front is empty, then
+``REKEY_DONE`` is raised and ``REKEY_COUNT`` counts one. Each drain costs
+about 20 cycles of issue.
+
+Lookups and installs
+~~~~~~~~~~~~~~~~~~~~
+
+During a rekey every lookup reads its two old-key sets and its two next-key
+sets, and every install reads and writes only its next-key sets, with the
+epoch bit of the next key. A current-epoch tag is only ever found in an
+old-key set and a next-epoch tag only in a next-key set, so we match each
+role against its own epoch. When an old and a new set coincide, one read
+serves both and the tag cannot match twice.
+
+An old and a new set of one skew in the same bank but different rows need two
+reads of a single-port bank. C11 holds one cycle while the old sets are read,
+their codes are kept, and the op enters T1 with the new sets. With 16 banks
+this happens to about one lookup in eight.
+
+Skipping the old-epoch probe for a set the walker has passed is not safe,
+because a tag's relocation can still be waiting for a slot after the walker
+has read its set (*Cutbank-SLC design review*, finding 4).
+
+Walker
+~~~~~~
+
+The walker has two set buffers. It issues a walk-read whenever a buffer will
+be free for the answer and no walk-read is outstanding, and otherwise a
+relocation from the oldest buffer, so the next set's tags arrive while the
+current set is still being moved. A walk-read reads one old set and hands its
+old-epoch tags to the walker as it leaves T2. Walk-reads and relocations do
+not use datapath A, so each of them carries a random block there
+(*Cutbank-SLC design review*, finding 6).
+
+A pass ends when every set has been read and every op the walker issued has
+left the K register. We end the rekey after the first pass whose walk-reads
+find no old-epoch tag. Installs during the rekey only create new-epoch tags,
+so such a pass proves that none remains.
+
+Relocation
+~~~~~~~~~~
+
+A relocation carries its line, its data line (the old tag's forward pointer)
+and its old location. Datapath B gives its next-key sets, and a spare bit of
+the same ciphertext (bit 24) breaks a placement tie, because a relocation
+belongs to no partition stream. At T1 it reads its old set and both new
+sets. At T3 it is dropped if the old entry no longer holds the line with the
+same forward pointer, and deferred if both new sets hold 12 or more valid tags
+on the first or second pass (*Cutbank-SLC design review*, finding 7).
+
+A relocation declares its old set and both new sets from T1 until its tag
+writes are posted. It posts them, old entry cleared and then new entry
+written, as it leaves the K register. K can still drop it when its data line
+is declared by an older op, and a dropped relocation has written nothing. The
+data line itself is declared from the K register to D3, so a younger hit that
+read the old location retries.
+
+At D1 the reverse pointer is read after every older write to the line and
+must name the old location. At D3 it is written with the new location and
+the same dirty bit. On a mismatch the new entry is invalidated and the error
+is logged as for a hit. An MSHR or writeback entry of the line is not touched.
+
+An SAE during a rekey is counted and queues one more rekey. A second SAE or a
+firmware start while one is queued adds nothing.
+
+Reset in the middle of a rekey clears the walker with everything else. The
+index key returns to all zeros and the epoch to 0, as the interface
+specification states.
 
 Maintenance and reassignment
 ----------------------------
@@ -514,7 +578,8 @@ Budgets
      - Target 0.9. One tag read per skew per op, no tag writes
    * - Lookups per cycle during a rekey
      - Target 0.75. Walker at 2 of 16 slots, two reads per skew per lookup over
-       16 banks, about 0.12 stall cycles per op, about 0.79 expected
+       16 banks, about 0.12 stall cycles per op, about 0.79 expected.
+       ``m_rekey_lookups`` measures 0.773
    * - First rekey pass at ``REKEY_SHARE`` = 2
      - About 690,000 cycles at full occupancy, stalls included (8,192
        walk-reads and up to 65,536 relocations)
@@ -534,12 +599,11 @@ Budgets
 Build status
 ------------
 
-The first build has no rekey walker (``cb_rekey``) and no maintenance engine
-(``cb_maint``). Their interfaces exist and are tied off in ``cb_slice``, and
-``HW_FEATURES`` reads 0. ``cb_regs`` refuses ``CTRL.REKEY`` and every
-``MAINT_CMD`` write with ``PSLVERR``, because a command accepted and then
-skipped would be worse than none (a REASSIGN without its drain would hand the
-old owner's lines to the new one). An SAE is counted and interrupts but
-starts no rekey, the index key stays all zeros, and datapath B of
-``cb_cipher`` makes randomness all the time. The formal proofs are not built
-either.
+The maintenance engine (``cb_maint``) is not built. Its interface exists and is
+tied off in ``cb_slice``, ``HW_FEATURES.MAINT_ENGINE`` reads 0, and ``cb_regs``
+refuses every ``MAINT_CMD`` write with ``PSLVERR``, because a command accepted
+and then skipped would be worse than none (a REASSIGN without its drain would
+hand the old owner's lines to the new one). The rekey walker is built, except
+for the SAE of a relocation. A relocation on the last pass whose two new sets
+are both full stays where it is when its old set is one of them, and
+otherwise waits for the next pass. The formal proofs are not built either.

@@ -306,18 +306,17 @@ Random streams
 ~~~~~~~~~~~~~~
 
 Every slice makes 17 random streams: one per partition (stream p) and one
-system stream (stream 16). Block n of stream k in any slice is
+system stream (stream 16). Block n of stream k in slice s is
 
-``B(k, n) = AES-128(RAND_KEY, {k[7:0], 88'b0, n[31:0]})``
+``B(s, k, n) = AES-128(RAND_KEY, {k[7:0], s[7:0], 48'b0, n[63:0]})``
 
 with the key and byte order of the register description (``RAND_KEY`` is all
 zeros after reset). Each block gives four 32-bit draws, low bits first: draw
-``4n + j`` of stream k is ``B(k, n)[32j+31:32j]``. Each slice counts its own
-draws of each stream from zero after reset and after every load of
-``RAND_KEY``, so the four slices produce the same sequence for a stream, each
-at its own pace. The block counter ``n`` is 32 bits and wraps, so a stream
-repeats after 2^32 blocks, which takes at least 10.7 s at 400 MHz. Firmware
-must load a new ``RAND_KEY`` well within that time.
+``4n + j`` of stream k in slice s is ``B(s, k, n)[32j+31:32j]``. Each slice
+counts its own draws of each stream from zero after reset and after every load
+of ``RAND_KEY``. The slice number in the block gives the four slices
+different sequences for one stream. The block counter ``n`` is 64 bits and
+does not wrap in the life of the part.
 
 A slice makes blocks for the streams of partitions that own a cluster in it
 and for the system stream, in a fixed rotation that does not depend on demand.
@@ -941,9 +940,11 @@ the first key byte in the byte order of FIPS-197, so the key whose bytes are
   while a rekey runs are accepted and do not affect it.
 - A write to ``RAND_KEY[3]`` loads the assembled four words into every slice as
   the randomness key, discards the blocks held in every stream FIFO and restarts
-  every stream counter at zero. System-stream draws that the tag stage already
-  holds are kept (see Where requests meet). Writes to words 0 to 2 only stage a
-  word. The randomness key after reset is all zeros, with counters at zero.
+  every stream counter at zero. The system-stream draws that the tag stage
+  holds ahead are discarded as well, except those already owed to installs
+  past the cipher (at most two, see Where requests meet). Writes to words 0
+  to 2 only stage a word. The randomness key after reset is all zeros, with
+  counters at zero.
 
 MAINT_CMD (0x040), MAINT_ADDR_LO (0x044), MAINT_ADDR_HI (0x048)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1252,8 +1253,8 @@ Rekey
 
 A rekey replaces the index key of a slice without moving data. Firmware
 writes ``KEY_NEXT[0..3]`` and sets ``CTRL.REKEY``, which starts a rekey in every
-slice under that key. An SAE starts a rekey of its own slice under a key taken
-from the next block of the system stream.
+slice under that key. An SAE starts a rekey of its own slice under a key made
+of the next four draws of the system stream, the first draw in key bits 31:0.
 
 - While a slice rekeys, every lookup probes both the old and the new key's sets,
   and every install goes to the new key's sets.
@@ -1383,9 +1384,9 @@ Where requests meet
      - As under Reset and initialization. Nothing in flight survives.
    * - ``RAND_KEY`` load under traffic
      - Draws are exact only if the key is loaded while no miss is in flight.
-       Under traffic the boundary between old and new blocks is free. The
-       tag stage holds up to four system-stream draws ahead, so up to four
-       SAEs after a load may use draws made under the old key.
+       Under traffic the boundary between old and new blocks is free. Up to
+       two SAEs of installs that had passed the cipher when the key was
+       loaded may use draws made under the old key.
 
 Errors
 ------

@@ -11,17 +11,14 @@ Expected to fail are also listed, with the same reason, in
 Not built
 ---------
 
-- The rekey walker (``cb_rekey``). There is no relocation, no dual-epoch
-  probe and no epoch flip, and an SAE is counted and interrupts but starts no
-  rekey. A CTRL write that sets REKEY is refused with PSLVERR, and
-  ``HW_FEATURES`` says that the engine is absent. The current key stays at its
-  reset value of zero.
+- The SAE of a relocation. On the last pass, a relocation whose two new
+  sets are both full stays in place when its old set is one of them, and
+  otherwise waits for the next pass, so a rekey whose new sets stay full does
+  not end.
 - The maintenance engine (``cb_maint``). A MAINT_CMD write that starts an
   operation, REASSIGN included, is refused with PSLVERR, because an accepted
   command that did nothing, or a REASSIGN that moved a cluster without
   cleaning it, would be wrong or would leak a tenant's lines.
-- Randomness in the walker's slots during a rekey follows from the walker and
-  is not built either.
 - The formal proofs (pointer bijection, no line resident twice, no MSHR
   duplicated, same-ID order, bounded grant, noninterference) are not written.
 - ``make synth`` and ``make pnr`` have no target yet, so no timing or layout
@@ -42,14 +39,14 @@ Tests not yet written
 - Second review, cases 4 and 6 (uncorrectable reverse pointer, partial write
   into an uncorrectable word) and review finding 10: the RAM models have an
   error-injection task, but the top-level testbench does not use it yet.
-- Review findings 4, 6, 7 and 8 need the rekey walker.
+- Review finding 6 (randomness during a rekey independent of other tenants'
+  hit rate) and finding 7 (zero SAEs when a full slice is rekeyed under random
+  installs).
 - The noninterference proof with several requests outstanding.
 
 Targets not measured or not met
 -------------------------------
 
-- Lookups during a rekey (0.75 per cycle) cannot be measured without the
-  rekey walker.
 - Zero SAEs over 500,000 random-address installs into a full slice has no
   test yet.
 - The 400 MHz clock is not shown: no synthesis or layout target exists yet.
@@ -133,11 +130,11 @@ Known weaknesses
   other partitions' load can change through the shared issue pipeline. The
   noninterference test passes at the sizes it runs, but the property is not
   proved.
-- The stream counters are 32 bits, so a partition stream repeats after
-  2^32 blocks (about 10.7 s at 400 MHz of continuous refill); firmware must
-  load a new RAND_KEY before then.
-- The tag unit fetches system draws ahead; a RAND_KEY load does not flush
-  them, so up to four SAE choices after a load use draws of the old key.
+- A relocation breaks a placement tie with a bit of its next-key ciphertext,
+  not with a drawn bit, because it belongs to no partition stream. The bit is
+  secret under the key but fixed for the line.
+- Entering and leaving rekey mode drains the front of the pipeline, which
+  stops issue for about 20 cycles twice per rekey.
 - The MSHR line buffers and victim buffers are flops (about 70 kbit per
   slice), and so are the partition queues. The crossbar alone is far past the
   40,000-cell limit of ``make pnr`` even at the reduced configuration.
@@ -153,8 +150,6 @@ Expected to fail
 
    * - Test
      - Reason
-   * - ``d_rekey``
-     - Needs the rekey walker, which is not built.
    * - ``s2_reassign_under_traffic``
      - Needs the maintenance engine, which is not built.
    * - ``r10_poison``

@@ -64,11 +64,12 @@ Measured by the top-level tests of `make test` at the full-size configuration, i
 |---|---|---|
 | Hit latency, AR acceptance to first R beat (28 cycles) | 27 cycles | `m_hit_latency` |
 | All-hit four-port stream (0.9 lookups per cycle per slice) | 1.000 | `m_all_hit` |
+| The same stream during a rekey (0.75) | 0.773 | `m_rekey_lookups` |
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
 
-Lookups during a rekey, SAEs of a full slice, and the 400 MHz clock are not measured; see the known issues.
+SAEs of a full slice and the 400 MHz clock are not measured; see the known issues.
 
 ## Known issues
 
