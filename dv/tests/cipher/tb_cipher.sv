@@ -23,6 +23,9 @@ module tb_cipher;
   cb_op_t issue_op;
   logic key_load;
   key_t key;
+  logic next_load;
+  key_t next_key;
+  logic rekey_mode;
   logic rand_key_load;
   key_t rand_key;
   logic [NumParts-1:0] stream_en;
@@ -44,16 +47,16 @@ module tb_cipher;
         .c11_o          (c11[d]),
         .key_load_i     (key_load),
         .key_i          (key),
-        .next_load_i    (1'b0),
-        .next_key_i     ('0),
-        .rekey_mode_i   (1'b0),
+        .next_load_i    (next_load),
+        .next_key_i     (next_key),
+        .rekey_mode_i   (rekey_mode),
         .rand_key_load_i(rand_key_load),
         .rand_key_i     (rand_key),
         .stream_en_i    (stream_en),
         .rand_pop_i     (rand_pop[d]),
         .rand_avail_o   (rand_avail[d]),
         .rand_head_o    (rand_head[d]),
-        .rand_slot_i    (1'b0),
+        .rand_slot_i    (issue_valid && (issue_op.kind inside {OpWalk, OpReloc})),
         .empty_o        (),
         .key_busy_o     ()
     );
@@ -64,8 +67,12 @@ module tb_cipher;
 
   // REFERENCE STATE
   key_t current_key;
+  key_t current_next_key;
   key_t current_rand_key;
   line_addr_t issued_lines[$];
+  op_kind_e issued_kinds[$];
+  int unsigned checked_next;
+  int unsigned walker_slots;
   longint unsigned counter_model[NumDuts][NumStreams];
   int unsigned word_model[NumDuts][NumStreams];
   int unsigned checked_index;
@@ -112,20 +119,41 @@ module tb_cipher;
         $display("ERROR op at C11 that was never issued");
         errors++;
       end else begin
+        op_kind_e kind;
         line   = issued_lines.pop_front();
+        kind   = issued_kinds.pop_front();
         cipher = aes(current_key, {86'b0, line});
         if (c11[0].op.line !== line) begin
           $display("ERROR op order: line %h expected %h", c11[0].op.line, line);
           errors++;
         end
-        for (int s = 0; s < NumSkews; s++) begin
-          if (c11[0].idx[s] !== (cipher[SetW*s+:SetW] & SetW'(Cfg.TagSets - 1))) begin
-            $display("ERROR line %h skew %0d idx %h expected %h", line, s, c11[0].idx[s],
-                     cipher[SetW*s+:SetW]);
+        // A walker op leaves datapath A to randomness, so only its next-key index counts
+        if (!(kind inside {OpWalk, OpReloc})) begin
+          for (int s = 0; s < NumSkews; s++) begin
+            if (c11[0].idx[s] !== (cipher[SetW*s+:SetW] & SetW'(Cfg.TagSets - 1))) begin
+              $display("ERROR line %h skew %0d idx %h expected %h", line, s, c11[0].idx[s],
+                       cipher[SetW*s+:SetW]);
+              errors++;
+            end
+          end
+          checked_index++;
+        end
+        if (rekey_mode) begin
+          cipher = aes(current_next_key, {86'b0, line});
+          for (int s = 0; s < NumSkews; s++) begin
+            if (c11[0].nidx[s] !== (cipher[SetW*s+:SetW] & SetW'(Cfg.TagSets - 1))) begin
+              $display("ERROR line %h skew %0d next-key idx %h expected %h", line, s,
+                       c11[0].nidx[s], cipher[SetW*s+:SetW]);
+              errors++;
+            end
+          end
+          if (kind == OpReloc && c11[0].op.tie !== cipher[NumSkews*SetW]) begin
+            $display("ERROR line %h relocation tie %b expected %b", line, c11[0].op.tie,
+                     cipher[NumSkews*SetW]);
             errors++;
           end
+          checked_next++;
         end
-        checked_index++;
       end
     end
   end
@@ -207,14 +235,43 @@ module tb_cipher;
     repeat (2) @(posedge clk);
   endtask
 
+  // The next key enters datapath B and rekey mode starts with the front empty
+  task automatic enter_rekey(key_t new_key);
+    drain();
+    next_load <= 1'b1;
+    next_key <= new_key;
+    @(posedge clk);
+    next_load <= 1'b0;
+    current_next_key = new_key;
+    repeat (12) @(posedge clk);
+    rekey_mode <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic leave_rekey();
+    drain();
+    rekey_mode <= 1'b0;
+    load_key(current_next_key);
+  endtask
+
+  // During a rekey a quarter of the ops are walk-reads and relocations
   task automatic run_ops(int unsigned count, int unsigned hold_percent);
     for (int unsigned i = 0; i < count; i++) begin
       issue_valid <= ($urandom_range(99) < 80);
       issue_op <= '0;
       issue_op.line <= {$urandom(), $urandom()};
+      if (rekey_mode && $urandom_range(99) < 25) begin
+        issue_op.kind <= $urandom_range(1) ? OpWalk : OpReloc;
+      end else begin
+        issue_op.kind <= OpRead;
+      end
       hold_front <= ($urandom_range(99) < hold_percent) ? '1 : '0;
       @(posedge clk);
-      if (issue_valid && !hold_front[0]) issued_lines.push_back(issue_op.line);
+      if (issue_valid && !hold_front[0]) begin
+        issued_lines.push_back(issue_op.line);
+        issued_kinds.push_back(issue_op.kind);
+        if (issue_op.kind inside {OpWalk, OpReloc}) walker_slots++;
+      end
     end
     hold_front <= '0;
   endtask
@@ -242,6 +299,12 @@ module tb_cipher;
     issue_op = '0;
     key_load = 1'b0;
     key = '0;
+    next_load = 1'b0;
+    next_key = '0;
+    rekey_mode = 1'b0;
+    current_next_key = '0;
+    checked_next = 0;
+    walker_slots = 0;
     rand_key_load = 1'b0;
     rand_key = '0;
     stream_en = 16'b0000_0000_0010_1001;
@@ -268,6 +331,17 @@ module tb_cipher;
     end
     drain();
 
+    // Rekeys under traffic: next-key indices, relocation ties, and draws made
+    // in the walker's slots only
+    for (int round = 0; round < 3; round++) begin
+      enter_rekey(random_key());
+      neighbour_load = (round % 2) == 0;
+      run_ops(800, 20);
+      leave_rekey();
+      run_ops(200, 20);
+    end
+    drain();
+
     // Refill rotation: with no draws taken, every enabled stream and the system
     // stream fill up, and no other stream gets a block
     pops_on   = 1'b0;
@@ -288,6 +362,9 @@ module tb_cipher;
 
     if (checked_index < 3000) begin
       $display("FAIL tb_cipher: only %0d indices checked", checked_index);
+    end else if (checked_next < 1000 || walker_slots < 200) begin
+      $display("FAIL tb_cipher: only %0d next-key indices and %0d walker slots", checked_next,
+               walker_slots);
     end else if (checked_draws < 1000) begin
       $display("FAIL tb_cipher: only %0d draws checked", checked_draws);
     end else if (stream3_pops[0] != stream3_pops[1]) begin
@@ -296,7 +373,8 @@ module tb_cipher;
     end else if (errors != 0) begin
       $display("FAIL tb_cipher: %0d mismatches", errors);
     end else begin
-      $display("tb_cipher: %0d indices and %0d draws match OpenSSL", checked_index, checked_draws);
+      $display("tb_cipher: %0d indices, %0d next-key indices and %0d draws match OpenSSL",
+               checked_index, checked_next, checked_draws);
       $display("PASS tb_cipher");
     end
     $finish;
