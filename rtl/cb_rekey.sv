@@ -37,6 +37,7 @@ module cb_rekey
   localparam int unsigned KeyWords = KeyW / RandW;
   localparam int unsigned KeyWordW = $clog2(KeyWords + 1);
   localparam logic [1:0] LastPass = 2'd2;  // the third pass does not defer
+  localparam logic [MaxWays-1:0] BuiltWays = MaxWays'((32'd1 << Ways) - 1);
 
   typedef enum logic [2:0] {
     StateIdle     = 3'd0,
@@ -273,6 +274,6 @@ module cb_rekey
 
   walker_ways_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walk_rsp_i.valid |-> (walk_rsp_i.ways >> Ways) == '0);
+      walk_rsp_i.valid |-> (walk_rsp_i.ways & ~BuiltWays) == '0);
 
 endmodule

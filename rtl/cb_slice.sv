@@ -134,6 +134,7 @@ module cb_slice
   logic          rekey_busy;
   logic          rekey_done;
   logic          walker_op_done;
+  logic          tag_sae;
 
   // A walk-read or relocation leaves the pipeline as the K register advances
   assign walker_op_done = k_stage.valid && (k_stage.op.kind inside {OpWalk, OpReloc}) && !hold_back;
@@ -194,7 +195,6 @@ module cb_slice
   cb_tinv_req_t tinv_req;
   cb_tinv_rsp_t tinv_rsp;
   logic         tag_init_done;
-  logic         tag_sae;
   cb_err_evt_t  tag_err;
   logic         tag_ecc_corr;
 
