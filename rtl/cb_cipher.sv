@@ -3,7 +3,8 @@ module cb_cipher
   import cb_pkg::*;
   import cb_aes_pkg::state_t;
 #(
-    parameter cb_cfg_t Cfg = CbCfgFull
+    parameter cb_cfg_t     Cfg     = CbCfgFull,
+    parameter int unsigned SliceId = 0
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -22,7 +23,9 @@ module cb_cipher
     input  cb_rand_pop_t                  rand_pop_i,
     output logic         [NumStreams-1:0] rand_avail_o,
     output rand_t        [NumStreams-1:0] rand_head_o,
-    input  logic                          rand_slot_i
+    input  logic                          rand_slot_i,
+    output logic                          empty_o,
+    output logic                          key_busy_o
 );
 
   localparam int unsigned Stages = CipherStages;
@@ -33,7 +36,10 @@ module cb_cipher
   localparam int unsigned FifoDepth = Cfg.RandFifoBlocks;
   localparam int unsigned FifoPtrW = (FifoDepth > 1) ? $clog2(FifoDepth) : 1;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
-  localparam int unsigned CounterW = 32;
+  localparam int unsigned CounterW = 64;  // never wraps in the life of the part
+  localparam int unsigned StreamFieldW = 8;
+  localparam int unsigned SliceFieldW = 8;
+  localparam int unsigned BlockPadW = BlockW - StreamFieldW - SliceFieldW - CounterW;
   localparam int unsigned DrawsPerBlock = BlockW / RandW;
   localparam int unsigned WordW = $clog2(DrawsPerBlock);
   localparam logic [SetW-1:0] SetMask = SetW'(Cfg.TagSets - 1);
@@ -145,7 +151,9 @@ module cb_cipher
   assign rand_issue_path[PathA] = rekey_mode_i && rand_issue;
   assign rand_issue_path[PathB] = !rekey_mode_i && rand_issue;
 
-  assign rand_block = {3'b000, slot_stream, 88'b0, counter_q[slot_stream]};
+  assign rand_block = {
+    StreamFieldW'(slot_stream), SliceFieldW'(SliceId), BlockPadW'(0), counter_q[slot_stream]
+  };
 
   function automatic state_t line_block(line_addr_t line);
     return state_t'({{(BlockW - LineAddrW) {1'b0}}, line});
@@ -232,9 +240,13 @@ module cb_cipher
   assign cipher_current = stage_q[PathA][Stages].state;
   assign cipher_next = stage_q[PathB][Stages].state;
 
+  // A relocation breaks a tie between its new sets with a spare bit of its next-key block
   always_comb begin
     c11_o = pipe_q[Stages];
     c11_o.valid = pipe_valid_q[Stages];
+    if (pipe_q[Stages].op.kind == OpReloc) begin
+      c11_o.op.tie = cipher_next[NumSkews*SetW];
+    end
     for (int unsigned skew = 0; skew < NumSkews; skew++) begin
       c11_o.idx[skew]  = cipher_current[SetW*skew+:SetW] & SetMask;
       c11_o.nidx[skew] = rekey_mode_i ? (cipher_next[SetW*skew+:SetW] & SetMask) : '0;
@@ -324,6 +336,9 @@ module cb_cipher
     assign rand_avail_o[stream] = stored_q[stream] != '0;
     assign rand_head_o[stream]  = blocks_q[stream][read_ptr_q[stream]][RandW*word_q[stream]+:RandW];
   end
+
+  assign empty_o = pipe_valid_q == '0;
+  assign key_busy_o = current_busy || next_busy;
 
   // ASSERTIONS
   NoOpWhileKeyBusy :

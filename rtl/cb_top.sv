@@ -46,9 +46,10 @@ module cb_top
   end
 
   cb_regs #(
-      .Cfg      (Cfg),
-      .apb_req_t(apb_req_t),
-      .apb_rsp_t(apb_rsp_t)
+      .Cfg        (Cfg),
+      .RekeyEngine(1'b1),
+      .apb_req_t  (apb_req_t),
+      .apb_rsp_t  (apb_rsp_t)
   ) u_regs (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),

@@ -61,12 +61,16 @@ module tb_cb_tag;
       .sys_avail_i (sys_avail),
       .sys_draw_i  (sys_draw),
       .sys_pop_o   (sys_pop),
+      .rand_key_load_i(1'b0),
       .tinv_req_i  (tinv_req),
       .tinv_rsp_o  (tinv_rsp),
       .init_done_o (init_done),
       .sae_o       (sae),
       .err_o       (err),
-      .ecc_corr_o  (ecc_corr)
+      .ecc_corr_o  (ecc_corr),
+      .k_i         ('0),
+      .walk_rsp_o  (),
+      .empty_o     ()
   );
 
   // BACKDOOR
