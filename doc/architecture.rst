@@ -108,29 +108,41 @@ let one port's enqueue delay another partition's.
    * - Item
      - Shape
    * - Queue RAM
-     - 4 per slice, 384 rows of 55 bits (kind 2, line 42, tag 6, write slot 5),
-       1R1W through ``cb_ram_1r1w``, so three 128 x 64 register-file tiles each
+     - 4 per slice, 384 rows of 64 bits (kind 4, line 42, tag 6, write slot 5,
+       SECDED 7), 1R1W through ``cb_ram_1r1w``, so three 128 x 64
+       register-file tiles each
    * - Write
      - One per RAM per cycle, at the enqueue of that port's request
    * - Read
      - One per slice per cycle, at the issue grant, from the RAM named by the
        entry's port
-   * - Port of each entry
-     - 2 bits per queue position in flops (768 per slice)
+   * - Port and write flag of each entry
+     - 3 bits per queue position in flops (1,152 per slice)
 
 Only the following stay in flops: per partition the write, issue and commit
-pointers (kept as RAM rows, so no address is computed at issue), the entry
-counts, the blocked bit, the generation and the port of every position, and
-the DRR state. Write slots carry the row of the entry that owns them.
+pointers, the entry counts, the blocked bit, the generation, the port and
+write flag of every position, and the DRR state. Every partition forms its
+three RAM rows from its pointers beside the arbiter, so the grant only selects
+a row. Each write slot also holds a row tag, the row of the request that owns
+it.
 
 An entry's position is not reused before its request commits, and a row is
 read only while the partition has an unissued entry there. A row is therefore
 never read and written in the same cycle, and the RAMs need no bypass.
 
 Commit frees an entry by moving the commit pointer. A write's slot is released
-in the same cycle by the slot whose recorded row equals the committing
-partition's commit row, in whichever port holds it. No RAM read is needed at
-commit.
+in the same cycle without a RAM read. The port and write flag of the
+committing position come from the flops, and in that port's slots the one
+whose row tag equals the commit row is released. A row tag is valid only from
+the enqueue of its request to its release. A slot is taken when the write is
+accepted, which can be long before its enqueue, and a stale tag would
+otherwise match a later request that reuses the row.
+
+The queue words carry SECDED (57 data and 7 check bits, one 64-bit tile
+column). The issued word is decoded between the RAM and the issue output, so
+a single-bit error is corrected in flight and counted. An uncorrectable word
+is counted and raises the interrupt, but its request still issues with the
+damaged fields (see the known issues).
 
 Issue
 ~~~~~
@@ -150,8 +162,8 @@ read data becomes the issue op's queue fields in the next cycle. The RAM's
 output register thus takes the place of the issue register for those fields,
 and the pid, generation and op source are registered beside it. The issue
 stage keeps its single cycle, and the hit latency does not change. The op's
-byte mask is read from the write slot after the RAM, on a path that ends at the
-first cipher register. While the slice holds the issue op, no read is started
+byte mask is read from the write slot after the RAM and the decoder, on a path
+that ends at the first cipher register. While the slice holds the issue op, no read is started
 and the RAM output stays as it is.
 
 A retry rewinds the partition's issue pointer to its commit row. The entries
@@ -499,10 +511,10 @@ map arrays over 4,096 bits to the PDK's SRAM macros and keep smaller ones in
 flops.
 
 The partition queues were flops before (about 89,000 in the crossbar). With
-the entries in RAM, the crossbar keeps about 1,500 queue flops per slice. At the
-reduced configuration the write-data slots are 4 x 512 bits per port and slice,
-which stays below the RAM threshold, so they remain about 37,000 flops and
-dominate the crossbar's cell count there.
+the entries in RAM, the crossbar keeps about 2,300 queue flops per slice,
+write-slot row tags included. At the reduced configuration the write-data
+slots are 4 x 512 bits per port and slice, which stays below the RAM threshold,
+so they remain about 37,000 flops and dominate the crossbar's cell count there.
 
 .. list-table::
    :header-rows: 1
@@ -530,7 +542,7 @@ dominate the crossbar's cell count there.
      - 64 x 512 bits
      - 1R1W
    * - Partition queue entries
-     - 4 RAMs (one per port) of 384 x 55 bits
+     - 4 RAMs (one per port) of 384 x 64 bits with SECDED
      - 1R1W, one enqueue per RAM and one issue read per slice per cycle
    * - Write-data slots (per port)
      - 16 x 512 bits, masks in flops

@@ -161,3 +161,45 @@ The six cases of the second review and their resolutions follow.
    partial write hit is acknowledged after the check, and a full-line write
    hit is still acknowledged at K. Test: ``r10_poison`` (fails until it uses
    the RAM model's injection task).
+
+Partition queues in RAM
+-----------------------
+
+One reviewer had the requirements and the changed sections of *Cutbank-SLC
+architecture* (Crossbar and partition queues, Queue storage, Issue, RAMs and
+banks, Budgets). The reviewer also worked through the cases in which ports
+enqueue together, a retry meets a read in flight, a hold keeps the RAM output,
+and a rewind reads rows again, and found no fault in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - A write slot is taken at acceptance but got its row at enqueue, and a
+       freed slot kept its old row. A write waiting in its port's ingress FIFO
+       holds a slot whose stale row equals a row that another port's write of
+       the same partition now uses. That write's commit freed both slots, and
+       a new write overwrote the waiting write's data.
+     - High
+     - A row tag is valid only from enqueue to release, and only the
+       committing position's own port (from the flops) releases a slot. The
+       slot assertions check that a release frees exactly one busy slot.
+     - ``cb_xbar.arb`` (all phases, both simulators) runs the slot
+       assertions and the write-data check under full queues. No directed
+       test forces the exact sequence.
+   * - Q2
+     - Queue words sat in RAM without check bits, so one flipped bit of a
+       queued write's line field would write the partition's data to another
+       line, silently.
+     - Low
+     - SECDED over the 57-bit word in the tile's spare bits, decoded at the
+       issue output. Single-bit errors are corrected and counted. An
+       uncorrectable word is counted and interrupts but still issues.
+     - ``cb_xbar.arb`` phase ``queue_ecc`` (one bit flipped in every row).
+       Killing an uncorrectable request at K is not built.

@@ -139,8 +139,18 @@ Known weaknesses
 - The tag unit fetches system draws ahead; a RAND_KEY load does not flush
   them, so up to four SAE choices after a load use draws of the old key.
 - The MSHR line buffers and victim buffers are flops (about 70 kbit per
-  slice), and so are the partition queues. The crossbar alone is far past the
-  40,000-cell limit of ``make pnr`` even at the reduced configuration.
+  slice). The partition queues are in RAM, but at the reduced configuration
+  the crossbar still synthesizes to 287,730 cells (74,229 registers) against
+  the 40,000-cell limit of ``make pnr``. Its 512-bit paths dominate: the
+  write-data slots (4 per port and slice, below the RAM threshold), their read
+  registers and the return queues (``make synth SYNTH_TOP=cb_xbar
+  SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced``).
+- An uncorrectable partition queue word is counted and raises the interrupt,
+  but its request still issues with the damaged fields. Ending it at K with
+  SLVERR needs a kill input at K that the slice does not have yet.
+- A partition queue ECC event in the same cycle as a slice ECC event of the
+  same kind is counted once, because each counter takes one event per slice
+  and cycle.
 - The slice reports at most one error per cycle to the error log; a second
   error in the same cycle is counted but not logged.
 

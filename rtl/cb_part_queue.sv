@@ -1,26 +1,30 @@
-// Request queue of one partition at one slice, freed only at commit.
+// Pointers of one partition queue at one slice, with a small entry per position.
 module cb_part_queue #(
     parameter type entry_t = logic,
     parameter int unsigned Depth = 24,
     localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-    input  logic         clk_i,
-    input  logic         rst_ni,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
     // enqueue
-    input  logic         push_i,
-    input  entry_t       push_entry_i,
-    output logic         full_o,
+    input  logic                    push_i,
+    input  entry_t                  push_entry_i,
+    output logic                    full_o,
     // issue
-    output logic         ready_o,         // unissued entry and not blocked
-    output entry_t       issue_entry_o,
-    input  logic         issue_i,
+    output logic                    ready_o,         // unissued entry and not blocked
+    output entry_t                  issue_entry_o,
+    input  logic                    issue_i,
     // commit
-    input  logic         commit_i,        // oldest issued entry committed
-    input  logic         retry_i,         // oldest issued entry retried
-    output entry_t       commit_entry_o,
-    input  logic         wake_i,
-    output cb_pkg::gen_t gen_o
+    input  logic                    commit_i,        // oldest issued entry committed
+    input  logic                    retry_i,         // oldest issued entry retried
+    output entry_t                  commit_entry_o,
+    input  logic                    wake_i,
+    output cb_pkg::gen_t            gen_o,
+    // positions, for storage kept outside
+    output logic         [PtrW-1:0] write_ptr_o,
+    output logic         [PtrW-1:0] issue_ptr_o,
+    output logic         [PtrW-1:0] commit_ptr_o
 );
 
   localparam logic [PtrW-1:0] LastEntry = PtrW'(Depth - 1);
@@ -107,7 +111,10 @@ module cb_part_queue #(
       commit_entry_o = entries_q[commit_ptr_q];
     end
   end
-  assign gen_o = gen_q;
+  assign gen_o        = gen_q;
+  assign write_ptr_o  = write_ptr_q;
+  assign issue_ptr_o  = issue_ptr_q;
+  assign commit_ptr_o = commit_ptr_q;
 
   // ASSERTIONS
   function automatic logic [PtrW-1:0] add_ptr(logic [PtrW-1:0] ptr, logic [CountW-1:0] count);

@@ -116,6 +116,8 @@ module cb_top
   cb_slc_wrack_t  [NumSlices-1:0]               rsp_wr;
   logic           [NumSlices-1:0]               rsp_wr_ready;
   logic           [NumSlices-1:0][NumParts-1:0] stall_full;
+  logic           [NumSlices-1:0]               queue_ecc_corr;
+  logic           [NumSlices-1:0]               queue_ecc_uncorr;
 
   cb_xbar #(
       .Cfg(Cfg)
@@ -151,7 +153,9 @@ module cb_top
       .rsp_wr_valid_i(rsp_wr_valid),
       .rsp_wr_i      (rsp_wr),
       .rsp_wr_ready_o(rsp_wr_ready),
-      .stall_full_o  (stall_full)
+      .stall_full_o  (stall_full),
+      .ecc_corr_o    (queue_ecc_corr),
+      .ecc_uncorr_o  (queue_ecc_uncorr)
   );
 
   // SLICES
@@ -198,11 +202,15 @@ module cb_top
     );
   end
 
-  // Full partition queues are seen in the crossbar, not in the slice.
+  // Full partition queues and queue RAM errors are seen in the crossbar, not
+  // in the slice. A queue error in the cycle of a slice's own ECC event of the
+  // same kind counts once, because each counter takes one event per slice.
   always_comb begin
     evt = slice_evt;
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
       evt[slice].stall_full = stall_full[slice];
+      evt[slice].ecc_corr   = slice_evt[slice].ecc_corr || queue_ecc_corr[slice];
+      evt[slice].ecc_uncorr = slice_evt[slice].ecc_uncorr || queue_ecc_uncorr[slice];
     end
   end
 

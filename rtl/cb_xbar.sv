@@ -38,7 +38,9 @@ module cb_xbar
     input  logic           [NumSlices-1:0]               rsp_wr_valid_i,
     input  cb_slc_wrack_t  [NumSlices-1:0]               rsp_wr_i,
     output logic           [NumSlices-1:0]               rsp_wr_ready_o,
-    output logic           [NumSlices-1:0][NumParts-1:0] stall_full_o
+    output logic           [NumSlices-1:0][NumParts-1:0] stall_full_o,
+    output logic           [NumSlices-1:0]               ecc_corr_o,
+    output logic           [NumSlices-1:0]               ecc_uncorr_o
 );
 
   // ROUTING
@@ -84,7 +86,9 @@ module cb_xbar
         .svc_take_o   (svc_take_o[slice]),
         .wd_rd_i      (wd_rd_i[slice]),
         .wd_rd_data_o (wd_rd_data_o[slice]),
-        .stall_full_o (stall_full_o[slice])
+        .stall_full_o (stall_full_o[slice]),
+        .ecc_corr_o   (ecc_corr_o[slice]),
+        .ecc_uncorr_o (ecc_uncorr_o[slice])
     );
   end
 

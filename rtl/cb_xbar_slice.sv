@@ -35,18 +35,38 @@ module cb_xbar_slice
     // write data
     input  cb_wd_rd_t                     wd_rd_i,
     output line_t                         wd_rd_data_o,
-    output logic           [NumParts-1:0] stall_full_o
+    output logic           [NumParts-1:0] stall_full_o,
+    // queue RAM check, at the issue handshake
+    output logic                          ecc_corr_o,
+    output logic                          ecc_uncorr_o
 );
 
   localparam int unsigned WbufSlotW = (Cfg.WdataSlots > 1) ? $clog2(Cfg.WdataSlots) : 1;
+  localparam int unsigned QueueDepth = Cfg.PartQueueDepth;
+  localparam int unsigned QueuePtrW = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
+  localparam int unsigned QueueRows = NumParts * QueueDepth;
+  localparam int unsigned QueueRowW = $clog2(QueueRows);
 
+  typedef logic [QueueRowW-1:0] queue_row_t;
+
+  // Queue RAM word. The port is the RAM that holds it.
   typedef struct packed {
     op_kind_e   kind;
     line_addr_t line;
-    port_id_t   port;
     rob_tag_t   tag;
     wslot_t     wslot;
   } queue_entry_t;
+
+  localparam int unsigned QueueEntryW = $bits(queue_entry_t);
+  localparam int unsigned QueueCodeW = QueueEntryW + secded_check_width(QueueEntryW);
+
+  typedef logic [QueueCodeW-1:0] queue_code_t;
+
+  // Kept in flops for every queue position
+  typedef struct packed {
+    logic     write;  // holds a write-data slot
+    port_id_t port;
+  } queue_side_t;
 
   typedef struct packed {
     pid_t         pid;
@@ -71,8 +91,12 @@ module cb_xbar_slice
   logic           [NumPorts-1:0]             wbuf_read;
   line_t          [NumPorts-1:0]             wbuf_data;
   strb_t          [NumPorts-1:0]             wbuf_mask;
-  logic           [WbufSlotW-1:0]            granted_slot;
-  logic           [WbufSlotW-1:0]            release_slot;
+  logic           [NumPorts-1:0]             wbuf_tag;
+  queue_row_t     [NumPorts-1:0]             enqueue_row;
+  queue_code_t    [NumPorts-1:0]             queue_wcode;
+  queue_code_t    [NumPorts-1:0]             queue_rcode;
+  queue_entry_t                              issued_entry;
+  queue_row_t                                release_row;
   logic                                      commit_release;
   port_id_t                                  commit_release_port;
   port_id_t                                  read_port_q;
@@ -106,7 +130,6 @@ module cb_xbar_slice
     always_comb begin
       ingress_in[port].pid         = lreq_i[port].pid;
       ingress_in[port].entry.line  = lreq_i[port].line;
-      ingress_in[port].entry.port  = port_id_t'(port);
       ingress_in[port].entry.tag   = lreq_i[port].tag;
       ingress_in[port].entry.wslot = is_write ? wslot_t'(wbuf_slot[port]) : '0;
       if (!is_write) begin
@@ -136,28 +159,33 @@ module cb_xbar_slice
         // verilator lint_on PINCONNECTEMPTY
     );
 
+    assign wbuf_tag[port]     = enqueued[port] && (front[port].entry.kind != OpRead);
     assign wbuf_release[port] = (commit_release_port == port_id_t'(port)) && commit_release;
     assign wbuf_read[port]    = wd_rd_i.valid && (wd_rd_i.port == port_id_t'(port));
 
     cb_xbar_wbuf #(
         .Slots(Cfg.WdataSlots),
         .Width(DataW),
-        .MaskW(StrbW)
+        .MaskW(StrbW),
+        .RowW (QueueRowW)
     ) u_wbuf (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .free_o        (wbuf_free[port]),
-        .alloc_slot_o  (wbuf_slot[port][WbufSlotW-1:0]),
-        .alloc_i       (wbuf_alloc[port]),
-        .alloc_data_i  (lreq_data_i[port]),
-        .alloc_mask_i  (lreq_i[port].mask),
-        .mask_slot_i   (granted_slot),
-        .mask_o        (wbuf_mask[port]),
-        .release_i     (wbuf_release[port]),
-        .release_slot_i(release_slot),
-        .read_i        (wbuf_read[port]),
-        .read_slot_i   (wd_rd_i.slot[WbufSlotW-1:0]),
-        .read_data_o   (wbuf_data[port])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .free_o       (wbuf_free[port]),
+        .alloc_slot_o (wbuf_slot[port][WbufSlotW-1:0]),
+        .alloc_i      (wbuf_alloc[port]),
+        .alloc_data_i (lreq_data_i[port]),
+        .alloc_mask_i (lreq_i[port].mask),
+        .tag_i        (wbuf_tag[port]),
+        .tag_slot_i   (front[port].entry.wslot[WbufSlotW-1:0]),
+        .tag_row_i    (enqueue_row[port]),
+        .mask_slot_i  (issued_entry.wslot[WbufSlotW-1:0]),
+        .mask_o       (wbuf_mask[port]),
+        .release_i    (wbuf_release[port]),
+        .release_row_i(release_row),
+        .read_i       (wbuf_read[port]),
+        .read_slot_i  (wd_rd_i.slot[WbufSlotW-1:0]),
+        .read_data_o  (wbuf_data[port])
     );
 
     if (WbufSlotW < WSlotW) begin : g_slot_pad
@@ -203,15 +231,23 @@ module cb_xbar_slice
   end
 
   // PARTITION QUEUES
-  logic         [NumParts-1:0] queue_ready;
-  queue_entry_t [NumParts-1:0] queue_issue_entry;
-  queue_entry_t [NumParts-1:0] queue_commit_entry;
-  logic         [NumParts-1:0] queue_issue;
-  logic         [NumParts-1:0] queue_commit;
-  logic         [NumParts-1:0] queue_retry;
-  op_kind_e                    committed_kind;
+  logic        [NumParts-1:0]                queue_ready;
+  queue_side_t [NumParts-1:0]                queue_issue_side;
+  queue_side_t [NumParts-1:0]                queue_commit_side;
+  queue_side_t [NumParts-1:0]                queue_push_side;
+  logic        [NumParts-1:0]                queue_issue;
+  logic        [NumParts-1:0]                queue_commit;
+  logic        [NumParts-1:0]                queue_retry;
+  logic        [NumParts-1:0][QueuePtrW-1:0] write_ptr;
+  logic        [NumParts-1:0][QueuePtrW-1:0] issue_ptr;
+  logic        [NumParts-1:0][QueuePtrW-1:0] commit_ptr;
+  queue_row_t  [NumParts-1:0]                write_row;
+  queue_row_t  [NumParts-1:0]                issue_row;
+  queue_row_t  [NumParts-1:0]                commit_row;
 
   for (genvar part = 0; part < NumParts; part++) begin : g_part
+    localparam queue_row_t RowBase = QueueRowW'(part * QueueDepth);
+
     cb_rr_arb #(
         .N(NumPorts)
     ) u_enqueue_arb (
@@ -226,36 +262,55 @@ module cb_xbar_slice
 
     assign queue_commit[part] = commit_i.valid && !commit_i.retry && (commit_i.pid == pid_t'(part));
     assign queue_retry[part] = commit_i.valid && commit_i.retry && (commit_i.pid == pid_t'(part));
+    assign queue_push_side[part].write = front[enqueue_port[part]].entry.kind != OpRead;
+    assign queue_push_side[part].port = enqueue_port[part];
 
     cb_part_queue #(
-        .entry_t(queue_entry_t),
-        .Depth  (Cfg.PartQueueDepth)
+        .entry_t(queue_side_t),
+        .Depth  (QueueDepth)
     ) u_queue (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .push_i        (enqueue_valid[part]),
-        .push_entry_i  (front[enqueue_port[part]].entry),
+        .push_entry_i  (queue_push_side[part]),
         .full_o        (queue_full[part]),
         .ready_o       (queue_ready[part]),
-        .issue_entry_o (queue_issue_entry[part]),
+        .issue_entry_o (queue_issue_side[part]),
         .issue_i       (queue_issue[part]),
         .commit_i      (queue_commit[part]),
         .retry_i       (queue_retry[part]),
-        .commit_entry_o(queue_commit_entry[part]),
+        .commit_entry_o(queue_commit_side[part]),
         .wake_i        (wake_i[part]),
-        .gen_o         (part_gen_o[part])
+        .gen_o         (part_gen_o[part]),
+        .write_ptr_o   (write_ptr[part]),
+        .issue_ptr_o   (issue_ptr[part]),
+        .commit_ptr_o  (commit_ptr[part])
     );
 
+    // Rows are formed beside the arbiter, so the grant only selects one.
+    assign write_row[part] = RowBase + QueueRowW'(write_ptr[part]);
+    assign issue_row[part] = RowBase + QueueRowW'(issue_ptr[part]);
+    assign commit_row[part] = RowBase + QueueRowW'(commit_ptr[part]);
+
     assign stall_full_o[part] = queue_full[part] && (|head_aims[part]);
+  end
+
+  // Each port's RAM row is that of the partition queue that took its request.
+  always_comb begin
+    enqueue_row = '0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned part = 0; part < NumParts; part++) begin
+        if (enqueue_grant[part][port]) enqueue_row[port] |= write_row[part];
+      end
+    end
   end
 
   // WRITE SLOT RELEASE
   // A slot is released only by a commit without retry, because a retried
   // write is issued again and reads its data again.
-  assign committed_kind      = queue_commit_entry[commit_i.pid].kind;
-  assign commit_release      = commit_i.valid && !commit_i.retry && (committed_kind != OpRead);
-  assign commit_release_port = queue_commit_entry[commit_i.pid].port;
-  assign release_slot        = queue_commit_entry[commit_i.pid].wslot[WbufSlotW-1:0];
+  assign commit_release      = commit_i.valid && !commit_i.retry && queue_commit_side[commit_i.pid].write;
+  assign commit_release_port = queue_commit_side[commit_i.pid].port;
+  assign release_row = commit_row[commit_i.pid];
 
   // ISSUE ARBITER
   logic           [NumParts-1:0]              eligible;
@@ -267,7 +322,7 @@ module cb_xbar_slice
   pid_t                                       part_grant_idx;
   logic                                       grant_install;
   cb_inst_offer_t                             granted_offer;
-  queue_entry_t                               granted_entry;
+  port_id_t                                   granted_port;
 
   always_comb begin
     for (int unsigned part = 0; part < NumParts; part++) begin
@@ -297,17 +352,61 @@ module cb_xbar_slice
 
   // A partition offers its install ahead of its queued requests.
   assign granted_offer = inst_offer_i[part_grant_idx];
-  assign granted_entry = queue_issue_entry[part_grant_idx];
-  assign granted_slot  = granted_entry.wslot[WbufSlotW-1:0];
+  assign granted_port  = queue_issue_side[part_grant_idx].port;
   assign grant_install = granted_offer.valid;
   assign inst_take_o   = part_grant & {NumParts{grant_install}};
   assign queue_issue   = part_grant & {NumParts{!grant_install}};
   assign svc_take_o    = svc_grant;
 
+  // QUEUE RAMS
+  // One per port, so every port can enqueue in the same cycle. The registered
+  // read data stands in for the queue fields of the issue register.
+  logic       [NumPorts-1:0] queue_read;
+  queue_row_t                queue_read_row;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      queue_read[port] = (|queue_issue) && (granted_port == port_id_t'(port));
+    end
+  end
+
+  assign queue_read_row = issue_row[part_grant_idx];
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_queue_ram
+    cb_secded_enc #(
+        .DataWidth(QueueEntryW)
+    ) u_enc (
+        .data_i(front[port].entry),
+        .code_o(queue_wcode[port])
+    );
+
+    cb_ram_1r1w #(
+        .Depth(QueueRows),
+        .Width(QueueCodeW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (enqueued[port]),
+        .waddr_i(enqueue_row[port]),
+        .wdata_i(queue_wcode[port]),
+        .re_i   (queue_read[port]),
+        .raddr_i(queue_read_row),
+        .rdata_o(queue_rcode[port])
+    );
+
+    // A row is read only once its request was written in an earlier cycle.
+    no_read_of_written_row_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(enqueued[port] && queue_read[port] && (enqueue_row[port] == queue_read_row)));
+  end
+
   // ISSUE REGISTER
-  logic   issue_valid_q;
-  cb_op_t issue_op_q;
-  cb_op_t granted_op;
+  logic     issue_valid_q;
+  logic     issue_queued_q;  // queue fields come from a RAM
+  port_id_t issue_port_q;
+  cb_op_t   issue_op_q;
+  cb_op_t   granted_op;
+  logic     issued_corrected;
+  logic     issued_uncorrectable;
 
   assign slot = !issue_valid_q || issue_ready_i;
 
@@ -326,33 +425,61 @@ module cb_xbar_slice
       granted_op.wb_valid = 1'b1;
       granted_op.wb       = granted_offer.wb;
     end else begin
-      granted_op.kind  = granted_entry.kind;
-      granted_op.pid   = part_grant_idx;
-      granted_op.line  = granted_entry.line;
-      granted_op.mask  = (granted_entry.kind == OpRead) ? '0 : wbuf_mask[granted_entry.port];
-      granted_op.port  = granted_entry.port;
-      granted_op.tag   = granted_entry.tag;
-      granted_op.wslot = granted_entry.wslot;
-      granted_op.gen   = part_gen_o[part_grant_idx];
+      granted_op.pid  = part_grant_idx;
+      granted_op.port = granted_port;
+      granted_op.gen  = part_gen_o[part_grant_idx];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_valid_q <= 1'b0;
+      issue_valid_q  <= 1'b0;
+      issue_queued_q <= 1'b0;
     end else if (slot) begin
-      issue_valid_q <= svc_grant || part_grant_valid;
+      issue_valid_q  <= svc_grant || part_grant_valid;
+      issue_queued_q <= |queue_issue;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (slot && (svc_grant || part_grant_valid)) begin
-      issue_op_q <= granted_op;
+      issue_op_q   <= granted_op;
+      issue_port_q <= granted_port;
+    end
+  end
+
+  // A single-bit error is corrected on the way out. An uncorrectable entry is
+  // counted and raises the interrupt, but still issues as read. The decoder
+  // sees zeros, a valid code word, while no queued op is presented, because
+  // the RAM output holds no written word before the first read.
+  queue_code_t issued_code;
+
+  assign issued_code = issue_queued_q ? queue_rcode[issue_port_q] : '0;
+
+  cb_secded_dec #(
+      .DataWidth(QueueEntryW)
+  ) u_dec (
+      .code_i         (issued_code),
+      .data_o         (issued_entry),
+      .corrected_o    (issued_corrected),
+      .uncorrectable_o(issued_uncorrectable)
+  );
+
+  assign ecc_corr_o   = issue_valid_q && issue_ready_i && issue_queued_q && issued_corrected;
+  assign ecc_uncorr_o = issue_valid_q && issue_ready_i && issue_queued_q && issued_uncorrectable;
+
+  always_comb begin
+    issue_op_o = issue_op_q;
+    if (issue_queued_q) begin
+      issue_op_o.kind  = issued_entry.kind;
+      issue_op_o.line  = issued_entry.line;
+      issue_op_o.tag   = issued_entry.tag;
+      issue_op_o.wslot = issued_entry.wslot;
+      issue_op_o.mask  = (issued_entry.kind == OpRead) ? '0 : wbuf_mask[issue_port_q];
     end
   end
 
   assign issue_valid_o = issue_valid_q;
-  assign issue_op_o    = issue_op_q;
 
   // ASSERTIONS
   issue_stable_a :

@@ -2,6 +2,8 @@ rtl/cb_pkg.sv
 rtl/common/cb_fifo.sv
 rtl/common/cb_rr_arb.sv
 rtl/common/cb_ram_1r1w.sv
+rtl/common/cb_secded_enc.sv
+rtl/common/cb_secded_dec.sv
 rtl/cb_part_queue.sv
 rtl/cb_issue_arb.sv
 rtl/cb_xbar_wbuf.sv

@@ -56,6 +56,8 @@ module tb_cb_arb;
   cb_slc_wrack_t  [NumSlices-1:0]               rsp_wr;
   logic           [NumSlices-1:0]               rsp_wr_ready;
   logic           [NumSlices-1:0][NumParts-1:0] stall_full;
+  logic           [NumSlices-1:0]               ecc_corr;
+  logic           [NumSlices-1:0]               ecc_uncorr;
 
   cb_xbar #(
       .Cfg(Cfg)
@@ -91,8 +93,37 @@ module tb_cb_arb;
       .rsp_wr_valid_i(rsp_wr_valid),
       .rsp_wr_i      (rsp_wr),
       .rsp_wr_ready_o(rsp_wr_ready),
-      .stall_full_o  (stall_full)
+      .stall_full_o  (stall_full),
+      .ecc_corr_o    (ecc_corr),
+      .ecc_uncorr_o  (ecc_uncorr)
   );
+
+  // QUEUE RAM ERRORS
+  // One bit of every row of every queue RAM is flipped at once, so each live
+  // entry carries exactly one error until its row is written again.
+  localparam int unsigned QueueRows = NumParts * Cfg.PartQueueDepth;
+
+  event flip_queue_bits;
+  int   ecc_corr_count;
+  int   ecc_uncorr_count;
+
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_flip_slice
+    for (genvar port = 0; port < NumPorts; port++) begin : g_flip_port
+      always @(flip_queue_bits) begin
+        for (int row = 0; row < QueueRows; row++) begin
+          u_dut.g_slice[slice].u_slice.g_queue_ram[port].u_ram.g_model.memory_q[row][
+              $urandom_range(63, 0)] ^= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      ecc_corr_count += $countones(ecc_corr);
+      ecc_uncorr_count += $countones(ecc_uncorr);
+    end
+  end
 
   // SLICE HASH
   // Written from the specification's description, not taken from the package.
@@ -1101,8 +1132,8 @@ module tb_cb_arb;
     if (rd_returned < 1000 || wr_returned < 1000) fail("return: too few responses");
   endtask
 
-  // Reset in mid-traffic, with a request in the first cycle after it.
-  task automatic phase_reset();
+  // All partitions from every port, with retries, installs and service ops.
+  task automatic start_mixed_traffic();
     default_settings();
     for (int part = 0; part < NumParts; part++) part_cfg[part].weight = WeightW'(1 + part % 3);
     reset_dut(5);
@@ -1120,11 +1151,31 @@ module tb_cb_arb;
     wake_max       = 20;
     sources_on     = 1'b1;
     rsp_on         = 1'b1;
+  endtask
+
+  // Reset in mid-traffic, with a request in the first cycle after it.
+  task automatic phase_reset();
+    start_mixed_traffic();
     run(3000);
     reset_dut(3);
     run(3000);
     $display("reset: %0d commits after reset", commits);
     if (commits < 1000) fail("reset: too little traffic after reset");
+    drain();
+  endtask
+
+  // Single-bit errors in queued entries are corrected and counted.
+  task automatic phase_queue_ecc();
+    start_mixed_traffic();
+    run(2000);
+    ecc_corr_count   = 0;
+    ecc_uncorr_count = 0;
+    @(negedge clk);
+    ->flip_queue_bits;
+    run(3000);
+    $display("queue ecc: %0d corrected, %0d uncorrectable", ecc_corr_count, ecc_uncorr_count);
+    if (ecc_corr_count < 50) fail("queue ecc: too few corrected entries to be a test");
+    if (ecc_uncorr_count != 0) fail("queue ecc: a single-bit error was taken as uncorrectable");
     drain();
   endtask
 
@@ -1233,6 +1284,7 @@ module tb_cb_arb;
     if (selected == "all" || selected == "enqueue") phase_enqueue();
     if (selected == "all" || selected == "rewind") phase_rewind();
     if (selected == "all" || selected == "reset") phase_reset();
+    if (selected == "all" || selected == "queue_ecc") phase_queue_ecc();
     if (selected == "all" || selected == "installs") phase_installs();
     if (selected == "all" || selected == "service") phase_service();
     if (selected == "all" || selected == "shares") phase_shares();
