@@ -42,6 +42,10 @@ module tb_cb_tag;
   logic sae;
   cb_err_evt_t err;
   logic ecc_corr;
+  logic rekey_mode;
+  cb_pipe_t k1_stage;  // relocations in K1 and the K register, as cb_mshr holds them
+  cb_pipe_t kreg_stage;
+  cb_walk_rsp_t walk_rsp;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -57,7 +61,7 @@ module tb_cb_tag;
       .t3_o        (t3),
       .rsv_ways_i  (rsv_ways),
       .epoch_i     (epoch),
-      .rekey_mode_i(1'b0),
+      .rekey_mode_i(rekey_mode),
       .sys_avail_i (sys_avail),
       .sys_draw_i  (sys_draw),
       .sys_pop_o   (sys_pop),
@@ -68,8 +72,8 @@ module tb_cb_tag;
       .sae_o       (sae),
       .err_o       (err),
       .ecc_corr_o  (ecc_corr),
-      .k_i         ('0),
-      .walk_rsp_o  (),
+      .k_i         (kreg_stage),
+      .walk_rsp_o  (walk_rsp),
       .empty_o     ()
   );
 
@@ -115,6 +119,7 @@ module tb_cb_tag;
 
   slot_t model[int unsigned];  // key: location
   set_t line_set[line_addr_t][NumSkews];
+  set_t line_nset[line_addr_t][NumSkews];  // sets under the next key
   int unsigned line_loc[line_addr_t];  // lines whose tag is stored, by location key
   bit in_flight[line_addr_t];  // installs between issue and T3
   line_addr_t pool[LinePool];
@@ -125,6 +130,11 @@ module tb_cb_tag;
   logic [31:0] err_wanted[$];
   cb_pipe_t pending_ops[$];
   cb_pipe_t installs_ahead[$];  // installs between T1 and leaving T3
+  cb_pipe_t relocs_ahead[$];  // relocations between T1 and leaving the K register
+  cb_walk_rsp_t walk_expected[$];
+  cb_pipe_t walker_ops[$];  // relocations made from walk answers
+  int unsigned walk_next;  // next set of the testbench's walk, skew in the top bit
+  slot_t split_snapshot[NumSkews][Ways];  // old sets as read by a split read
 
   string test_name;
   int unsigned cycle;
@@ -171,6 +181,13 @@ module tb_cb_tag;
   int unsigned n_reset_mid;
   int unsigned n_stall_wbuf;
   int unsigned n_tinv_stacked;  // an invalidation found two or more writes to its location pending
+  int unsigned n_split;
+  int unsigned n_walk;
+  int unsigned n_reloc_moved;
+  int unsigned n_reloc_deferred;
+  int unsigned n_reloc_stale;
+  int unsigned n_reloc_in_place;
+  int unsigned n_new_hit;  // hits on a next-epoch tag during a rekey
 
   function automatic int unsigned key_of(logic skew, set_t set, int unsigned way);
     return (int'(skew) * Sets + int'(set)) * Ways + way;
@@ -189,7 +206,7 @@ module tb_cb_tag;
   endfunction
 
   function automatic logic reads_tags(op_kind_e kind);
-    return kind inside {OpRead, OpWrite, OpStash, OpInstall, OpMaintAddr};
+    return kind inside {OpRead, OpWrite, OpStash, OpInstall, OpMaintAddr, OpWalk, OpReloc};
   endfunction
 
   function automatic slot_t slot_at(int unsigned key);
@@ -234,6 +251,9 @@ module tb_cb_tag;
     tinv_expected.delete();
     pending_ops.delete();
     installs_ahead.delete();
+    relocs_ahead.delete();
+    walk_expected.delete();
+    walker_ops.delete();
     tinv_script.delete();
     injected.delete();
     injected_keys.delete();
@@ -244,27 +264,48 @@ module tb_cb_tag;
 
   // INDEXING
   // The testbench stands in for the cipher: each line gets fixed random sets.
+  function automatic set_t random_set(int skew);
+    if (SetPool == 0) return SetW'($urandom_range(Sets - 1));
+    return SetW'(($urandom_range(SetPool - 1) * 37 + skew * 11) % Sets);
+  endfunction
+
+  // A next-key set is often in the bank of an old pool set, so that lookups
+  // during a rekey take split reads at full size too.
+  function automatic set_t random_next_set(int skew);
+    return SetW'((int'(random_set(skew)) + Banks * $urandom_range(1)) % Sets);
+  endfunction
+
   task automatic map_line(input line_addr_t line);
     if (line_set.exists(line)) return;
     for (int skew = 0; skew < NumSkews; skew++) begin
-      if (SetPool == 0) begin
-        line_set[line][skew] = SetW'($urandom_range(Sets - 1));
-      end else begin
-        line_set[line][skew] = SetW'(($urandom_range(SetPool - 1) * 37 + skew * 11) % Sets);
-      end
+      line_set[line][skew]  = random_set(skew);
+      line_nset[line][skew] = random_next_set(skew);
     end
   endtask
 
   // EXPECTED RESULT
-  // Evaluated in the cycle the op reads its sets, which is when it enters T1.
-  function automatic expect_t evaluate(input cb_pipe_t op_pipe, input int unsigned rsv);
+  // Evaluated in the cycle the op reads its sets, which is when it enters T1. A
+  // split read takes its old sets from the snapshot made when they were read.
+  // Group 0 holds the old-key sets and group 1, during a rekey, the next-key sets.
+  function automatic expect_t evaluate(input cb_pipe_t op_pipe, input int unsigned rsv,
+                                       input bit split);
     expect_t result;
     cb_pipe_t pipe;
     int unsigned usable;
     int unsigned free_count[NumSkews];
+    int unsigned valid_count[NumSkews];
     int first_free[NumSkews];
     logic place;
     int unsigned hits;
+    bit en[2][NumSkews];
+    set_t group_set[2][NumSkews];
+    int place_group;
+    slot_t old_slot;
+    logic full;
+    logic still;
+    logic defer;
+    logic in_place;
+    cb_tag_loc_t placed;
     pipe = op_pipe;
     pipe.hit = 1'b0;
     pipe.hit_loc = '0;
@@ -284,11 +325,44 @@ module tb_cb_tag;
       return result;
     end
 
-    // A set that an older install will write must not be read before the write.
-    foreach (installs_ahead[index]) begin
+    for (int skew = 0; skew < NumSkews; skew++) begin
+      group_set[0][skew] = pipe.idx[skew];
+      group_set[1][skew] = pipe.nidx[skew];
+      en[0][skew] = 1'b0;
+      en[1][skew] = 1'b0;
+    end
+    case (pipe.op.kind)
+      OpWalk, OpReloc: begin
+        en[0][pipe.op.tloc.skew] = 1'b1;
+        group_set[0][pipe.op.tloc.skew] = pipe.op.tloc.set;
+        if (pipe.op.kind == OpReloc) en[1] = '{1'b1, 1'b1};
+      end
+      OpInstall: begin
+        if (rekey_mode) en[1] = '{1'b1, 1'b1};
+        else en[0] = '{1'b1, 1'b1};
+      end
+      default: begin
+        en[0] = '{1'b1, 1'b1};
+        if (rekey_mode) en[1] = '{1'b1, 1'b1};
+      end
+    endcase
+    place_group = (pipe.op.kind == OpInstall && !rekey_mode) ? 0 : 1;
+
+    // A set that an older install or relocation will write must not be read before the write.
+    for (int group = 0; group < 2; group++) begin
       for (int skew = 0; skew < NumSkews; skew++) begin
-        if (installs_ahead[index].idx[skew] == pipe.idx[skew])
-          fail("read passed an install to its set");
+        if (!en[group][skew]) continue;
+        foreach (installs_ahead[index]) begin
+          if ((rekey_mode ? installs_ahead[index].nidx[skew] : installs_ahead[index].idx[skew]) ==
+              group_set[group][skew])
+            fail("read passed an install to its set");
+        end
+        foreach (relocs_ahead[index]) begin
+          if (relocs_ahead[index].nidx[skew] == group_set[group][skew] ||
+              (relocs_ahead[index].op.tloc.skew == 1'(skew) &&
+               relocs_ahead[index].op.tloc.set == group_set[group][skew]))
+            fail("read passed a relocation to its set");
+        end
       end
     end
 
@@ -296,34 +370,84 @@ module tb_cb_tag;
     hits   = 0;
     for (int skew = 0; skew < NumSkews; skew++) begin
       free_count[skew] = 0;
+      valid_count[skew] = 0;
       first_free[skew] = -1;
-      for (int way = 0; way < Ways; way++) begin
-        slot_t slot;
-        slot = slot_at(key_of(1'(skew), pipe.idx[skew], way));
-        if (slot.flips == 1) result.corr = 1'b1;
-        if (slot.flips >= 2 && !result.uncorr) begin
-          result.uncorr = 1'b1;
-          result.where  = where_of('{skew: 1'(skew), set: pipe.idx[skew], way: WayW'(way)});
-        end
-        if (slot.flips < 2 && slot.entry.valid && slot.entry.epoch == epoch &&
-            slot.entry.line == pipe.op.line) begin
-          hits++;
-          pipe.hit = 1'b1;
-          pipe.hit_loc = '{skew: 1'(skew), set: pipe.idx[skew], way: WayW'(way)};
-          pipe.hit_line = slot.entry.fwd;
-        end
-        if (way < usable && (!slot.entry.valid || slot.flips >= 2)) begin
-          free_count[skew]++;
-          if (first_free[skew] < 0) first_free[skew] = way;
+    end
+    for (int group = 0; group < 2; group++) begin
+      for (int skew = 0; skew < NumSkews; skew++) begin
+        if (!en[group][skew]) continue;
+        for (int way = 0; way < Ways; way++) begin
+          slot_t slot;
+          if (group == 0 && split) slot = split_snapshot[skew][way];
+          else slot = slot_at(key_of(1'(skew), group_set[group][skew], way));
+          if (slot.flips == 1) result.corr = 1'b1;
+          if (slot.flips >= 2 && !result.uncorr) begin
+            result.uncorr = 1'b1;
+            result.where  = where_of('{skew: 1'(skew), set: group_set[group][skew], way: WayW'(way)});
+          end
+          if (slot.flips < 2 && slot.entry.valid &&
+              slot.entry.epoch == (group == 0 ? epoch : !epoch) &&
+              slot.entry.line == pipe.op.line) begin
+            hits++;
+            pipe.hit = 1'b1;
+            pipe.hit_loc = '{skew: 1'(skew), set: group_set[group][skew], way: WayW'(way)};
+            pipe.hit_line = slot.entry.fwd;
+            if (group == 1) n_new_hit++;
+          end
+          if (group == place_group) begin
+            if (way < usable && (!slot.entry.valid || slot.flips >= 2)) begin
+              free_count[skew]++;
+              if (first_free[skew] < 0) first_free[skew] = way;
+            end
+            if (slot.entry.valid && slot.flips < 2) valid_count[skew]++;
+          end
         end
       end
     end
     if (hits > 1) fail("model holds a line twice");
     pipe.tag_uncorr = result.uncorr;
+    full = free_count[0] == 0 && free_count[1] == 0;
+    if (free_count[0] > free_count[1]) place = 1'b0;
+    else if (free_count[1] > free_count[0]) place = 1'b1;
+    else place = pipe.op.tie;
+    placed = '{skew: place, set: group_set[place_group][place], way: WayW'(first_free[place])};
 
-    if (pipe.op.kind == OpInstall) begin
+    if (pipe.op.kind == OpWalk) begin
+      cb_walk_rsp_t answer;
+      answer = '0;
+      answer.valid = 1'b1;
+      answer.skew = pipe.op.tloc.skew;
+      answer.set = pipe.op.tloc.set;
+      for (int way = 0; way < Ways; way++) begin
+        slot_t slot;
+        if (split) fail("a walk-read took a split read");
+        slot = slot_at(key_of(pipe.op.tloc.skew, pipe.op.tloc.set, way));
+        answer.ways[way] = slot.entry.valid && slot.entry.epoch == epoch && slot.flips < 2;
+        answer.line[way] = slot.entry.line;
+        answer.fwd[way] = slot.entry.fwd;
+      end
+      walk_expected.push_back(answer);
+      pipe.hit = 1'b0;
+      pipe.hit_loc = '0;
+      pipe.hit_line = '0;
+    end else if (pipe.op.kind == OpReloc) begin
+      if (split) old_slot = split_snapshot[pipe.op.tloc.skew][pipe.op.tloc.way];
+      else old_slot = slot_at(key_of(pipe.op.tloc.skew, pipe.op.tloc.set, pipe.op.tloc.way));
+      still = old_slot.flips < 2 && old_slot.entry.valid && old_slot.entry.epoch == epoch &&
+          old_slot.entry.line == pipe.op.line && old_slot.entry.fwd == pipe.op.dline;
+      defer = !pipe.op.no_defer && valid_count[0] >= Ways - 2 && valid_count[1] >= Ways - 2;
+      in_place = pipe.nidx[pipe.op.tloc.skew] == pipe.op.tloc.set;
+      pipe.hit = still;
+      pipe.hit_loc = pipe.op.tloc;
+      pipe.hit_line = pipe.op.dline;
+      pipe.ins_valid = still && !defer && (!full || in_place);
+      pipe.ins_loc = full ? pipe.op.tloc : placed;
+      if (!still) n_reloc_stale++;
+      else if (defer) n_reloc_deferred++;
+      else if (full && in_place) n_reloc_in_place++;
+    end else if (pipe.op.kind == OpInstall) begin
       pipe.ins_valid = 1'b1;
-      if (free_count[0] == 0 && free_count[1] == 0) begin
+      if (full) begin
         rand_t draw;
         int unsigned victim;
         int unsigned key;
@@ -333,17 +457,14 @@ module tb_cb_tag;
         pipe.sae = 1'b1;
         pipe.ins_loc.skew = 1'(victim >= usable);
         pipe.ins_loc.way = WayW'(victim >= usable ? victim - usable : victim);
-        pipe.ins_loc.set = pipe.idx[pipe.ins_loc.skew];
+        pipe.ins_loc.set = group_set[place_group][pipe.ins_loc.skew];
         key = key_of(pipe.ins_loc.skew, pipe.ins_loc.set, pipe.ins_loc.way);
         pipe.sae_loc = pipe.ins_loc;
         pipe.sae_line = slot_at(key).entry.line;
         pipe.sae_dline = slot_at(key).entry.fwd;
       end else begin
-        if (free_count[0] > free_count[1]) place = 1'b0;
-        else if (free_count[1] > free_count[0]) place = 1'b1;
-        else place = pipe.op.tie;
         if (free_count[0] == free_count[1]) n_tie++;
-        pipe.ins_loc = '{skew: place, set: pipe.idx[place], way: WayW'(first_free[place])};
+        pipe.ins_loc = placed;
       end
     end
     result.pipe = pipe;
@@ -372,6 +493,8 @@ module tb_cb_tag;
     if (line_set.exists(line)) begin
       pipe.idx[0] = line_set[line][0];
       pipe.idx[1] = line_set[line][1];
+      pipe.nidx[0] = line_nset[line][0];
+      pipe.nidx[1] = line_nset[line][1];
     end
     return pipe;
   endfunction
@@ -395,12 +518,27 @@ module tb_cb_tag;
     return !line_loc.exists(line) && !in_flight.exists(line);
   endfunction
 
+  // The testbench walks the old sets in order and relocates what the answers hold
+  task automatic queue_walker_op();
+    cb_pipe_t op;
+    if (walker_ops.size() > 0 && (walk_next >= 2 * Sets || $urandom_range(3) != 0)) begin
+      pending_ops.push_back(walker_ops.pop_front());
+    end else if (walk_next < 2 * Sets) begin
+      op = make_op(OpWalk, {$urandom, $urandom});
+      op.op.tloc = '{skew: 1'(walk_next / Sets), set: SetW'(walk_next % Sets), way: '0};
+      walk_next++;
+      pending_ops.push_back(op);
+    end
+  endtask
+
   task automatic queue_random_op();
     int unsigned pick;
     line_addr_t  line;
     pick = $urandom_range(99);
     line = pool[$urandom_range(LinePool-1)];
-    if (pick < 40) begin
+    if (rekey_mode && pick < 30) begin
+      queue_walker_op();
+    end else if (pick < 40) begin
       map_line(line);
       if (absent(line)) queue_install(line);
       else queue_lookup(line);
@@ -564,6 +702,60 @@ module tb_cb_tag;
         draws.push_back(sys_draw);
       end
 
+      // Relocations post their writes as they leave the K register
+      if (kreg_stage.valid && !hold_back) begin
+        void'(relocs_ahead.pop_front());
+        if (kreg_stage.act == ActReloc) begin
+          n_reloc_moved++;
+          model_write(key_of(kreg_stage.op.tloc.skew, kreg_stage.op.tloc.set, kreg_stage.op.tloc.way),
+                      '0);
+          model_write(key_of(kreg_stage.ins_loc.skew, kreg_stage.ins_loc.set, kreg_stage.ins_loc.way),
+                      '{valid: 1'b1, epoch: !epoch, line: kreg_stage.op.line, fwd: kreg_stage.op.dline});
+        end
+      end
+      if (!hold_back) begin
+        cb_pipe_t next_k1;
+        next_k1 = '0;
+        if (t3.valid && t3.op.kind == OpReloc) begin
+          next_k1 = t3;
+          next_k1.act = (t3.hit && t3.ins_valid && $urandom_range(99) < 85) ? ActReloc : ActDrop;
+        end
+        kreg_stage <= k1_stage;
+        k1_stage <= next_k1;
+      end
+
+      // Walk answers as the walk-read leaves T2
+      if (walk_rsp.valid) begin
+        cb_walk_rsp_t want;
+        if (walk_expected.size() == 0) fail("walk answer with no walk-read");
+        want = walk_expected.pop_front();
+        if (walk_rsp.ways != want.ways || walk_rsp.skew != want.skew || walk_rsp.set != want.set)
+          fail($sformatf("walk answer ways %b, expected %b", walk_rsp.ways, want.ways));
+        n_walk++;
+        for (int way = 0; way < Ways; way++) begin
+          if (want.ways[way]) begin
+            cb_pipe_t op;
+            if (walk_rsp.line[way] != want.line[way] || walk_rsp.fwd[way] != want.fwd[way])
+              fail("walk answer names another tag");
+            op = make_op(OpReloc, want.line[way]);
+            op.op.dline = want.fwd[way];
+            op.op.tloc = '{skew: want.skew, set: want.set, way: WayW'(way)};
+            op.op.no_defer = 1'($urandom);
+            walker_ops.push_back(op);
+          end
+        end
+      end
+
+      // Old sets of a split read, as the RAM holds them now
+      if (u_dut.early_read) begin
+        n_split++;
+        for (int skew = 0; skew < NumSkews; skew++) begin
+          for (int way = 0; way < Ways; way++) begin
+            split_snapshot[skew][way] = slot_at(key_of(1'(skew), u_dut.probe_set[0][skew], way));
+          end
+        end
+      end
+
       // T3 output
       if (sae && !(t3.valid && !hold_back && t3.sae)) fail("sae_o without an SAE leaving T3");
       if (err.valid) err_seen.push_back(err.where);
@@ -594,7 +786,7 @@ module tb_cb_tag;
           if (t3.hit) n_hit++;
           else n_miss++;
         end
-        if (t3.ins_valid) begin
+        if (t3.ins_valid && t3.op.kind == OpInstall) begin
           n_install++;
           if (t3.sae) begin
             n_sae++;
@@ -608,7 +800,8 @@ module tb_cb_tag;
                                   force_inv: 1'b0, check_addr: 1'b0, addr: '0});
           end
           model_write(key_of(t3.ins_loc.skew, t3.ins_loc.set, t3.ins_loc.way),
-                      '{valid: 1'b1, epoch: epoch, line: t3.op.line, fwd: t3.op.dline});
+                      '{valid: 1'b1, epoch: rekey_mode ? !epoch : epoch, line: t3.op.line,
+                        fwd: t3.op.dline});
         end
       end
 
@@ -617,8 +810,9 @@ module tb_cb_tag;
 
       // Op entering T1 this cycle
       if (c11.valid && !hold_front) begin
-        expected.push_back(evaluate(c11, rsv_ways));
+        expected.push_back(evaluate(c11, rsv_ways, u_dut.split));
         if (c11.op.kind == OpInstall) installs_ahead.push_back(c11);
+        if (c11.op.kind == OpReloc) relocs_ahead.push_back(c11);
       end
 
       // Invalidation answers
@@ -686,7 +880,8 @@ module tb_cb_tag;
     while (pending_ops.size() > 0) @(posedge clk);
     quiet_hold = 1'b1;
     wait_cycles(8);
-    while (expected.size() > 0 || tinv_expected.size() > 0 || u_dut.wbuf_count != 0) @(posedge clk);
+    while (expected.size() > 0 || tinv_expected.size() > 0 || k1_stage.valid || kreg_stage.valid ||
+           u_dut.wbuf_count != 0) @(posedge clk);
     wait_cycles(4);
   endtask
 
@@ -701,6 +896,8 @@ module tb_cb_tag;
     int unsigned saved_hold_rate;
     rst_n = 1'b0;
     c11 = '0;
+    k1_stage = '0;
+    kreg_stage = '0;
     tinv_req = '0;
     hold_back = 1'b0;
     wait_cycles(hold_cycles);
@@ -788,6 +985,8 @@ module tb_cb_tag;
         line = {$urandom, $urandom};
         line_set[line][0] = SetW'($urandom_range(3) * Banks);
         line_set[line][1] = SetW'($urandom_range(Sets - 1));
+        line_nset[line][0] = random_next_set(0);
+        line_nset[line][1] = random_next_set(1);
         queue_install(line);
       end
       drain();
@@ -825,6 +1024,28 @@ module tb_cb_tag;
     resume();
     while (n_hit + n_miss + n_install - start < ops) @(posedge clk);
     drain();
+  endtask
+
+  // One rekey: lookups probe both epochs, installs go to the new one, and the
+  // testbench walks every old set. The epoch then flips and the next-key sets
+  // become the current ones.
+  task automatic run_rekey();
+    int unsigned start;
+    drain();
+    rekey_mode = 1'b1;
+    walk_next = 0;
+    start = n_walk;
+    resume();
+    while (walk_next < 2 * Sets || walker_ops.size() > 0 || n_walk - start < 2 * Sets) begin
+      @(posedge clk);
+    end
+    drain();
+    rekey_mode = 1'b0;
+    epoch = !epoch;
+    foreach (line_set[line]) begin
+      line_set[line] = line_nset[line];
+      for (int skew = 0; skew < NumSkews; skew++) line_nset[line][skew] = random_next_set(skew);
+    end
   endtask
 
   // Back-to-back lookups of resident lines: no stall may be added by the tag store.
@@ -868,6 +1089,7 @@ module tb_cb_tag;
       second = {$urandom, $urandom};
       map_line(first);
       line_set[second] = line_set[first];
+      line_nset[second] = line_nset[first];
       quiet_hold = 1'b0;
       queue_install(first);
       queue_lookup(first);
@@ -887,6 +1109,10 @@ module tb_cb_tag;
     tinv_req = '0;
     rsv_ways = WayW'(Cfg.ReserveWays);
     epoch = 1'b0;
+    rekey_mode = 1'b0;
+    k1_stage = '0;
+    kreg_stage = '0;
+    walk_next = 0;
     sys_avail = 1'b0;
     sys_draw = '0;
     poke = 1'b0;
@@ -947,6 +1173,15 @@ module tb_cb_tag;
     epoch = 1'b0;
     run_random(RandomOps / 16);
 
+    // Rekeys under traffic, with and without SAEs
+    run_rekey();
+    run_random(RandomOps / 16);
+    rsv_ways = '0;
+    run_rekey();
+    rsv_ways = WayW'(Cfg.ReserveWays);
+    run_rekey();
+    run_random(RandomOps / 16);
+
     // A dry system stream holds installs at the front until it refills
     sys_dry = 1'b1;
     resume();
@@ -985,6 +1220,10 @@ module tb_cb_tag;
              n_stall_bank, n_stall_declared, n_stall_pending, n_stall_tinv, n_stall_draw,
              n_stall_wbuf);
     $display("invalidations meeting stacked writes: %0d", n_tinv_stacked);
+    $display("rekey: walk-reads %0d split reads %0d next-epoch hits %0d", n_walk, n_split,
+             n_new_hit);
+    $display("relocations: moved %0d deferred %0d stale %0d in place %0d", n_reloc_moved,
+             n_reloc_deferred, n_reloc_stale, n_reloc_in_place);
     foreach (n_sae_rsv[rsv]) $display("SAEs at %0d reserve ways: %0d", rsv, n_sae_rsv[rsv]);
 
     if (n_hit == 0 || n_miss == 0 || n_install == 0 || n_tie == 0)
@@ -1001,6 +1240,9 @@ module tb_cb_tag;
     if (n_stall_wbuf == 0) fail("write buffer never reached its hold level");
     if (n_tinv_stacked == 0) fail("no invalidation met two pending writes to its location");
     if (n_reset_mid == 0) fail("no reset under traffic");
+    if (n_walk == 0 || n_split == 0 || n_new_hit == 0 || n_reloc_moved == 0 ||
+        n_reloc_deferred == 0)
+      fail("rekey case not reached");
     $display("PASS %s", test_name);
     $finish;
   end
