@@ -300,6 +300,7 @@ package cb_tb_pkg;
     longint          w_refused;     // W valid, not ready
     longint          w_unoffered;   // write data owed but W not valid
     longint          aw_refused;    // AW valid, not ready
+    longint          ar_refused;    // AR valid, not ready
     longint          write_latency_sum;
     longint          slice_beats[NumSlices];
     longint          slice_lines_acked[NumSlices];
@@ -500,6 +501,7 @@ package cb_tb_pkg;
       if (req.w_valid && !rsp.w_ready) w_refused++;
       if (!req.w_valid && (w_queue.size() > 0 || aw_cur != null)) w_unoffered++;
       if (req.aw_valid && !rsp.aw_ready) aw_refused++;
+      if (req.ar_valid && !rsp.ar_ready) ar_refused++;
       if (req.w_valid && rsp.w_ready) begin
         w_beats++;
         w_presenting = 0;

@@ -199,6 +199,26 @@ class cb_tests;
     env.send(after);
     env.wait_idle(5000);
     if (!(split.t_done < after.t_done)) fail("same-ID burst overtaken");
+
+    // more same-ID reads behind a stalled slice than the reorder buffer holds
+    begin
+      cb_burst reads[$];
+      longint  refused = env.up[3].ar_refused;
+      env.mem[0].stall_until = env.now + 600;
+      for (int i = 0; i < int'(env.cfg.RobEntries) + 8; i++) begin
+        bit [41:0] line = i % 2 ? fast_line : env.line_in_slice(0, cursor);
+        reads.push_back(env.new_read(3, {line, 6'd0}, 6, 0, 6, BurstIncr, 7));
+        env.send(reads[i]);
+      end
+      env.wait_idle(20_000);
+      for (int i = 1; i < reads.size(); i++) begin
+        if (!(reads[i-1].t_done < reads[i].t_done)) begin
+          fail($sformatf("same-ID read %0d returned before read %0d", i, i - 1));
+          break;
+        end
+      end
+      if (env.up[3].ar_refused == refused) fail("a full reorder buffer did not hold AR ready low");
+    end
   endtask
 
   task d_no_clusters();
@@ -366,6 +386,7 @@ class cb_tests;
   task d_stash_capacity();
     bit [41:0]   cursor = 42'h180_0000;
     bit [41:0]   resident[$];
+    bit [41:0]   neighbour[$];
     bit [41:0]   stashed[$];
     logic [31:0] value;
     longint      capacity;
@@ -374,8 +395,15 @@ class cb_tests;
     env.program_part(10, clusters(2, 1));
     capacity = env.capacity_lines(9);
     for (int s = 0; s < NumSlices; s++) lines_of_slice(s, int'(capacity) / NumSlices, cursor, resident);
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, int'(capacity) / NumSlices, cursor, neighbour);
     fill(resident, 9);
-    fill(resident, 10);
+    fill(neighbour, 10);
+    foreach (resident[i]) begin
+      if (i % 2 == 0) env.send(env.new_write(i % NumPorts, {resident[i], 6'd0}, 9, 0, 6, BurstIncr,
+                                             i % 4, 0, 1));
+      while (env.up[i % NumPorts].outstanding >= 8) env.tick();
+    end
+    env.wait_idle();
     for (int s = 0; s < NumSlices; s++) lines_of_slice(s, int'(capacity) / NumSlices / 2, cursor, stashed);
     foreach (stashed[i]) begin
       while (env.up[i % NumPorts].outstanding >= 8) env.tick();
@@ -386,9 +414,18 @@ class cb_tests;
     env.read_counter(9, CntRegOcc, value);
     if (value != 32'(capacity)) fail($sformatf("OCCUPANCY %0d after stashes at capacity %0d", value, capacity));
     env.read_counter(10, CntRegOcc, value);
-    if (value != 0) fail($sformatf("partition 10 owns %0d lines, none expected", value));
+    if (value != 32'(capacity)) fail($sformatf("partition 10 holds %0d lines, %0d expected", value, capacity));
+    env.read_counter(9, CntRegWritebacks, value);
+    if (value == 0) fail("no dirty victim of the stashes was written back");
     env.read_back(stashed, 9);
-    env.read_back(resident, 10);
+    begin
+      longint fetched = 0;
+      foreach (neighbour[i]) fetched += env.mem[slice_of_line(neighbour[i])].line_reads[neighbour[i]];
+      env.read_back(neighbour, 10);
+      foreach (neighbour[i]) fetched -= env.mem[slice_of_line(neighbour[i])].line_reads[neighbour[i]];
+      if (fetched != 0) fail($sformatf("%0d lines of partition 10 were evicted by stashes of partition 9", -fetched));
+    end
+    env.read_back(resident, 9);
   endtask
 
   // Memory reads of a regulated partition stay within the token bound, and
