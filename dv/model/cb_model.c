@@ -398,6 +398,24 @@ void cbm_reset(void) {
   }
 }
 
+/* A line whose cached copy was lost to an uncorrectable error reads as what
+ * the memory holds, so its tracked writes are dropped. */
+void cbm_drop_line(long long line) {
+  model_setup();
+  line_rec_t *rec = line_record((uint64_t)line, 1);
+  while (rec->events) {
+    event_t *ev = rec->events;
+    rec->events = ev->next;
+    table_put(&handles, (uint64_t)ev->handle, NULL);
+    free(ev);
+  }
+  uint8_t *stored = (uint8_t *)table_get(&memory, (uint64_t)line);
+  if (stored)
+    memcpy(rec->base, stored, LINE_BYTES);
+  else
+    init_line((uint64_t)line, rec->base);
+}
+
 /* MEMORY ERRORS SEEN PER LINE */
 void cbm_mem_err(long long line, long long when) {
   model_setup();

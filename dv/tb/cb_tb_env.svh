@@ -71,6 +71,7 @@ class cb_env;
     apb.abort_all();
     cbm_reset();
     cbm_cnt_reset();
+    expect_uncorr.delete();
     foreach (part_clusters[p]) part_clusters[p] = '0;
     foreach (line_requests_min[p]) begin
       line_requests_min[p] = 0;

@@ -44,6 +44,7 @@ package cb_tb_pkg;
     input longint line,
     output bit [511:0] data
   );
+  import "DPI-C" function void cbm_drop_line(input longint line);
   import "DPI-C" function string cbm_message();
   import "DPI-C" function void cbm_gc(input longint oldest);
   import "DPI-C" function void cbm_reset();
@@ -168,6 +169,7 @@ package cb_tb_pkg;
     bit         done;
     bit         aborted;
     bit         any_error;
+    int         error_beats;
     bit [511:0] rdata[];
 
     // Bursts the port answers with SLVERR without touching the cache
@@ -244,6 +246,30 @@ package cb_tb_pkg;
   // known only between distinct lines and runs.
   longint line_requests_min[NumParts];
   longint line_requests_max[NumParts];
+
+  // Lines where an injected uncorrectable error allows SLVERR on R and B
+  bit expect_uncorr[bit [41:0]];
+
+  // ERROR INJECTION
+  // Requests for the RAM models' inject_error task, taken one per clock by
+  // the testbench top
+  typedef enum int {
+    InjectData,
+    InjectRptr,
+    InjectTag
+  } inject_kind_e;
+
+  typedef struct {
+    inject_kind_e kind;
+    int           slice;
+    int           unit;  // cluster, or skew of a tag
+    int           bank;  // tag bank
+    int           way;
+    int           addr;
+    bit [575:0]   mask;
+  } cb_inject_t;
+
+  cb_inject_t inject_queue[$];
 
   // Where chisq_victims writes its victim positions (+VICTIMS=<path>)
   string victims_file = "victims.txt";
@@ -444,6 +470,9 @@ package cb_tb_pkg;
       end
       if (r.resp != RespOkay) begin
         b.any_error = 1;
+        b.error_beats++;
+        b.resp_seen = r.resp;
+        if (expect_uncorr.exists(line)) return;
         if (!cbm_err_in_window(longint'(line), b.t_accept, now)) begin
           log.error($sformatf("port %0d: R resp %0d on beat %0d without a memory error: %s",
                               port, r.resp, n, b.describe()));
@@ -549,6 +578,7 @@ package cb_tb_pkg;
           end
           foreach (b.lines[i]) begin
             if (cbm_err_in_window(longint'(b.lines[i]), b.t_accept, now)) error_allowed = 1;
+            if (expect_uncorr.exists(b.lines[i])) error_allowed = 1;
           end
           if (b.refused()) begin
             if (rsp.b.resp != RespSlvErr) begin
@@ -633,6 +663,7 @@ package cb_tb_pkg;
     longint          writes_seen;
     longint          errors_sent;
     longint          line_reads[bit [41:0]];
+    longint          line_writes[bit [41:0]];
 
     function new(cb_log log, int slice);
       this.log = log;
@@ -808,6 +839,8 @@ package cb_tb_pkg;
         t.line = req.aw.addr[47:6];
         t.have_addr = 1;
         t.t_accept = now;
+        if (line_writes.exists(t.line)) line_writes[t.line]++;
+        else line_writes[t.line] = 1;
         if (t.have_data) t.t_due = now + latency + $urandom_range(latency_jitter);
         writes_seen++;
       end
@@ -922,5 +955,6 @@ package cb_tb_pkg;
 
   `include "cb_tb_env.svh"
   `include "cb_tb_tests.svh"
+  `include "cb_tb_errors.svh"
 
 endpackage

@@ -48,11 +48,54 @@ module cb_tb_top #(
       .irq_o    (irq)
   );
 
+  // ERROR INJECTION
+  // The RAM models exist only in a build without macros. Each listener below
+  // calls the inject_error task of one RAM for the request taken this clock.
+  cb_inject_t inject;
+  event       inject_go;
+
+  always @(posedge clk) begin
+    if (inject_queue.size() > 0) begin
+      inject = inject_queue.pop_front();
+      ->inject_go;
+    end
+  end
+
+`ifndef CB_SYNTH_MACROS
+  for (genvar s = 0; s < NumSlices; s++) begin : g_inject
+    for (genvar c = 0; c < Cfg.Clusters; c++) begin : g_cluster
+      always @(inject_go) begin
+        if (inject.slice == s && inject.unit == c && inject.kind == InjectData) begin
+          u_dut.g_slice[s].u_slice.u_data.g_cluster[c].u_data_bank.u_ram.g_model.inject_error(
+              inject.addr, inject.mask);
+        end
+        if (inject.slice == s && inject.unit == c && inject.kind == InjectRptr) begin
+          u_dut.g_slice[s].u_slice.u_data.g_cluster[c].u_rptr_bank.u_ram.g_model.inject_error(
+              inject.addr, inject.mask);
+        end
+      end
+    end
+    for (genvar k = 0; k < NumSkews; k++) begin : g_skew
+      for (genvar b = 0; b < Cfg.TagBanks; b++) begin : g_bank
+        for (genvar w = 0; w < cfg_ways(Cfg); w++) begin : g_way
+          always @(inject_go) begin
+            if (inject.kind == InjectTag && inject.slice == s && inject.unit == k &&
+                inject.bank == b && inject.way == w) begin
+              u_dut.g_slice[s].u_slice.u_tag.g_skew[k].g_bank[b].u_bank.g_way[w].u_ram.g_model.inject_error(
+                  inject.addr, inject.mask);
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
+
   // TEST CONTROL
-  cb_env   env;
-  cb_tests tests;
-  string   test_name;
-  bit      finished;
+  cb_env           env;
+  cb_error_tests   tests;
+  string           test_name;
+  bit              finished;
 
   int unsigned assertion_failures;
   function automatic void assertion_failed(string name);
@@ -76,7 +119,7 @@ module cb_tb_top #(
   endfunction
 
   function automatic bit traffic_test(string name);
-    return name != "d_regs" && name != "r10_poison";
+    return name != "d_regs";
   endfunction
 
   initial begin
