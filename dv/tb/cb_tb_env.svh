@@ -19,6 +19,7 @@ class cb_env;
   int               reserved_pct = 1;
   int               lock_pct = 2;
   int               max_len = 8;
+  bit               track_limits;
 
   function new(virtual cb_sys_if sys, cb_cfg_t cfg);
     this.sys = sys;
@@ -44,6 +45,7 @@ class cb_env;
     foreach (up[i]) up[i].sample(now, in_reset);
     foreach (mem[i]) mem[i].sample(now, in_reset);
     apb.sample(in_reset);
+    if (track_limits) foreach (mem[i]) mem[i].track_peaks();
     if (now % 4096 == 0) cbm_gc(oldest_read());
   endfunction
 

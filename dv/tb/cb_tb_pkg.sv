@@ -657,6 +657,7 @@ package cb_tb_pkg;
     bit              drop_on_error = 0;
     bit              check_hazard = 1;
     longint          stall_until = 0;
+    int              write_delay = 0;  // added to the latency of B
 
     // statistics
     longint          reads_seen;
@@ -664,6 +665,8 @@ package cb_tb_pkg;
     longint          errors_sent;
     longint          line_reads[bit [41:0]];
     longint          line_writes[bit [41:0]];
+    int              mshr_peak;  // most MSHR IDs outstanding at once
+    int              wb_peak;    // most writeback-buffer IDs outstanding at once
 
     function new(cb_log log, int slice);
       this.log = log;
@@ -841,7 +844,7 @@ package cb_tb_pkg;
         t.t_accept = now;
         if (line_writes.exists(t.line)) line_writes[t.line]++;
         else line_writes[t.line] = 1;
-        if (t.have_data) t.t_due = now + latency + $urandom_range(latency_jitter);
+        if (t.have_data) t.t_due = now + latency + write_delay + $urandom_range(latency_jitter);
         writes_seen++;
       end
 
@@ -863,7 +866,7 @@ package cb_tb_pkg;
         t.data = req.w.data;
         t.strb = req.w.strb;
         t.have_data = 1;
-        if (t.have_addr) t.t_due = now + latency + $urandom_range(latency_jitter);
+        if (t.have_addr) t.t_due = now + latency + write_delay + $urandom_range(latency_jitter);
       end
 
       if (rsp.r_valid && req.r_ready) r_cur = null;
@@ -881,6 +884,20 @@ package cb_tb_pkg;
 
     function bit idle();
       return reads.size() == 0 && writes.size() == 0 && r_cur == null && b_cur == null;
+    endfunction
+
+    function void track_peaks();
+      bit mshrs[bit [6:0]];
+      int wbs = 0;
+      foreach (reads[i]) mshrs[reads[i].id] = 1;
+      if (r_cur != null) mshrs[r_cur.id] = 1;
+      foreach (writes[i]) begin
+        if (!writes[i].have_addr) continue;
+        if (writes[i].id >= MemIdWbBase) wbs++;
+        else mshrs[writes[i].id] = 1;
+      end
+      if (mshrs.num() > mshr_peak) mshr_peak = mshrs.num();
+      if (wbs > wb_peak) wb_peak = wbs;
     endfunction
   endclass
 
@@ -956,5 +973,6 @@ package cb_tb_pkg;
   `include "cb_tb_env.svh"
   `include "cb_tb_tests.svh"
   `include "cb_tb_errors.svh"
+  `include "cb_tb_random.svh"
 
 endpackage
