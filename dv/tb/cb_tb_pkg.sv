@@ -974,5 +974,6 @@ package cb_tb_pkg;
   `include "cb_tb_tests.svh"
   `include "cb_tb_errors.svh"
   `include "cb_tb_random.svh"
+  `include "cb_tb_service.svh"
 
 endpackage

@@ -93,7 +93,7 @@ module cb_tb_top #(
 
   // TEST CONTROL
   cb_env           env;
-  cb_random_tests  tests;
+  cb_service_tests tests;
   string           test_name;
   bit              finished;
 
