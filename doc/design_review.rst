@@ -44,17 +44,20 @@ First review
        line.
      - High
      - The declared-line rule, with the line known at issue.
-     - ``s2_reassign_under_traffic`` is written but cannot pass until the
-       maintenance engine is built.
+     - ``r3_maint_stale_tag`` (by-line CLEAN and CLEAN_INVAL, each met by a
+       write to the line in one of the next twelve cycles) and
+       ``s2_reassign_under_traffic``. Both fail until the maintenance engine
+       is merged.
    * - 4
      - During a rekey, a lookup skipped the old-epoch probe of a set the
        walker had passed while a relocation from it was still pending. It
        missed, refetched stale data and installed a second copy.
      - High
      - Every lookup probes both epochs for the whole rekey.
-     - ``d_rekey`` (rekey under traffic, every line read back) is written but
-       cannot pass until the rekey walker is built. The no-double-residency
-       proof is not built.
+     - ``r4_rekey_probe`` (reads and writes of resident lines for the whole
+       rekey, expecting no line fetched again and no change of
+       ``OCCUPANCY``) and ``d_rekey``. Both fail until the rekey engine is
+       merged. The no-double-residency proof is not built.
    * - 5
      - A read merged into an MSHR after its fill had arrived but before its
        install, and was never answered.
@@ -68,21 +71,27 @@ First review
      - High
      - Randomness is made in the walker's reserved slots with a fixed stream
        rotation, and a miss uses at most 32 bits.
-     - Not yet written (the rekey walker is not built).
+     - ``r6_rekey_random`` (a partition's hit and miss outcomes during a
+       rekey, alone and beside a neighbour's load). Fails until the rekey
+       engine is merged.
    * - 7
      - The rekey walk fills the unwalked sets toward 12 of 14 ways, and the
        fullest overflow into SAEs, each queuing another rekey.
      - High
      - A relocation whose new sets both hold 12 or more tags is deferred to
        a later pass, with no deferral on the third pass.
-     - Run not yet written: full-size slice at full occupancy, rekeyed under
-       random installs, expecting zero SAEs.
+     - ``r7_rekey_crowding``: a full-size slice filled by stashes and
+       rekeyed under installs of half as many new lines, expecting zero
+       SAEs. A soak run of the full list, outside CI. Fails until the rekey
+       engine is merged.
    * - 8
      - With 8 tag banks, dual-epoch probes and relocation writes cut lookups
        during a rekey to about 0.69 per cycle.
      - High
      - 16 banks per skew (about 0.79 per cycle).
-     - Run not yet written (the rekey walker is not built).
+     - ``r8_rekey_throughput`` (all-hit four-port stream at full size for the
+       whole rekey, target 0.75 lookups per cycle per slice). Fails until the
+       rekey engine is merged.
    * - 9
      - A single-port reorder buffer allows half a line per cycle per port
        against the 0.9 needed.
@@ -95,8 +104,10 @@ First review
      - High
      - The merged word is stored with a poison pattern, and a writeback of a
        poisoned line is logged with an interrupt.
-     - ``r10_poison`` is written but fails until it injects the error
-       through the RAM model's task (interface specification, Errors).
+     - ``r10_poison``: a double-bit error is injected into a data word, a
+       partial write into it is answered SLVERR, every later read of the line
+       is answered SLVERR until a full-line write, and the writeback of a
+       dirty poisoned victim is logged as POISON_WB.
    * - 11
      - A CLEAN writeback and a later eviction of the same line were both in
        flight with different AWIDs, and memory kept the older data.
@@ -129,8 +140,11 @@ The six cases of the second review and their resolutions follow.
    second miss takes L as a free line, so two installs write one line. Now a
    free of a reserved line leaves the free bit clear, and every claim clears
    it. The message model confirms the rule (*Cutbank-SLC protocol models*).
-   Test: ``s1_sae_forced`` frees lines by SAE under traffic and checks every
-   line's data. A directed case is not yet written.
+   Test: ``s1_inval_reclaim`` invalidates a partition while misses that
+   claimed its lines wait for slow fills, then installs into every free line
+   and reads all of them back. It fails until the maintenance engine is
+   merged. ``s1_sae_forced`` and ``rnd_stress_sae`` free lines by SAE under
+   traffic and check every line's data.
 2. **An install with nowhere to go.** A miss reserves a line in a cluster that
    REASSIGN then drains. Its merged writes wait for an install that cannot
    happen. Now an MSHR with written bytes writes them to memory with their
@@ -149,8 +163,10 @@ The six cases of the second review and their resolutions follow.
    without checking the reverse pointer, so a bad pointer could return another
    line's data, possibly another tenant's, as good data. Now every hit and
    relocation checks the reverse pointer at D1, and a mismatch invalidates the
-   tag, logs, interrupts and returns SLVERR. Test: not yet written (the error
-   can be injected through the RAM model's task).
+   tag, logs, interrupts and returns SLVERR. Test: ``s4_rptr_uncorr`` injects
+   double-bit errors into the reverse pointers under a clean and a dirty
+   line, and a single-bit one in another slice. An injected error that
+   decodes as another valid pointer is not tested.
 5. **One enqueue per slice.** Four ports shared a single enqueue per cycle at
    each slice, so one port's traffic delayed another port's requests for a
    different partition. Now every port enqueues each cycle, with ports aimed
@@ -159,5 +175,5 @@ The six cases of the second review and their resolutions follow.
    acknowledged at K, before the D-stage check could find an uncorrectable
    word, so the writer got OKAY for a write that poisoned the line. Now a
    partial write hit is acknowledged after the check, and a full-line write
-   hit is still acknowledged at K. Test: ``r10_poison`` (fails until it uses
-   the RAM model's injection task).
+   hit is still acknowledged at K. Test: ``r10_poison`` (the partial write
+   into an uncorrectable word is answered SLVERR).

@@ -36,14 +36,10 @@ Not built
 Tests not yet written
 ---------------------
 
-- Second review, case 1 (a line freed under an install that claimed it):
-  the rule is built and the pipeline model checks it, but no top-level test
-  reaches the window, which needs a maintenance INVAL or a timed SAE.
-- Second review, cases 4 and 6 (uncorrectable reverse pointer, partial write
-  into an uncorrectable word) and review finding 10: the RAM models have an
-  error-injection task, but the top-level testbench does not use it yet.
-- Review findings 4, 6, 7 and 8 need the rekey walker.
 - The noninterference proof with several requests outstanding.
+- A reverse pointer that an injected error turns into another valid pointer
+  (the mismatch case of the second review, case 4). Bit flips of the RAM
+  model give correctable or uncorrectable words only.
 
 Targets not measured or not met
 -------------------------------
@@ -51,7 +47,8 @@ Targets not measured or not met
 - Lookups during a rekey (0.75 per cycle) cannot be measured without the
   rekey walker.
 - Zero SAEs over 500,000 random-address installs into a full slice has no
-  test yet.
+  test yet. ``r7_rekey_crowding`` installs 32,768 lines into a full slice
+  during a rekey.
 - The 400 MHz clock is not shown: no synthesis or layout target exists yet.
   Trial syntheses of single units at the slow ASAP7 corner met 2.5 ns by the
   synthesis tool's estimate with little margin (cb_data 5 ps, cb_port 7 ps,
@@ -143,6 +140,14 @@ Known weaknesses
   40,000-cell limit of ``make pnr`` even at the reduced configuration.
 - The slice reports at most one error per cycle to the error log; a second
   error in the same cycle is counted but not logged.
+- Which free data line a miss takes is not known to the testbench, so the
+  error-injection tests flip the same bits in every line of the cluster.
+  ``e_tag_ecc`` computes the tag's skew from draw 0 of the partition's stream
+  and needs the block format of the stream it runs against.
+- ``rnd_stress_sae`` reaches the writeback-buffer limit through SAEs of lines
+  chosen to crowd two tag sets under the reset index key. Once an SAE starts
+  a rekey, later installs go to other sets, so the test will need
+  maintenance writebacks to reach that limit.
 
 Expected to fail
 ----------------
@@ -157,6 +162,10 @@ Expected to fail
      - Needs the rekey walker, which is not built.
    * - ``s2_reassign_under_traffic``
      - Needs the maintenance engine, which is not built.
-   * - ``r10_poison``
-     - Needs an uncorrectable error injected into a data word; the
-       injection path is not in the testbench yet.
+   * - ``c_rekey_inflight``, ``c_sae_rekey``, ``c_rekey_reset``,
+       ``r4_rekey_probe``, ``r6_rekey_random``, ``r7_rekey_crowding``,
+       ``r8_rekey_throughput``
+     - Need the rekey engine, which is not merged.
+   * - ``r3_maint_stale_tag``, ``s1_inval_reclaim``, ``m_ops``,
+       ``m_traffic``, ``m_reset_mid``
+     - Need the maintenance engine, which is not merged.
