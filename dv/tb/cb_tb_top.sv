@@ -292,6 +292,10 @@ module cb_tb_top #(
     c_wrap :
     cover property (@(posedge clk) disable iff (!rst_n)
         up_req[i].ar_valid && up_rsp[i].ar_ready && up_req[i].ar.burst == BurstWrap);
+    c_narrow_unaligned :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        up_req[i].ar_valid && up_rsp[i].ar_ready && up_req[i].ar.size < 3'd6 &&
+        up_req[i].ar.addr[5:0] != 0);
     c_fixed :
     cover property (@(posedge clk) disable iff (!rst_n)
         up_req[i].aw_valid && up_rsp[i].aw_ready && up_req[i].aw.burst == BurstFixed);
@@ -303,6 +307,15 @@ module cb_tb_top #(
         mem_req[i].w_valid && mem_rsp[i].w_ready && mem_req[i].w.strb == '1);
     c_mem_ar_held :
     cover property (@(posedge clk) disable iff (!rst_n) mem_req[i].ar_valid && !mem_rsp[i].ar_ready);
+    c_wb_buffer_write :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        mem_req[i].aw_valid && mem_rsp[i].aw_ready && mem_req[i].aw.id >= MemIdWbBase);
+    c_mem_r_error :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        mem_rsp[i].r_valid && mem_rsp[i].r.resp inside {RespSlvErr, RespDecErr});
+    c_mem_b_error :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        mem_rsp[i].b_valid && mem_rsp[i].b.resp inside {RespSlvErr, RespDecErr});
     c_mem_reads_overlap :
     cover property (@(posedge clk) disable iff (!rst_n)
         mem_req[i].ar_valid && mem_rsp[i].ar_ready ##1 mem_req[i].ar_valid && mem_rsp[i].ar_ready);
