@@ -162,7 +162,8 @@ Expected to fail
      - Needs the rekey walker, which is not built.
    * - ``s2_reassign_under_traffic``
      - Needs the maintenance engine, which is not built.
-   * - ``c_rekey_inflight``, ``c_sae_rekey``, ``c_rekey_reset``,
+   * - ``c_rekey_miss``, ``c_rekey_writeback``, ``c_rekey_write_around``,
+       ``c_sae_rekey``, ``c_rekey_reset``,
        ``r4_rekey_probe``, ``r6_rekey_random``, ``r7_rekey_crowding``,
        ``r8_rekey_throughput``
      - Need the rekey engine, which is not merged.

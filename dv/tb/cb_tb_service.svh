@@ -125,45 +125,56 @@ class cb_service_tests extends cb_random_tests;
   endtask
 
   // REKEY
-  // A rekey moves tags of lines whose MSHR still waits for a victim's B, of
-  // lines with a writeback in flight, and of lines next to write-arounds in
-  // flight. Requests to all of them during the rekey must see their data.
-  task c_rekey_inflight();
+  // A rekey runs while entries are in flight: misses whose lines are
+  // installed but whose MSHRs still wait for a dirty victim's B, those
+  // victims' writebacks, or write-arounds. Reads of the lines of one kind
+  // meet them while the walker moves tags.
+  localparam int unsigned FocusMiss = 0;
+  localparam int unsigned FocusWriteback = 1;
+  localparam int unsigned FocusWriteAround = 2;
+
+  task c_rekey_inflight(int focus);
     bit [41:0] cursor = 42'h3000_0000;
     bit [41:0] resident[$];
     bit [41:0] fresh[$];
     bit [41:0] around[$];
+    bit [41:0] targets[$];
     bit [41:0] everything[$];
     bit        ok;
     env.bring_up();
     env.program_part(1, clusters(0, 1));
-    cbm_cnt_owns(2, 0);
     for (int s = 0; s < NumSlices; s++) lines_of_slice(s, env.cfg.LinesPerCluster, cursor, resident);
     fill(resident, 1);
     dirty_every(resident, 1, 1);
 
-    // misses that evict dirty victims, and write-arounds, all with late B
+    // every memory write answered late
     slow_memory(MemLatency, 3000);
-    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, 6, cursor, fresh);
-    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, 6, cursor, around);
-    foreach (fresh[i]) env.send(env.new_read(i % NumPorts, {fresh[i], 6'd0}, 1, 0, 6, BurstIncr, 8 + i % 4));
-    foreach (around[i]) env.send(env.new_write(i % NumPorts, {around[i], 6'd0}, 2, 0, 6, BurstIncr, 12 + i % 4, 0, 0));
+    if (focus == FocusWriteAround) begin
+      for (int s = 0; s < NumSlices; s++) lines_of_slice(s, 6, cursor, around);
+      foreach (around[i]) begin
+        env.send(env.new_write(i % NumPorts, {around[i], 6'd0}, 2, 0, 6, BurstIncr, 12 + i % 4, 0, 0));
+      end
+      targets = around;
+    end else begin
+      for (int s = 0; s < NumSlices; s++) lines_of_slice(s, 6, cursor, fresh);
+      foreach (fresh[i]) begin
+        env.send(env.new_read(i % NumPorts, {fresh[i], 6'd0}, 1, 0, 6, BurstIncr, 8 + i % 4));
+      end
+      targets = focus == FocusMiss ? fresh : resident;
+    end
     env.tick(400);
     start_rekey(128'h000102030405060708090a0b0c0d0e0f, env.cfg.ReserveWays, ok);
     if (!ok) return;
 
-    // requests meet the entries still in flight while the walker moves tags
-    foreach (resident[i]) everything.push_back(resident[i]);
-    foreach (fresh[i]) everything.push_back(fresh[i]);
-    foreach (around[i]) everything.push_back(around[i]);
-    foreach (everything[i]) begin
+    foreach (targets[i]) begin
       int port = i % NumPorts;
       while (env.up[port].outstanding >= 8) env.tick();
-      env.send(env.new_read(port, {everything[i], 6'd0}, 1, 0, 6, BurstIncr, i % 4));
+      env.send(env.new_read(port, {targets[i], 6'd0}, 1, 0, 6, BurstIncr, i % 4));
     end
     wait_rekey();
     env.wait_idle(400_000);
     slow_memory(MemLatency, 0);
+    everything = {resident, fresh, around};
     env.read_back(everything, 1);
     check_global(RegRekeyCount, 4, "REKEY_COUNT after one CTRL.REKEY");
     check_global(RegSaeCount, 0, "SAE_COUNT");
@@ -658,7 +669,9 @@ class cb_service_tests extends cb_random_tests;
   // DISPATCH
   virtual task run(string name);
     case (name)
-      "c_rekey_inflight": c_rekey_inflight();
+      "c_rekey_miss": c_rekey_inflight(FocusMiss);
+      "c_rekey_writeback": c_rekey_inflight(FocusWriteback);
+      "c_rekey_write_around": c_rekey_inflight(FocusWriteAround);
       "c_sae_rekey": c_sae_rekey();
       "c_rekey_reset": c_rekey_reset();
       "r4_rekey_probe": r4_rekey_probe();
