@@ -160,7 +160,8 @@ class cb_service_tests extends cb_random_tests;
       foreach (fresh[i]) begin
         env.send(env.new_read(i % NumPorts, {fresh[i], 6'd0}, 1, 0, 6, BurstIncr, 8 + i % 4));
       end
-      targets = focus == FocusMiss ? fresh : resident;
+      if (focus == FocusMiss) targets = fresh;
+      else targets = resident;
     end
     env.tick(400);
     start_rekey(128'h000102030405060708090a0b0c0d0e0f, env.cfg.ReserveWays, ok);
