@@ -32,11 +32,15 @@ MACRO_MODELS := dv/models/asap7_macros.f
 
 # TESTS AND MUTANTS
 # CI runs the lists of TEST_LIST: unit tests with Verilator at reduced sizes and
-# the second simulator at full size, and the top-level tests in the second
-# simulator. FULL_LIST holds the full-size unit runs and the top-level tests in
-# Verilator, whose build of the whole block is too slow for CI; coverage adds them.
-TEST_LIST ?= dv/tests/tests.list dv/tests/top_alt.list
-FULL_LIST ?= dv/tests/full.list dv/tests/top.list
+# the second simulator at full size, the top-level tests with Verilator at the
+# reduced configuration, and the top-level tests again in the second simulator.
+# FULL_LIST holds the full-size unit runs and the full-size top-level tests in
+# Verilator, which are too slow for CI.
+TEST_LIST ?= dv/tests/tests.list dv/tests/top.list dv/tests/top_alt.list
+FULL_LIST ?= dv/tests/full.list dv/tests/top_full.list
+# The top-level testbench is built once for each of these configurations before
+# the lists run, and every top-level test runs from that one model.
+TOP_SIZES ?= reduced
 # Wall-clock limit of one test; the 200,000-cycle share measurement at full size
 # needs about 15 minutes on two loaded cores.
 TEST_TIMEOUT ?= 2400
@@ -68,7 +72,10 @@ lint:
 
 test:
 	@mkdir -p $(OUT) && cat $(TEST_LIST) > $(OUT)/test.list
-	@NEED_PASS_LINE=1 KNOWN_FAILS=$(KNOWN_LIST) CHECK_TIMEOUT=$(TEST_TIMEOUT) $(RUN_LIST) $(OUT)/test.list $(OUT)/test
+	@$(foreach size,$(TOP_SIZES),echo "top.build.$(size) dv/tests/run_top.sh --build $(size)";) \
+	  > $(OUT)/top-build.list
+	@NEED_PASS_LINE=1 KNOWN_FAILS=$(KNOWN_LIST) CHECK_TIMEOUT=$(TEST_TIMEOUT) \
+	  $(RUN_LIST) $(OUT)/top-build.list $(OUT)/test.list $(OUT)/test
 
 elab:
 	@mkdir -p $(OUT)
@@ -81,13 +88,15 @@ mutants:
 	@python3 dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(OUT)/mutant-tests.list \
 	  --units "$(UNITS)" --out $(OUT)/mutants --jobs $(JOBS)
 
-# Line and branch coverage of rtl/ over the Verilator runs of both lists, in a build
-# folder of its own. It is not part of CI yet.
+# Line and branch coverage of rtl/ over the Verilator runs of the CI lists and the
+# full-size unit runs, in a build folder of its own, with one coverage model of the
+# top level. It is not part of CI.
 COVERAGE_MIN ?= 90
+COVERAGE_LIST ?= $(TEST_LIST) dv/tests/full.list
 
 coverage:
 	@mkdir -p $(OUT)/coverage
-	@cat $(TEST_LIST) $(FULL_LIST) | grep -v 'SIM=alt' > $(OUT)/coverage/coverage.list
+	@cat $(COVERAGE_LIST) | grep -v 'SIM=alt' > $(OUT)/coverage/coverage.list
 	@tests=0; $(MAKE) -s --no-print-directory test OUT=$(OUT)/coverage COVERAGE=1 \
 	  TEST_LIST=$(OUT)/coverage/coverage.list || tests=1; \
 	$(MAKE) -s --no-print-directory coverage-report OUT=$(OUT)/coverage; \

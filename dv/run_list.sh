@@ -1,20 +1,22 @@
 #!/usr/bin/env bash
 set -uo pipefail
 
-if [[ $# -ne 2 ]]; then
-  echo "usage: dv/run_list.sh LIST LOG_DIR" >&2
+if [[ $# -lt 2 ]]; then
+  echo "usage: dv/run_list.sh LIST... LOG_DIR" >&2
   exit 2
 fi
-list=$1
-log_dir=$2
+lists=("${@:1:$#-1}")
+log_dir=${!#}
 timeout_s=${CHECK_TIMEOUT:-600}
 need_pass=${NEED_PASS_LINE:-0}
 
-if [[ ! -r $list ]]; then
-  echo "FAIL $(basename "$list"): list not found"
-  [[ -n ${RESULTS:-} ]] && echo "FAIL $(basename "$list"): list not found" >>"$RESULTS"
-  exit 1
-fi
+for list in "${lists[@]}"; do
+  if [[ ! -r $list ]]; then
+    echo "FAIL $(basename "$list"): list not found"
+    [[ -n ${RESULTS:-} ]] && echo "FAIL $(basename "$list"): list not found" >>"$RESULTS"
+    exit 1
+  fi
+done
 mkdir -p "$log_dir"
 
 parallel=${PARALLEL:-1}
@@ -71,17 +73,21 @@ run_check() {
 }
 
 # Up to PARALLEL checks run at once, and each prints its verdict when it ends.
+# Every check of one list ends before the next list starts, so a list of builds
+# can go ahead of the tests that share them.
 names=()
-while IFS= read -r line || [[ -n $line ]]; do
-  [[ -z ${line//[[:space:]]/} || $line =~ ^[[:space:]]*# ]] && continue
-  name=$(awk '{ print $1 }' <<<"$line")
-  command=$(sed -E 's/^[[:space:]]*[^[:space:]]+[[:space:]]+//' <<<"$line")
-  names+=("$name")
-  rm -f "$log_dir/$name.verdict"
-  run_check "$name" "$command" &
-  while (($(jobs -rp | wc -l) >= parallel)); do wait -n; done
-done <"$list"
-wait
+for list in "${lists[@]}"; do
+  while IFS= read -r line || [[ -n $line ]]; do
+    [[ -z ${line//[[:space:]]/} || $line =~ ^[[:space:]]*# ]] && continue
+    name=$(awk '{ print $1 }' <<<"$line")
+    command=$(sed -E 's/^[[:space:]]*[^[:space:]]+[[:space:]]+//' <<<"$line")
+    names+=("$name")
+    rm -f "$log_dir/$name.verdict"
+    run_check "$name" "$command" &
+    while (($(jobs -rp | wc -l) >= parallel)); do wait -n; done
+  done <"$list"
+  wait
+done
 
 
 passed=0
@@ -104,8 +110,8 @@ done
 # A list without checks is a check that could not run.
 if ((${#names[@]} == 0)); then
   failed=1
-  echo "FAIL $(basename "$list"): no checks in the list"
-  if [[ -n ${RESULTS:-} ]]; then echo "FAIL $(basename "$list"): no checks in the list" >>"$RESULTS"; fi
+  echo "FAIL $(basename "${lists[0]}"): no checks in the list"
+  if [[ -n ${RESULTS:-} ]]; then echo "FAIL $(basename "${lists[0]}"): no checks in the list" >>"$RESULTS"; fi
 fi
 
 # A caller that collects RESULTS prints the count itself.

@@ -2,16 +2,29 @@
 set -u
 if [ $# -lt 1 ]; then
   echo "usage: run_top.sh TEST [SEED [full|reduced [NAME]]]" >&2
+  echo "       run_top.sh --build [full|reduced]" >&2
   echo "  SIM=verilator|alt, RTL_F=design file list, BUILD or OUT=build folder," >&2
-  echo "  VL_FLAGS=extra Verilator options, PLUSARGS=extra plusargs" >&2
+  echo "  JOBS=build jobs, COVERAGE=1 for a coverage build, VL_FLAGS=extra Verilator options," >&2
+  echo "  PLUSARGS=extra plusargs" >&2
   exit 2
 fi
-test_name=$1
-seed=${2:-1}
-size=${3:-reduced}
-report_name=${4:-$test_name}
+build_only=0
+if [ "$1" = --build ]; then
+  build_only=1
+  size=${2:-reduced}
+  test_name=build.$size
+  seed=1
+  report_name=${TEST:-top.build.$size}
+else
+  test_name=$1
+  seed=${2:-1}
+  size=${3:-reduced}
+  report_name=${4:-$test_name}
+fi
 root=$(cd "$(dirname "$0")/../.." && pwd)
 sim=${SIM:-verilator}
+jobs=${JOBS:-2}
+coverage=${COVERAGE:-0}
 rtl_f=${RTL_F:-$root/rtl/cb_top.f}
 if [ -n "${BUILD:-}" ]; then
   build=$BUILD
@@ -37,7 +50,8 @@ for file in "$rtl_f" "$root/dv/tb/cb_tb.f" "$root/dv/model/cb_model.c"; do
   [ -f "$file" ] || finish "FAIL $test_name: missing $file"
 done
 
-# sources: design list, testbench list, and the cipher check where cb_cipher exists
+# SOURCES
+# Design list, testbench list, and the cipher check where cb_cipher exists
 sources=()
 while read -r line; do
   line=${line%%#*}
@@ -52,33 +66,84 @@ if grep -q 'cb_cipher\.sv' "$rtl_f"; then
 fi
 
 include=$(verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
-# each run works in a folder of its own, where it may leave files
+mkdir -p "$build"
+
+# VERILATOR MODEL
+# One model per size, and one more with coverage, shared by every test of that size.
+# Verilator groups its C++ files into one unit per build job by default, and a unit of
+# tens of megabytes compiles far slower than its pieces, so grouping is turned off.
+# Construction and reset code runs once and is compiled without optimization.
+variant=$size
+vl_coverage=()
+if [ "$coverage" = 1 ]; then
+  variant=$size.coverage
+  vl_coverage=(--coverage-line --coverage-user)
+fi
+obj="$build/vl_$variant"
+build_log="$build/build.$variant.log"
+cache=()
+if command -v ccache >/dev/null 2>&1; then
+  export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+  cache=(OBJCACHE=ccache)
+fi
+
+build_model() {
+  local stamp="$obj/sources.txt" wanted="$build/sources.$variant.txt" newest
+  exec 9>"$build/build.$variant.lock"
+  flock 9
+  printf '%s\n' "${sources[@]}" "${size_define[@]}" "${vl_coverage[@]}" "${VL_FLAGS:-}" > "$wanted"
+  newest=$(ls -t "${sources[@]/#-*/}" "$root/dv/tb/"*.svh "$root/dv/model/cb_model.c" 2>/dev/null | head -1)
+  if [ -x "$obj/Vcb_tb_top" ] && cmp -s "$wanted" "$stamp" && [ ! "$newest" -nt "$obj/Vcb_tb_top" ]; then
+    flock -u 9
+    return 0
+  fi
+
+  # A failed build is not retried by every test of the list
+  if cmp -s "$wanted" "$build/failed.$variant.txt" && [ ! "$newest" -nt "$build/failed.$variant.txt" ]; then
+    flock -u 9
+    return 1
+  fi
+
+  rm -rf "$obj" "$build/failed.$variant.txt"
+  local start=$SECONDS
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -j "$jobs" --output-groups 0 "${vl_coverage[@]}" \
+    "${size_define[@]}" --top-module cb_tb_top -I"$root/dv/tb" ${VL_FLAGS:-} \
+    "${sources[@]}" "$root/dv/model/cb_model.c" \
+    -CFLAGS "-I$include" -LDFLAGS -lcrypto \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 ${cache[*]}" \
+    -Mdir "$obj" -o Vcb_tb_top > "$build_log" 2>&1
+  local status=$?
+  echo "INFO: Verilator build of the $variant model took $((SECONDS - start)) s" >> "$build_log"
+  if [ $status -ne 0 ]; then
+    cp "$wanted" "$build/failed.$variant.txt"
+    flock -u 9
+    return 1
+  fi
+  cp "$wanted" "$stamp"
+  flock -u 9
+}
+
+if [ $build_only = 1 ]; then
+  [ "$sim" = verilator ] || finish "FAIL $test_name: only the Verilator model is built ahead"
+  build_model || finish "FAIL $test_name: Verilator build failed (see $build_log)"
+  tail -1 "$build_log"
+  finish "PASS $test_name"
+fi
+
+# RUN
+# Each run works in a folder of its own, where it may leave files
 run_dir="$build/run/$report_name"
 mkdir -p "$run_dir"
 log="$run_dir/$test_name.$seed.$size.$sim.log"
 
 case "$sim" in
   verilator)
-    obj="$build/vl_$size"
-    # one build per size, shared by tests run in parallel
-    exec 9>"$build/build.$size.lock"
-    flock 9
-    stamp="$obj/sources.txt"
-    printf '%s\n' "${sources[@]}" "${size_define[@]}" "${VL_FLAGS:-}" > "$build/sources.$size.txt"
-    newest=$(ls -t "${sources[@]/#-*/}" "$root/dv/tb/"*.svh "$root/dv/model/cb_model.c" 2>/dev/null | head -1)
-    if [ ! -x "$obj/Vcb_tb_top" ] || ! cmp -s "$build/sources.$size.txt" "$stamp" || [ "$newest" -nt "$obj/Vcb_tb_top" ]; then
-      verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        --x-assign unique --x-initial unique -j "$(nproc)" \
-        "${size_define[@]}" --top-module cb_tb_top -I"$root/dv/tb" ${VL_FLAGS:-} \
-        "${sources[@]}" "$root/dv/model/cb_model.c" \
-        -CFLAGS "-O2 -I$include" -LDFLAGS -lcrypto \
-        -Mdir "$obj" -o Vcb_tb_top > "$build/build.$size.log" 2>&1 \
-        || finish "FAIL $test_name: Verilator build failed (see $build/build.$size.log)"
-      cp "$build/sources.$size.txt" "$stamp"
-    fi
-    flock -u 9
+    build_model || finish "FAIL $test_name: Verilator build failed (see $build_log)"
+    cover_file=()
+    [ "$coverage" = 1 ] && cover_file=(+verilator+coverage+file+"$run_dir/coverage.dat")
     (cd "$run_dir" && "$obj/Vcb_tb_top" +TEST="$test_name" +SEED="$seed" +VICTIMS="$run_dir/victims.txt" \
-      +verilator+seed+"$seed" +verilator+rand+reset+2 ${PLUSARGS:-}) > "$log" 2>&1
+      +verilator+seed+"$seed" +verilator+rand+reset+2 "${cover_file[@]}" ${PLUSARGS:-}) > "$log" 2>&1
     status=$?
     ;;
   alt)
