@@ -438,8 +438,10 @@ must name the old location. At D3 it is written with the new location and
 the same dirty bit. On a mismatch the new entry is invalidated and the error
 is logged as for a hit. An MSHR or writeback entry of the line is not touched.
 
-An SAE during a rekey is counted and queues one more rekey. A second SAE or a
-firmware start while one is queued adds nothing.
+An SAE during a rekey is counted and queues one more rekey. The walker counts
+up to seven queued rekeys, and each takes its key from the system stream
+when it starts. The register block refuses ``CTRL.REKEY`` while any rekey is
+running or queued.
 
 Reset in the middle of a rekey clears the walker with everything else. The
 index key returns to all zeros and the epoch to 0, as the interface

@@ -37,6 +37,7 @@ module cb_rekey
   localparam int unsigned KeyWords = KeyW / RandW;
   localparam int unsigned KeyWordW = $clog2(KeyWords + 1);
   localparam logic [1:0] LastPass = 2'd2;  // the third pass does not defer
+  localparam int unsigned QueueW = 3;
   localparam logic [MaxWays-1:0] BuiltWays = MaxWays'((32'd1 << Ways) - 1);
 
   typedef enum logic [2:0] {
@@ -53,8 +54,8 @@ module cb_rekey
   state_e state_q;
   key_t key_q;
   logic epoch_q;
-  logic pending_q;  // one more rekey queued
-  logic pending_ctrl_q;  // the queued rekey uses key_pending_q
+  logic [QueueW-1:0] queued_q;  // rekeys queued by SAEs
+  logic pending_ctrl_q;  // a firmware start met a running rekey
   key_t key_pending_q;
   logic [KeyWordW-1:0] key_words_q;
 
@@ -170,9 +171,16 @@ module cb_rekey
   logic go;
   logic go_ctrl;
   logic finish;
+  logic queue_sae;
+  logic take_queued;
 
-  assign go = state_q == StateIdle && (start_i || sae_i || pending_q);
-  assign go_ctrl = start_i || (pending_q && pending_ctrl_q);
+  assign go = state_q == StateIdle && (start_i || sae_i || pending_ctrl_q || queued_q != '0);
+  assign go_ctrl = start_i || pending_ctrl_q;
+  assign take_queued = go && !go_ctrl && !sae_i;
+
+  // Every SAE that does not start a rekey itself queues one. The count
+  // saturates, which only a storm of SAEs within one rekey can reach.
+  assign queue_sae = sae_i && (state_q != StateIdle || go_ctrl);
   assign finish = state_q == StateLoadCur && !key_busy_i;
   assign sys_pop_o = state_q == StateKey && sys_avail_i && !sys_taken_i;
 
@@ -181,29 +189,29 @@ module cb_rekey
       state_q        <= StateIdle;
       key_q          <= '0;
       epoch_q        <= 1'b0;
-      pending_q      <= 1'b0;
+      queued_q       <= '0;
       pending_ctrl_q <= 1'b0;
       key_pending_q  <= '0;
       key_words_q    <= '0;
     end else begin
-      // A start or an SAE while a rekey runs queues exactly one more
-      if (state_q != StateIdle && (start_i || sae_i)) begin
-        pending_q <= 1'b1;
-        if (start_i) begin
-          pending_ctrl_q <= 1'b1;
-          key_pending_q  <= key_next_i;
-        end
+      if (queue_sae && !take_queued && queued_q != '1) begin
+        queued_q <= queued_q + 1'b1;
+      end else if (take_queued && !queue_sae) begin
+        queued_q <= queued_q - 1'b1;
+      end
+      if (state_q != StateIdle && start_i) begin
+        pending_ctrl_q <= 1'b1;
+        key_pending_q  <= key_next_i;
       end
 
       unique case (state_q)
         StateIdle: begin
           if (go) begin
-            pending_q      <= 1'b0;
-            pending_ctrl_q <= 1'b0;
-            key_words_q    <= '0;
+            key_words_q <= '0;
             if (go_ctrl) begin
-              key_q   <= start_i ? key_next_i : key_pending_q;
-              state_q <= StateDrainIn;
+              pending_ctrl_q <= 1'b0;
+              key_q          <= start_i ? key_next_i : key_pending_q;
+              state_q        <= StateDrainIn;
             end else begin
               state_q <= StateKey;
             end
@@ -251,7 +259,7 @@ module cb_rekey
     ctl_o.key_load   = state_q == StateDrainOut && front_empty_i;
   end
 
-  assign busy_o = state_q != StateIdle || pending_q;
+  assign busy_o = state_q != StateIdle || pending_ctrl_q || queued_q != '0;
   assign done_o = finish;
 
   // ASSERTIONS
