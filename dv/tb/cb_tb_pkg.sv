@@ -44,6 +44,7 @@ package cb_tb_pkg;
     input longint line,
     output bit [511:0] data
   );
+  import "DPI-C" function void cbm_drop_line(input longint line);
   import "DPI-C" function string cbm_message();
   import "DPI-C" function void cbm_gc(input longint oldest);
   import "DPI-C" function void cbm_reset();
@@ -168,6 +169,7 @@ package cb_tb_pkg;
     bit         done;
     bit         aborted;
     bit         any_error;
+    int         error_beats;
     bit [511:0] rdata[];
 
     // Bursts the port answers with SLVERR without touching the cache
@@ -245,6 +247,30 @@ package cb_tb_pkg;
   longint line_requests_min[NumParts];
   longint line_requests_max[NumParts];
 
+  // Lines where an injected uncorrectable error allows SLVERR on R and B
+  bit expect_uncorr[bit [41:0]];
+
+  // ERROR INJECTION
+  // Requests for the RAM models' inject_error task, taken one per clock by
+  // the testbench top
+  typedef enum int {
+    InjectData,
+    InjectRptr,
+    InjectTag
+  } inject_kind_e;
+
+  typedef struct {
+    inject_kind_e kind;
+    int           slice;
+    int           unit;  // cluster, or skew of a tag
+    int           bank;  // tag bank
+    int           way;
+    int           addr;
+    bit [575:0]   mask;
+  } cb_inject_t;
+
+  cb_inject_t inject_queue[$];
+
   // Where chisq_victims writes its victim positions (+VICTIMS=<path>)
   string victims_file = "victims.txt";
 
@@ -300,6 +326,7 @@ package cb_tb_pkg;
     longint          w_refused;     // W valid, not ready
     longint          w_unoffered;   // write data owed but W not valid
     longint          aw_refused;    // AW valid, not ready
+    longint          ar_refused;    // AR valid, not ready
     longint          write_latency_sum;
     longint          slice_beats[NumSlices];
     longint          slice_lines_acked[NumSlices];
@@ -443,6 +470,9 @@ package cb_tb_pkg;
       end
       if (r.resp != RespOkay) begin
         b.any_error = 1;
+        b.error_beats++;
+        b.resp_seen = r.resp;
+        if (expect_uncorr.exists(line)) return;
         if (!cbm_err_in_window(longint'(line), b.t_accept, now)) begin
           log.error($sformatf("port %0d: R resp %0d on beat %0d without a memory error: %s",
                               port, r.resp, n, b.describe()));
@@ -500,6 +530,7 @@ package cb_tb_pkg;
       if (req.w_valid && !rsp.w_ready) w_refused++;
       if (!req.w_valid && (w_queue.size() > 0 || aw_cur != null)) w_unoffered++;
       if (req.aw_valid && !rsp.aw_ready) aw_refused++;
+      if (req.ar_valid && !rsp.ar_ready) ar_refused++;
       if (req.w_valid && rsp.w_ready) begin
         w_beats++;
         w_presenting = 0;
@@ -547,6 +578,7 @@ package cb_tb_pkg;
           end
           foreach (b.lines[i]) begin
             if (cbm_err_in_window(longint'(b.lines[i]), b.t_accept, now)) error_allowed = 1;
+            if (expect_uncorr.exists(b.lines[i])) error_allowed = 1;
           end
           if (b.refused()) begin
             if (rsp.b.resp != RespSlvErr) begin
@@ -625,12 +657,16 @@ package cb_tb_pkg;
     bit              drop_on_error = 0;
     bit              check_hazard = 1;
     longint          stall_until = 0;
+    int              write_delay = 0;  // added to the latency of B
 
     // statistics
     longint          reads_seen;
     longint          writes_seen;
     longint          errors_sent;
     longint          line_reads[bit [41:0]];
+    longint          line_writes[bit [41:0]];
+    int              mshr_peak;  // most MSHR IDs outstanding at once
+    int              wb_peak;    // most writeback-buffer IDs outstanding at once
 
     function new(cb_log log, int slice);
       this.log = log;
@@ -806,7 +842,9 @@ package cb_tb_pkg;
         t.line = req.aw.addr[47:6];
         t.have_addr = 1;
         t.t_accept = now;
-        if (t.have_data) t.t_due = now + latency + $urandom_range(latency_jitter);
+        if (line_writes.exists(t.line)) line_writes[t.line]++;
+        else line_writes[t.line] = 1;
+        if (t.have_data) t.t_due = now + latency + write_delay + $urandom_range(latency_jitter);
         writes_seen++;
       end
 
@@ -828,7 +866,7 @@ package cb_tb_pkg;
         t.data = req.w.data;
         t.strb = req.w.strb;
         t.have_data = 1;
-        if (t.have_addr) t.t_due = now + latency + $urandom_range(latency_jitter);
+        if (t.have_addr) t.t_due = now + latency + write_delay + $urandom_range(latency_jitter);
       end
 
       if (rsp.r_valid && req.r_ready) r_cur = null;
@@ -846,6 +884,20 @@ package cb_tb_pkg;
 
     function bit idle();
       return reads.size() == 0 && writes.size() == 0 && r_cur == null && b_cur == null;
+    endfunction
+
+    function void track_peaks();
+      bit mshrs[bit [6:0]];
+      int wbs = 0;
+      foreach (reads[i]) mshrs[reads[i].id] = 1;
+      if (r_cur != null) mshrs[r_cur.id] = 1;
+      foreach (writes[i]) begin
+        if (!writes[i].have_addr) continue;
+        if (writes[i].id >= MemIdWbBase) wbs++;
+        else mshrs[writes[i].id] = 1;
+      end
+      if (mshrs.num() > mshr_peak) mshr_peak = mshrs.num();
+      if (wbs > wb_peak) wb_peak = wbs;
     endfunction
   endclass
 
@@ -918,17 +970,10 @@ package cb_tb_pkg;
     endfunction
   endclass
 
-  // Uncorrectable tag errors that tests queue and the top module injects
-  typedef struct {
-    int slice;
-    int skew;
-    int set;
-    int way;
-  } cb_tag_error_t;
-
-  cb_tag_error_t tag_errors[$];
-
   `include "cb_tb_env.svh"
   `include "cb_tb_tests.svh"
+  `include "cb_tb_errors.svh"
+  `include "cb_tb_random.svh"
+  `include "cb_tb_service.svh"
 
 endpackage
