@@ -72,7 +72,7 @@ lint:
 
 test:
 	@mkdir -p $(OUT) && cat $(TEST_LIST) > $(OUT)/test.list
-	@$(foreach size,$(TOP_SIZES),echo "top.build.$(size) dv/tests/run_top.sh --build $(size)";) \
+	@printf '%s\n' $(foreach size,$(TOP_SIZES),"top.build.$(size) dv/tests/run_top.sh --build $(size)") \
 	  > $(OUT)/top-build.list
 	@NEED_PASS_LINE=1 KNOWN_FAILS=$(KNOWN_LIST) CHECK_TIMEOUT=$(TEST_TIMEOUT) \
 	  $(RUN_LIST) $(OUT)/top-build.list $(OUT)/test.list $(OUT)/test
