@@ -41,8 +41,9 @@ FULL_LIST ?= dv/tests/full.list dv/tests/top_full.list
 # The top-level testbench is built once for each of these configurations before
 # the lists run, and every top-level test runs from that one model.
 TOP_SIZES ?= reduced
-# Wall-clock limit of one test; the 200,000-cycle share measurement at full size
-# needs about 15 minutes on two loaded cores.
+# Wall-clock limit of one check of lint, test or elab. The 200,000-cycle share
+# measurement at full size needs about 15 minutes on two loaded cores, and
+# Verilator's lint of the whole block has passed ten minutes on them.
 TEST_TIMEOUT ?= 2400
 # Tests that fail for a known reason, which CI reports without failing
 KNOWN_LIST ?= dv/tests/known_fail.list
@@ -68,7 +69,7 @@ file-lists:
 lint:
 	@mkdir -p $(OUT)
 	@$(MAKE) -s --no-print-directory lint-list > $(OUT)/lint.list
-	@$(RUN_LIST) $(OUT)/lint.list $(OUT)/lint
+	@CHECK_TIMEOUT=$(TEST_TIMEOUT) $(RUN_LIST) $(OUT)/lint.list $(OUT)/lint
 
 test:
 	@mkdir -p $(OUT) && cat $(TEST_LIST) > $(OUT)/test.list
@@ -80,7 +81,7 @@ test:
 elab:
 	@mkdir -p $(OUT)
 	@$(MAKE) -s --no-print-directory elab-list > $(OUT)/elab.list
-	@$(RUN_LIST) $(OUT)/elab.list $(OUT)/elab
+	@CHECK_TIMEOUT=$(TEST_TIMEOUT) $(RUN_LIST) $(OUT)/elab.list $(OUT)/elab
 
 mutants:
 	@test -n "$(UNITS)" || { echo "FAIL mutants: name the units, e.g. UNITS=\"cb_fifo\""; exit 1; }
