@@ -28,10 +28,14 @@ Not built
   figure is claimed. ``make coverage`` and ``make formal`` exist but are not
   in CI, and no coverage figure is claimed (see *Cutbank-SLC proofs* for
   what the proofs cover).
-- The top-level tests run in CI in the second simulator only. A Verilator
-  build of the whole block with its testbench takes tens of minutes, so the
-  Verilator runs of the top level are in the coverage list; the complete
-  reduced list has not yet been run in Verilator on the final RTL.
+- The full-size top-level tests run in CI in the second simulator only. The
+  measurement tests (``m_hit_latency``, ``m_all_hit``, ``m_drr_weights``,
+  ``r9_port_bandwidth``, ``r12_write_hit_throughput``, ``s5_enqueue_fair``)
+  are written for the full size. Run at the reduced configuration,
+  ``m_hit_latency`` and ``m_all_hit`` program more clusters than it has and
+  fail with PSLVERR on PART_CFG; the other four were not tried there. Their
+  Verilator runs at full size are in ``dv/tests/top_full.list``, outside CI,
+  and have not been run.
 
 Tests not yet written
 ---------------------

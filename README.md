@@ -56,6 +56,17 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 `make mutants UNITS="..."`, and `make sim TB=... FLIST=...` for one testbench. Which tool runs each step is
 in [tools/README.rst](tools/README.rst).
 
+Every testbench runs in Verilator in CI. The top-level testbench is built once for the reduced configuration
+(`dv/tests/run_top.sh --build reduced`, the first check of `make test`), and every test of
+`dv/tests/top.list` then runs from that model with its own `+TEST` and seed, up to `JOBS` at a time. The
+top-level tests run again in the second simulator (`dv/tests/top_alt.list`), where the full-size tests of the
+measured results below also run. The full-size top-level tests in Verilator are in
+`dv/tests/top_full.list`, which CI does not run.
+
+`make coverage` runs the Verilator entries of the CI lists and the full-size unit runs with a separate
+coverage model of the top level, merges the results and sums lines and branches of `rtl/`. It is not part
+of CI.
+
 ## Measured results
 
 Measured by the top-level tests of `make test` at the full-size configuration, in the second simulator.
