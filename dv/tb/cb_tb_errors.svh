@@ -64,12 +64,12 @@ class cb_error_tests extends cb_tests;
   // Tag set of the first install of a partition in an empty slice. Both
   // candidate sets are empty, so the tie bit of draw 0 picks the skew and
   // way 0 is taken. The index key is still the reset key of zero.
-  function void first_tag_home(bit [41:0] line, int pid, bit [127:0] rand_key, output int skew,
-                               output int set);
+  function void first_tag_home(bit [41:0] line, int slice, int pid, bit [127:0] rand_key,
+                               output int skew, output int set);
     bit [127:0] cipher;
     bit [127:0] block;
     cbm_aes128('0, {86'd0, line}, cipher);
-    cbm_aes128(rand_key, {8'(pid), 120'd0}, block);
+    cbm_aes128(rand_key, {8'(pid), 8'(slice), 112'd0}, block);
     skew = int'(block[DrawTieBit]);
     set = int'((skew ? cipher[23:12] : cipher[11:0]) & 12'(env.cfg.TagSets - 1));
   endfunction
@@ -299,11 +299,11 @@ class cb_error_tests extends cb_tests;
     env.line_access(2, dirty_line, 2, KindRead, b);
     env.line_access(3, dirty_line, 2, KindWrite, b, 1);
     env.tick(20);
-    first_tag_home(good_line, 2, rand_key, skew, set);
+    first_tag_home(good_line, 0, 2, rand_key, skew, set);
     inject_tag(0, skew, set, 0, 1);
-    first_tag_home(dirty_line, 2, rand_key, skew, set);
+    first_tag_home(dirty_line, 2, 2, rand_key, skew, set);
     inject_tag(2, skew, set, 0, 2);
-    first_tag_home(clean_line, 2, rand_key, skew, set);
+    first_tag_home(clean_line, 1, 2, rand_key, skew, set);
     inject_tag(1, skew, set, 0, 2);
     inject_settle();
 
@@ -312,20 +312,23 @@ class cb_error_tests extends cb_tests;
     if (env.mem[0].line_reads[good_line] != 1) fail("hit on a corrected tag refetched the line");
     check_global(RegEccCorrCount, 1, "ECC_CORR_COUNT after one lookup of a corrected tag");
 
-    // an uncorrectable tag never matches, so the lookup misses
-    expect_read(1, clean_line, 2, 0, "lookup of an uncorrectable tag");
-    if (env.mem[1].line_reads[clean_line] != 2) fail("uncorrectable tag did not make the lookup miss");
+    // a lookup that misses beside an uncorrectable entry is refused and allocates nothing
+    expect_uncorr[clean_line] = 1;
+    expect_read(1, clean_line, 2, 1, "lookup of an uncorrectable tag");
+    if (env.mem[1].line_reads[clean_line] != 1) fail("refused lookup fetched the line");
     check_log(KindTag, 1, (32'(skew) << 16) | (32'(set) << 4), 32'h0001_ffff, "uncorrectable tag");
-    check_occupancy(2, 4, "after a miss past an uncorrectable tag");
-    expect_read(2, clean_line, 2, 0, "read after the line was installed again");
-    if (env.mem[1].line_reads[clean_line] != 2) fail("reinstalled line missed");
+    check_occupancy(2, 3, "after a refused lookup beside an uncorrectable tag");
+    expect_read(2, clean_line, 2, 1, "second lookup of the same sets");
+    if (env.mem[1].line_reads[clean_line] != 1) fail("second refused lookup fetched the line");
+    expect_uncorr.delete(clean_line);
 
-    // a dirty line behind a bad tag reads as memory's older copy, with OKAY
+    // a dirty line behind a bad tag is refused, never read as memory's older copy
     clear_log();
-    cbm_drop_line(longint'(dirty_line));
-    expect_read(3, dirty_line, 2, 0, "lookup of a dirty line with an uncorrectable tag");
-    if (env.mem[2].line_reads[dirty_line] != 2) fail("dirty line behind a bad tag did not miss");
+    expect_uncorr[dirty_line] = 1;
+    expect_read(3, dirty_line, 2, 1, "lookup of a dirty line with an uncorrectable tag");
+    if (env.mem[2].line_reads[dirty_line] != 1) fail("dirty line behind a bad tag was fetched again");
     check_log(KindTag, 2, '0, '0, "uncorrectable tag of a dirty line");
+    expect_uncorr.delete(dirty_line);
   endtask
 
   // DISPATCH
