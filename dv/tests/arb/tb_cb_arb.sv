@@ -1168,10 +1168,18 @@ module tb_cb_arb;
   task automatic phase_queue_ecc();
     start_mixed_traffic();
     run(2000);
+
+    // The slices stop taking ops for a while, and writes are rare because each
+    // holds a write slot, so the queues are full of live entries when the bits
+    // flip.
+    port_write_pct = 10;
+    ready_pct      = 0;
+    run(300);
     ecc_corr_count   = 0;
     ecc_uncorr_count = 0;
     @(negedge clk);
     ->flip_queue_bits;
+    ready_pct = 70;
     run(3000);
     $display("queue ecc: %0d corrected, %0d uncorrectable", ecc_corr_count, ecc_uncorr_count);
     if (ecc_corr_count < 50) fail("queue ecc: too few corrected entries to be a test");
