@@ -19,42 +19,61 @@ module cb_port_order #(
 
   localparam int unsigned CountWidth = $clog2(Entries + 1);
 
-  logic [Entries-1:0]               valid_q;
-  logic [Entries-1:0]               head_q;
-  logic [Entries-1:0]               tail_q;
-  logic [Entries-1:0]               has_next_q;
-  logic [Entries-1:0][IdxWidth-1:0] next_q;
-  logic [Entries-1:0][ IdWidth-1:0] id_q;
+  logic [ Entries-1:0]               valid_q;
+  logic [ Entries-1:0]               head_q;
+  logic [ Entries-1:0]               tail_q;
+  logic [ Entries-1:0]               has_next_q;
+  logic [ Entries-1:0][IdxWidth-1:0] next_q;
+  logic [ Entries-1:0][ IdWidth-1:0] id_q;
 
   // FREE ENTRY
-  // The lowest free entry is offered. It cannot change while unused, except
-  // to a lower one after a release.
+  // The lowest free entry is offered from a register, found a cycle ahead,
+  // because a search behind the valid flops fed the whole list update and
+  // missed the clock. The search leaves out the entry released in the same
+  // cycle, which is offered a cycle later, so the release arbiter of the
+  // reorder buffer stays off this path too.
+  logic [ Entries-1:0]               alloc_onehot;
+  logic [ Entries-1:0]               free_next;
+  logic [IdxWidth-1:0]               free_idx_q;
+  logic                              free_valid_q;
+  logic [IdxWidth-1:0]               lowest_free;
+
   always_comb begin
-    alloc_idx_o = '0;
+    alloc_onehot = '0;
+    alloc_onehot[free_idx_q] = alloc_i;
+  end
+
+  assign free_next = ~valid_q & ~alloc_onehot;
+
+  always_comb begin
+    lowest_free = '0;
     for (int entry = Entries - 1; entry >= 0; entry--) begin
-      if (!valid_q[entry]) alloc_idx_o = IdxWidth'(entry);
+      if (free_next[entry]) lowest_free = IdxWidth'(entry);
     end
   end
 
-  assign free_o = !(&valid_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_idx_q   <= '0;
+      free_valid_q <= 1'b1;
+    end else begin
+      free_idx_q   <= lowest_free;
+      free_valid_q <= |free_next;
+    end
+  end
+
+  assign alloc_idx_o = free_idx_q;
+  assign free_o      = free_valid_q;
 
   // TAIL OF THE SAME ID
   // An entry released in this cycle is no longer a tail to link behind.
-  logic [ Entries-1:0] tail_match;
-  logic [IdxWidth-1:0] tail_idx;
-  logic                linked;
+  logic [Entries-1:0] tail_match;
+  logic               linked;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       tail_match[entry] = valid_q[entry] && tail_q[entry] && (id_q[entry] == alloc_id_i) &&
           !(release_i && (release_idx_i == IdxWidth'(entry)));
-    end
-  end
-
-  always_comb begin
-    tail_idx = '0;
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      if (tail_match[entry]) tail_idx = IdxWidth'(entry);
     end
   end
 
@@ -85,10 +104,12 @@ module cb_port_order #(
         tail_q[alloc_idx_o]     <= 1'b1;
         has_next_q[alloc_idx_o] <= 1'b0;
         id_q[alloc_idx_o]       <= alloc_id_i;
-        if (linked) begin
-          tail_q[tail_idx]     <= 1'b0;
-          has_next_q[tail_idx] <= 1'b1;
-          next_q[tail_idx]     <= alloc_idx_o;
+        for (int unsigned entry = 0; entry < Entries; entry++) begin
+          if (tail_match[entry]) begin
+            tail_q[entry]     <= 1'b0;
+            has_next_q[entry] <= 1'b1;
+            next_q[entry]     <= alloc_idx_o;
+          end
         end
       end
     end
@@ -116,6 +137,13 @@ module cb_port_order #(
 
   alloc_when_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> free_o);
+
+  offer_is_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_o |-> !valid_q[alloc_idx_o]);
+
+  // Only the entry released in the previous cycle can be free and not offered.
+  no_free_entry_lost_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !free_o |-> $countones(~valid_q) <= 1);
 
   one_tail_per_id_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> $onehot0(tail_match));
