@@ -24,8 +24,10 @@ Not built
   is not built either.
 - The formal proofs (pointer bijection, no line resident twice, no MSHR
   duplicated, same-ID order, bounded grant, noninterference) are not written.
-- ``make synth`` and ``make pnr`` have no target yet, so no timing or layout
-  figure is claimed. ``make coverage`` and ``make formal`` exist but are not
+- ``make pnr`` has no target yet, so no layout figure is claimed. ``make
+  synth`` of the whole block did not finish here: the run was stopped in
+  mapping after 52 minutes at 6.4 GB on the shared machine, so the units ran
+  one at a time (see below). ``make coverage`` and ``make formal`` exist but are not
   in CI, and no coverage figure is claimed (see *Cutbank-SLC proofs* for
   what the proofs cover).
 - The top-level tests run in CI in the second simulator only. A Verilator
@@ -52,11 +54,65 @@ Targets not measured or not met
   rekey walker.
 - Zero SAEs over 500,000 random-address installs into a full slice has no
   test yet.
-- The 400 MHz clock is not shown: no synthesis or layout target exists yet.
-  Trial syntheses of single units at the slow ASAP7 corner met 2.5 ns by the
-  synthesis tool's estimate with little margin (cb_data 5 ps, cb_port 7 ps,
-  cb_regs 14 ps), and cb_data's ``line_ok_o`` path missed by 244 ps in one
-  area-traded run. These were build-folder trials, not sign-off.
+- The 400 MHz clock is not met in every unit. ``make synth`` at full size,
+  one unit at a time, gives these worst slacks with ideal clocks and wires by
+  fan-out. The synthesis tool's own layout estimate, which buffers large nets,
+  is given beside each. A unit run applies the block's port delays (a fifth of
+  the period) to the unit's own ports, which overstates paths that start at a
+  neighbour's flop.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 14 12 12 62
+
+     * - Unit
+       - Slack
+       - Estimate
+       - Worst path
+     * - ``cb_port``
+       - -222 ps
+       - +15 ps
+       - Reorder-buffer release: the 64-entry round-robin arbiter, the beat
+         count of the granted entry, then the successor's head bit through
+         ``next_q``. Two fixes moved the free-entry search off this path
+         (from -284 ps).
+     * - ``cb_regs``
+       - -66 ps
+       - +33 ps
+       - APB address decode into the read-time sum of the four slices'
+         occupancy (a ripple of full adders) into ``rdata_q``. A registered
+         per-partition sum would remove it.
+     * - ``cb_xbar``
+       - -0.3 ps
+       - +48 ps
+       - ``lreq_i`` through the slice hash and the cut-through enqueue into an
+         ingress FIFO. The port drives ``lreq_i`` from a flop.
+     * - ``cb_cipher``
+       - -202 ps
+       - +65 ps
+       - ``stream_en_i`` through the refill rotation's choice of stream into
+         the counter registers ``counter_q``.
+     * - ``cb_tag``
+       - -598 ps
+       - +26 ps
+       - ``tinv_req_i`` through the bank and way select of a tag-invalidation
+         read into the read-row register of the way RAMs.
+     * - ``cb_mshr``
+       - -15,030 ps
+       - -13,459 ps
+       - From the K-stage ``pid_q`` through the allocation decision (about 400
+         two- and three-input gates in series) into the per-partition MSHR
+         counts ``used_q`` of ``cb_mshr_part``. A miss this large makes the
+         synthesis tool relax the whole clock, so the unit's other paths are
+         not judged.
+     * - ``cb_mem``
+       - +186 ps
+       - +356 ps
+       - ``part_cfg_i`` into the write token accumulator.
+     * - ``cb_evict``
+       - +46 ps
+       - +14 ps
+       - An output port.
 
 - ``make ci`` took about 35 minutes on two cores of a loaded machine
   (run of ``.ci/run`` on a clean clone), against an aim of ten. The

@@ -46,6 +46,7 @@ and the protocol models [doc/models.rst](doc/models.rst). The C register header 
 | `model/` | Murphi protocol models (`make model`) |
 | `doc/` | specification and design notes |
 | `sw/` | register header |
+| `syn/` | timing constraints of the block |
 | `tools/` | every command of the synthesis, simulation and equivalence tools, with their versions |
 
 ## Building and testing
@@ -58,7 +59,10 @@ in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Measured by the top-level tests of `make test` at the full-size configuration, in the second simulator.
+Measured by the top-level tests of `make test` at the full-size configuration, in the second simulator, and
+by `make synth` at the slow ASAP7 corner. The whole block did not finish synthesis on the shared machine, so
+each unit ran alone at full size (`make synth SYNTH_TOP=<unit>`); the slack is that of the synthesis report,
+with ideal clocks and wires by fan-out.
 
 | Target | Figure | Test |
 |---|---|---|
@@ -67,8 +71,10 @@ Measured by the top-level tests of `make test` at the full-size configuration, i
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
+| 400 MHz clock, worst slack per unit (0 ps or more) | crossbar -0.3 ps, port -222 ps, registers -66 ps, cb_mem +186 ps, cb_evict +46 ps, cb_cipher -202 ps, cb_tag -598 ps, cb_mshr -15,030 ps | `make synth` |
 
-Lookups during a rekey, SAEs of a full slice, and the 400 MHz clock are not measured; see the known issues.
+Lookups during a rekey and SAEs of a full slice are not measured, and the clock is missed in several units;
+see the known issues.
 
 ## Known issues
 
