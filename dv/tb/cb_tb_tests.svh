@@ -1006,8 +1006,10 @@ class cb_tests;
       int        found = 0;
       env.run(env.new_read(0, {fresh, 6'd0}, 1));
       env.wait_idle();
+      // Every probe has its own ID, so a hit's B never waits behind the
+      // victim's B on the same ID.
       for (int i = 0; i < resident.size(); i++) begin
-        cb_burst b = env.new_write(i % NumPorts, {resident[i], 6'd0}, 1, 0, 6, BurstIncr, i % 16, 0, 1);
+        cb_burst b = env.new_write(i % NumPorts, {resident[i], 6'd0}, 1, 0, 6, BurstIncr, i, 0, 1);
         while (env.up[i % NumPorts].outstanding >= 4) env.tick();
         env.send(b);
         probes.push_back(b);
