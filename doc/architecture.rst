@@ -316,10 +316,11 @@ The same rule covers an install whose cluster started draining after its miss.
 An op that frees a line which an in-flight allocation has already reserved
 leaves its free bit clear, and the allocating op keeps the line.
 
-A fill that fails gives its reserved line back. The MSHR waits until its miss
-has passed D3 (for a victim allocation, until the victim report arrives), so
-no op in flight still evicts the line, and then frees it unless a later miss
-has taken it. The MSHR retires only after that.
+A fill that fails gives its reserved line back, unless a later miss has taken
+it, and the MSHR retires only after that. After a victim allocation the MSHR
+first waits for the victim report from D3, so no op in flight still evicts
+the line. A free-line allocation does no D-stage work on its line, so its
+line can go back as soon as the fill has failed.
 
 At D1 of every hit and relocation, the line's reverse pointer must be valid and
 name the tag location that hit. On a mismatch or an uncorrectable reverse
