@@ -120,7 +120,7 @@ endif
 # Exclusions are coverage_off pragmas in the RTL, each with its reason.
 .PHONY: coverage-report
 coverage-report:
-	@data=$$(find $(OUT)/sim $(OUT)/dv_top -name coverage.dat 2>/dev/null); \
+	@data=$$(find $(OUT)/sim $(OUT)/dv_top -name coverage.dat 2>/dev/null || true); \
 	test -n "$$data" || { echo "FAIL coverage: no coverage data in $(OUT)"; exit 1; }; \
 	verilator_coverage --write-info $(OUT)/all.info $$data; \
 	lcov -q --extract $(OUT)/all.info '*rtl/*' -o $(OUT)/rtl.info --branch-coverage \
