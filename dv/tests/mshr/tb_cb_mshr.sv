@@ -724,6 +724,7 @@ module tb_cb_mshr;
 
   `include "tb_cb_mshr_random.svh"
   `include "tb_cb_mshr_tests.svh"
+  `include "tb_cb_mshr_wb_tests.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -648,6 +648,7 @@ task automatic run_tests();
   test_write_errors();
   test_tokens();
   test_sae();
+  test_sae_pair();
   test_reset();
   test_wake_race();
   test_random();
