@@ -50,8 +50,6 @@ Targets not measured or not met
 
 - Lookups during a rekey (0.75 per cycle) cannot be measured without the
   rekey walker.
-- Zero SAEs over 500,000 random-address installs into a full slice has no
-  test yet.
 - The 400 MHz clock is not shown: no synthesis or layout target exists yet.
   Trial syntheses of single units at the slow ASAP7 corner met 2.5 ns by the
   synthesis tool's estimate with little margin (cb_data 5 ps, cb_port 7 ps,
@@ -143,6 +141,12 @@ Known weaknesses
   40,000-cell limit of ``make pnr`` even at the reduced configuration.
 - The slice reports at most one error per cycle to the error log; a second
   error in the same cycle is counted but not logged.
+- The zero-SAE figure of ``cb_tag_sae`` comes from cb_cipher and cb_tag
+  alone. The testbench stands in for cb_data and cb_evict: once the slice
+  holds 65,536 lines, each install first invalidates a uniformly drawn placed
+  line, so the dozen installs still in the pipeline are never drawn. The run
+  uses random index and randomness keys, which the slice itself cannot load
+  while the rekey walker is missing.
 
 Expected to fail
 ----------------

@@ -58,7 +58,7 @@ in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-Measured by the top-level tests of `make test` at the full-size configuration, in the second simulator.
+Measured by the tests of `make test` at the full-size configuration, in the second simulator.
 
 | Target | Figure | Test |
 |---|---|---|
@@ -67,8 +67,9 @@ Measured by the top-level tests of `make test` at the full-size configuration, i
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
+| SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
 
-Lookups during a rekey, SAEs of a full slice, and the 400 MHz clock are not measured; see the known issues.
+Lookups during a rekey and the 400 MHz clock are not measured; see the known issues.
 
 ## Known issues
 
