@@ -9,4 +9,5 @@ rtl/cb_data_track.sv
 rtl/cb_data_merge.sv
 rtl/cb_data_check.sv
 rtl/cb_data.sv
++incdir+dv/tests/data
 dv/tests/data/tb_cb_data.sv

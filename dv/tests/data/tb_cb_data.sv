@@ -168,6 +168,7 @@ module tb_cb_data;
 
   tinv_pending_t tinv_queue[$];
   int unsigned   last_due;
+  int unsigned   tinv_latency_plan[$];  // latencies of the next requests, before random ones
 
   always @(posedge clk) begin
     if (rst_n && tinv_req.valid) begin
@@ -179,7 +180,8 @@ module tb_cb_data;
         fail($sformatf("tag invalidation %p, expected %p", tinv_req, expected));
       end
       entry.req = tinv_req;
-      entry.due = cycles + $urandom_range(1, 3);
+      entry.due = cycles + ((tinv_latency_plan.size() != 0) ? tinv_latency_plan.pop_front() :
+          $urandom_range(1, 3));
       if (entry.due <= last_due) entry.due = last_due + 1;
       last_due = entry.due;
       tinv_queue.push_back(entry);
@@ -454,6 +456,8 @@ module tb_cb_data;
   cb_tag_loc_t stale_loc;
   line_addr_t  addr_of   [line_idx_t];
   int unsigned next_loc;
+
+  `include "tb_cb_data_track_tests.svh"
 
   initial begin
     void'($urandom(32'd4242));
@@ -954,6 +958,11 @@ module tb_cb_data;
       read_hit(line, loc_of(1));
       drain();
     end
+
+    // Queue and pending-entry timing, last so that the random draws above stay as they were
+    fill_partition(4'd2, other);
+    test_pending_retires('{other[0], other[1], other[2], other[3]});
+    test_answer_skips_head(4'd2, other[5], other[4], other[6]);
 
     $display("%0d reads, %0d write acks and %0d victims checked, %0d bank hold cycles",
              reads_checked, acks_checked, victims_checked, hold_cycles);
