@@ -12,9 +12,10 @@ import tempfile
 TABLE_HEADER = """\
 # Deliberate test bugs. Each row is a one-line fault that the mutant runner applies
 # to a copy of the RTL (never to the product) before it runs the named test. The
-# test must fail by its own check or its cycle watchdog. Rows are drawn by
-# dv/mutants/draw.py and only added to, and a row is removed only when it does not
-# build or its line is gone.
+# test must fail by its own check or its cycle watchdog. A test named eqy:FILE is
+# instead a proof that the faulty copy is equivalent to the product, and it must
+# pass. Rows are drawn by dv/mutants/draw.py and only added to, and a row is
+# removed only when it does not build or its line is gone.
 id\tunit\tfile\tline\told\tnew\ttest
 """
 

@@ -5,10 +5,17 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
 SKIPPED = {".git", "build"}
+# A row whose test is "eqy:FILE" is a proof that the fault changes no output. Its
+# gold and gate are the RTL before and after the fault, read from copies whose
+# concurrent assertions are blanked, in the folders gold/ and gate/ beside FILE.
+PROOF_PREFIX = "eqy:"
+PROOF_PASS = "DONE (PASS, rc=0)"
+STRIP = "formal/strip_asserts.py"
 # Only a check of the test kills: its FAIL line, which the cycle watchdog prints
 # too, or a failed assertion after the simulation has started. A build error or a
 # time-out is no kill.
@@ -58,17 +65,64 @@ def apply_fault(tree, row):
     return True
 
 
-def run_row(row, tests, out, timeout, repo, keep):
+def run_row(row, tests, out, timeouts, repo, keep):
     """Returns (killed, how), and removes the copy unless asked to keep it."""
     tree = os.path.join(out, row["id"])
     try:
-        return check_row(row, tests, out, timeout, repo, tree)
+        return check_row(row, tests, out, timeouts, repo, tree)
     finally:
         if not keep:
             shutil.rmtree(tree, ignore_errors=True)
 
 
-def check_row(row, tests, out, timeout, repo, tree):
+def prove_row(row, out, timeout, repo, tree):
+    """Runs the row's equivalence proof on the faulty copy; True only on a proof."""
+    script = row["test"][len(PROOF_PREFIX):]
+    if not os.path.isfile(os.path.join(repo, script)):
+        return False, f"proof {script} not found"
+    work = os.path.join(tree, "build", "equiv")
+    os.makedirs(work)
+    for side, source in (("gold", repo), ("gate", tree)):
+        files = [os.path.join(source, path) for path in rtl_files(source)]
+        result = subprocess.run([sys.executable, os.path.join(repo, STRIP),
+                                 os.path.join(work, side)] + files,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        if result.returncode != 0:
+            return False, f"assertions not stripped: {result.stdout.strip()[:100]}"
+    for name in os.listdir(os.path.dirname(os.path.join(repo, script))):
+        shutil.copy2(os.path.join(repo, os.path.dirname(script), name), work)
+    env = dict(os.environ, TMPDIR="/tmp")
+    log_path = os.path.join(out, f"{row['id']}.log")
+    # eqy starts its own solvers, so a time-out ends its whole process group.
+    with open(log_path, "w") as log:
+        try:
+            process = subprocess.Popen(["eqy", "-f", os.path.basename(script)], cwd=work,
+                                       env=env, stdout=log, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
+        except FileNotFoundError:
+            return False, "eqy is not installed"
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return False, f"proof undecided after {timeout} s"
+    text = open(log_path, errors="replace").read()
+    if status == 0 and PROOF_PASS in text:
+        return True, f"proved equivalent by {script}"
+    return False, f"not proved equivalent (eqy exit {status}), see {log_path}"
+
+
+def rtl_files(root):
+    found = []
+    for folder, _, names in os.walk(os.path.join(root, "rtl")):
+        found += [os.path.relpath(os.path.join(folder, name), root)
+                  for name in names if name.endswith(".sv")]
+    return sorted(found)
+
+
+def check_row(row, tests, out, timeouts, repo, tree):
+    timeout, proof_timeout = timeouts
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
     for item in sorted(set(os.listdir(repo)) - SKIPPED):
@@ -77,10 +131,13 @@ def check_row(row, tests, out, timeout, repo, tree):
             shutil.copytree(source, os.path.join(tree, item), symlinks=True)
         elif os.path.exists(source):
             shutil.copy2(source, os.path.join(tree, item))
-    if row["test"] not in tests:
+    proof = row["test"].startswith(PROOF_PREFIX)
+    if not proof and row["test"] not in tests:
         return False, f"test {row['test']} is not in the test list"
     if not apply_fault(tree, row):
         return False, f"{row['file']}:{row['line']} no longer holds the old text"
+    if proof:
+        return prove_row(row, out, proof_timeout, repo, tree)
 
     env = dict(os.environ)
     for name in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS", "RESULTS"):
@@ -122,6 +179,7 @@ def main():
     parser.add_argument("--units", required=True)
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--proof-timeout", type=int, default=1200)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--keep", action="store_true", help="keep each mutant's copy")
     args = parser.parse_args()
@@ -140,9 +198,13 @@ def main():
     killed = survived = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         outcomes = pool.map(
-            lambda row: run_row(row, tests, out, args.timeout, repo, args.keep), rows)
+            lambda row: run_row(row, tests, out, (args.timeout, args.proof_timeout), repo, args.keep),
+            rows)
         for row, (was_killed, how) in zip(rows, outcomes):
-            if was_killed:
+            if was_killed and row["test"].startswith(PROOF_PREFIX):
+                verdict = f"PASS mutant.{row['id']} ({row['unit']}, {how})"
+                killed += 1
+            elif was_killed:
                 verdict = (f"PASS mutant.{row['id']} ({row['unit']}, killed by {row['test']}: "
                            f"{how})")
                 killed += 1
