@@ -16,6 +16,9 @@ SKIPPED = {".git", "build"}
 PROOF_PREFIX = "eqy:"
 PROOF_PASS = "DONE (PASS, rc=0)"
 STRIP = "formal/strip_asserts.py"
+# Edits above a row's line move it, so the old text is looked for this many lines
+# either side of the line it was drawn on.
+DRIFT = 20
 # Only a check of the test kills: its FAIL line, which the cycle watchdog prints
 # too, or a failed assertion after the simulation has started. A build error or a
 # time-out is no kill.
@@ -49,20 +52,26 @@ def read_tests(path):
 
 
 def apply_fault(tree, row):
-    """Puts the row's new text on its line; False when the line has changed."""
+    """Puts the row's new text on the line that holds its old text, the drawn line or
+    failing that the nearest one within DRIFT lines; returns that line, or None when
+    there is none or two lie equally near."""
     path = os.path.join(tree, row["file"])
     lines = open(path).read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines):
-        return False
+    drawn = int(row["line"]) - 1
+    holds = [index for index in range(max(0, drawn - DRIFT), min(len(lines), drawn + DRIFT + 1))
+             if re.sub(r"//.*", "", lines[index]).strip() == row["old"]]
+    if not holds:
+        return None
+    nearest = min(abs(index - drawn) for index in holds)
+    closest = [index for index in holds if abs(index - drawn) == nearest]
+    if len(closest) != 1:
+        return None
+    index = closest[0]
     text = lines[index]
-    code = re.sub(r"//.*", "", text).strip()
-    if code != row["old"]:
-        return False
     indent = text[: len(text) - len(text.lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
-    return True
+    return index + 1
 
 
 def run_row(row, tests, out, timeouts, repo, keep):
@@ -134,7 +143,7 @@ def check_row(row, tests, out, timeouts, repo, tree):
     proof = row["test"].startswith(PROOF_PREFIX)
     if not proof and row["test"] not in tests:
         return False, f"test {row['test']} is not in the test list"
-    if not apply_fault(tree, row):
+    if apply_fault(tree, row) is None:
         return False, f"{row['file']}:{row['line']} no longer holds the old text"
     if proof:
         return prove_row(row, out, proof_timeout, repo, tree)
