@@ -8,6 +8,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import tempfile
 
 SKIPPED = {".git", "build"}
 # A row whose test is "eqy:FILE" is a proof that the fault changes no output. Its
@@ -15,6 +16,9 @@ SKIPPED = {".git", "build"}
 # concurrent assertions are blanked, in the folders gold/ and gate/ beside FILE.
 PROOF_PREFIX = "eqy:"
 PROOF_PASS = "DONE (PASS, rc=0)"
+# A row whose test is "waived: REASON" runs nothing. It is reported with its reason
+# and counts neither way, as long as its old text is still there.
+WAIVER_PREFIX = "waived:"
 STRIP = "formal/strip_asserts.py"
 # Edits above a row's line move it, so the old text is looked for this many lines
 # either side of the line it was drawn on.
@@ -201,6 +205,8 @@ def main():
         sys.exit(1)
     units = set(args.units.replace(",", " ").split())
     rows = [row for row in read_table(args.table) if row["unit"] in units]
+    waived = [row for row in rows if row["test"].startswith(WAIVER_PREFIX)]
+    rows = [row for row in rows if row not in waived]
     tests = read_tests(args.tests)
     results = os.environ.get("RESULTS")
 
@@ -224,15 +230,32 @@ def main():
             if results:
                 with open(results, "a") as handle:
                     handle.write(verdict + "\n")
-    if not rows:
+    for row in waived:
+        reason = row["test"][len(WAIVER_PREFIX):].strip()
+        with tempfile.TemporaryDirectory() as tree:
+            os.makedirs(os.path.join(tree, os.path.dirname(row["file"])))
+            shutil.copy2(os.path.join(repo, row["file"]), os.path.join(tree, row["file"]))
+            present = apply_fault(tree, row) is not None
+        if present:
+            verdict = f"WAIVED mutant.{row['id']} ({row['unit']}): {reason}"
+        else:
+            verdict = f"FAIL mutant.{row['id']}: {row['unit']}, waived but its old text is gone"
+            survived += 1
+        print(verdict, flush=True)
+        if results:
+            with open(results, "a") as handle:
+                handle.write(verdict + "\n")
+    if not rows and not waived:
         verdict = f"FAIL mutants: no rows for {' '.join(sorted(units))}"
         print(verdict)
         if results:
             with open(results, "a") as handle:
                 handle.write(verdict + "\n")
     if not results:
+        if waived:
+            print(f"{len(waived)} waived")
         print(f"{killed} passed, {survived} failed")
-    sys.exit(0 if rows and survived == 0 else 1)
+    sys.exit(0 if (rows or waived) and survived == 0 else 1)
 
 
 if __name__ == "__main__":
