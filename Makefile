@@ -44,7 +44,7 @@ TEST_TIMEOUT ?= 2400
 KNOWN_LIST ?= dv/tests/known_fail.list
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 # Units whose own tests pass, so their mutants run in CI
-CI_MUTANT_UNITS ?= cb_port cb_mem
+CI_MUTANT_UNITS ?= cb_port cb_mem cb_data cb_mshr cb_regs
 RUN_LIST := dv/run_list.sh
 
 include tools/tools.mk

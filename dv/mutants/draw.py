@@ -14,11 +14,11 @@ TABLE_HEADER = """\
 # to a copy of the RTL (never to the product) before it runs the named test. The
 # test must fail by its own check or its cycle watchdog. A test named eqy:FILE is
 # instead a proof that the faulty copy is equivalent to the product, and it must
-# pass, and a test named "waived: REASON" runs nothing (at most two rows, each with
-# its reason). The line is where the row was drawn. When edits above it have moved the old
-# text, the runner takes the nearest line within 20 that holds it. Rows are drawn by
-# dv/mutants/draw.py and only added to, and a row is removed only when it does not
-# build or its line is gone.
+# pass. A test named "waived: REASON" runs nothing (at most two rows, each with its
+# reason). The line is where the row was drawn. When edits above it have moved the
+# old text, the runner takes the nearest line within 20 that holds it. Rows are
+# drawn by dv/mutants/draw.py and only added to, and a row is removed only when it
+# does not build or its line is gone.
 id\tunit\tfile\tline\told\tnew\ttest
 """
 

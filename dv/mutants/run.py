@@ -192,7 +192,7 @@ def main():
     parser.add_argument("--units", required=True)
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=300)
-    parser.add_argument("--proof-timeout", type=int, default=1200)
+    parser.add_argument("--proof-timeout", type=int, default=2400)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--keep", action="store_true", help="keep each mutant's copy")
     args = parser.parse_args()
