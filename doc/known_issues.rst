@@ -65,10 +65,15 @@ Targets not measured or not met
 Mutants that survive
 --------------------
 
-Of the 30 rows of ``dv/mutants/mutants.tsv``, 20 are caught by their unit's
-test and 10 survive (run with ``make mutants`` over every unit). Until each
-survivor has a test, or a proof that it is equivalent, only the units with no
-survivor (cb_port, cb_mem) run their mutants in CI.
+One row of ``dv/mutants/mutants.tsv`` is still open: M003 of cb_tag, which is
+equivalent by inspection but whose eqy proof did not end in the time we had.
+Of the other 29 rows, 26 are caught by a test, one is proved equivalent by a
+script in ``dv/mutants/equiv`` that ``make mutants`` runs on the faulty copy,
+and two are waived as equivalent by inspection. A proof that fails or does not
+end within the proof time-out (2,400 s) counts as a survivor. The units with
+every row closed (cb_port, cb_mem, cb_data, cb_mshr, cb_regs) run their
+mutants in CI, and cb_tag does not. The ten rows that survived the first run
+stand as follows.
 
 .. list-table::
    :header-rows: 1
@@ -76,44 +81,54 @@ survivor (cb_port, cb_mem) run their mutants in CI.
 
    * - Row
      - Unit
-     - Note
+     - How it is closed
    * - M003
      - cb_tag
-     - Saturation bound of the corrected-error count; the test never owes more
-       than eight corrections at once.
+     - Open. At a corrected-error total of eight both bounds leave seven
+       owed, so the fault is equivalent. ``M003.eqy`` proves it at the
+       reduced configuration with the tag RAMs and SECDED coders as empty
+       boxes, but it splits cb_tag into 5,766 partitions, and only 2,225 were
+       proved after 16 minutes on the loaded machine.
    * - M005
      - cb_data
-     - Init walk counting down; the unit tests start from cleared RAM models.
+     - Caught by ``cb_data.alt``, which reports responses missing when the
+       walk stops early.
    * - M014
      - cb_data
-     - Match of a tag-invalidation answer; no test sends an uncorrectable
-       answer with no match.
+     - Caught by ``cb_data.alt``, whose victim with a disagreeing tag must be
+       dropped.
    * - M016
      - cb_mshr
-     - Writeback-buffer index from a B; likely equivalent, because the base
-       is a multiple of the entry count, but not proved.
+     - Proved equivalent (``M016.eqy``) at the reduced configuration. The B
+       index keeps the low bits of the ID, and the base 64 is a multiple of
+       the entry count.
    * - M019
      - cb_data
-     - Response slot search of the invalidation queue; not reached by a test.
+     - Caught by ``cb_data.alt``: a late answer arrives while a victim that
+       sent no invalidation is at the head of the queue.
    * - M021
      - cb_data
-     - Clearing of a bank's pending write; the tests do not read the line
-       that the stale pending write would forward.
+     - Caught by ``cb_data.alt``: a bank whose pending write has retired must
+       not hold the slice.
    * - M024
      - cb_data
-     - Forced tag invalidation after a reverse-pointer mismatch; no unit test
-       makes the mismatch.
+     - Caught by ``cb_data.alt``, whose read through a stale tag expects a
+       forced invalidation.
    * - M025
      - cb_regs
-     - Default of the write-error flag; a write path the test does not use.
+     - Waived. Every branch of the write check assigns ``write_error``, so its
+       default is never read. A proof of cb_regs in the form of
+       ``M016.eqy`` was stopped after 25 minutes with 2,352 of its 4,138
+       partitions proved.
    * - M026
      - cb_mshr
-     - Default of the merge-write flag; the unit test does not check the
-       bytes a merged read leaves in the line buffer.
+     - Waived. ``merge_write`` is read only for a merge into an MSHR, and the
+       branch that decides that merge assigns it. No eqy run of cb_mshr,
+       which is larger than cb_regs, was taken to the end.
    * - M028
      - cb_mshr
-     - Memory ID of a writeback-buffer write; the unit test has no SAE
-       victims.
+     - Caught by ``cb_mshr.alt``, which keeps two SAE victims in the
+       writeback buffer and checks the ID of each write.
 
 Known weaknesses
 ----------------
@@ -145,8 +160,8 @@ Known weaknesses
   alone. The testbench stands in for cb_data and cb_evict: once the slice
   holds 65,536 lines, each install first invalidates a uniformly drawn placed
   line, so the dozen installs still in the pipeline are never drawn. The run
-  uses random index and randomness keys, which the slice itself cannot load
-  while the rekey walker is missing.
+  loads a random index key, which the slice cannot do while the rekey walker
+  is missing, so a built slice indexes under the all-zero key.
 
 Expected to fail
 ----------------
