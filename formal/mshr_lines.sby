@@ -7,7 +7,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang --allow-use-before-declare cb_pkg.sv cb_fifo.sv cb_rr_arb.sv cb_mshr_part.sv cb_mshr_rsp.sv cb_mshr_wb.sv cb_mshr.sv mshr_lines.sv --top mshr_lines
+read_slang --allow-use-before-declare cb_pkg.sv cb_fifo.sv cb_rr_arb.sv cb_mshr_part.sv cb_mshr_rsp.sv cb_mshr_wb.sv cb_mshr.sv mshr_lines_check.sv mshr_lines.sv --top mshr_lines
 prep -top mshr_lines
 async2sync
 
@@ -19,4 +19,5 @@ rtl/cb_mshr_part.sv
 rtl/cb_mshr_rsp.sv
 rtl/cb_mshr_wb.sv
 rtl/cb_mshr.sv
+harness/mshr_lines_check.sv
 harness/mshr_lines.sv

@@ -1,4 +1,4 @@
-// Line ownership and target checks of the MSHR file at two MSHRs.
+// MSHR file at two MSHRs under tag misses, with its checker.
 module mshr_lines
   import cb_pkg::*;
 #(
@@ -170,40 +170,33 @@ module mshr_lines
     end
   end
 
-  // TARGET HISTORY
-  // A target counts as answered once its due bit has been seen set.
-  logic [NumMshr-1:0][Targets-1:0] been_due_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      been_due_q <= '0;
-    end else begin
-      for (int i = 0; i < NumMshr; i++) begin
-        for (int t = 0; t < Targets; t++) begin
-          if (!u_mshr.tgt_valid_q[i][t]) begin
-            been_due_q[i][t] <= 1'b0;
-          end else if (u_mshr.tgt_due_q[i][t]) begin
-            been_due_q[i][t] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // PROPERTIES
-  for (genvar i = 0; i < NumMshr; i++) begin : g_entry
-    for (genvar j = i + 1; j < NumMshr; j++) begin : g_other
-      one_owner_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          !(u_mshr.valid_q[i] && u_mshr.active_q[i] && u_mshr.valid_q[j] &&
-            u_mshr.active_q[j] && (u_mshr.line_q[i] == u_mshr.line_q[j])));
-    end
-
-    for (genvar t = 0; t < Targets; t++) begin : g_target
-      target_answered_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          !(u_mshr.retire[i] && u_mshr.tgt_valid_q[i][t]) || been_due_q[i][t]);
-    end
-  end
+  mshr_lines_check #(
+      .Entries(NumMshr),
+      .Targets(Targets)
+  ) u_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_q     (u_mshr.valid_q),
+      .active_q    (u_mshr.active_q),
+      .line_q      (u_mshr.line_q),
+      .retire      (u_mshr.retire),
+      .tgt_valid_q (u_mshr.tgt_valid_q),
+      .tgt_due_q   (u_mshr.tgt_due_q),
+      .commit_k1   (u_mshr.commit_k1),
+      .is_request  (u_mshr.is_request),
+      .stale       (u_mshr.stale),
+      .hit         (u_mshr.k1_q.hit),
+      .act         (u_mshr.act),
+      .alloc_new   (u_mshr.alloc_new),
+      .new_idx     (u_mshr.new_idx),
+      .match_idx   (u_mshr.match_idx),
+      .next_target (u_mshr.next_target),
+      .rd_clear    (u_mshr.rd_clear),
+      .rd_clear_idx(u_mshr.rd_clear_idx),
+      .rd_clear_tgt(u_mshr.rd_clear_tgt),
+      .wr_clear    (u_mshr.wr_clear),
+      .wr_clear_idx(u_mshr.wr_clear_idx),
+      .wr_clear_tgt(u_mshr.wr_clear_tgt)
+  );
 
 endmodule
