@@ -12,6 +12,7 @@ FORMAL_RTL := rtl/cb_pkg.sv rtl/common/cb_fifo.sv rtl/common/cb_rr_arb.sv \
     rtl/cb_port.sv rtl/cb_xbar_ret.sv rtl/cb_xbar_wbuf.sv rtl/cb_xbar_slice.sv
 FORMAL_PROOFS ?= issue_arb_grants:issue_arb_bound:grants \
     issue_arb_slots:issue_arb_bound:slots \
+    issue_arb_grants8:issue_arb_bound:grants8 \
     queue_pointers:queue_pointers: \
     mshr_lines:mshr_lines: \
     port_order:port_order: \

@@ -1,10 +1,11 @@
-// Grant bound of the issue arbiter at four partitions and two-bit weights.
+// Grant bound of the issue arbiter at two-bit weights.
 module issue_arb_bound #(
     parameter int unsigned NumReq = 4,
     parameter int unsigned WeightW = 2,
     parameter int unsigned ShareW = 5,
     parameter int unsigned RoundSlots = 16,
     parameter bit CheckSlots = 1'b1,  // else check the grant count alone
+    parameter bit RotationLemmas = 1'b0,  // make the grant count inductive
     localparam int unsigned IdxW = $clog2(NumReq)
 ) (
     input logic                           clk_i,
@@ -13,7 +14,8 @@ module issue_arb_bound #(
     input logic [NumReq-1:0]              eligible_i,
     input logic [NumReq-1:0][WeightW-1:0] weight_i,
     input logic                           svc_valid_i,
-    input logic [ ShareW-1:0]             share_i
+    input logic [ ShareW-1:0]             share_i,
+    input logic [   IdxW-1:0]             watch_i  // partition of the rotation lemmas
 );
 
   localparam int unsigned SumW = WeightW + IdxW + 1;
@@ -50,11 +52,13 @@ module issue_arb_bound #(
   logic                               first_q = 1'b1;  // formal start only
   logic [NumReq-1:0][WeightW-1:0]     weight_q;
   logic [ ShareW-1:0]                 share_q;
+  logic [   IdxW-1:0]                 watch_q;
 
   always_ff @(posedge clk_i) begin
     first_q  <= 1'b0;
     weight_q <= weight_i;
     share_q  <= share_i;
+    watch_q  <= watch_i;
   end
 
   always_comb begin
@@ -63,6 +67,7 @@ module issue_arb_bound #(
     if (!first_q) begin
       assume (weight_i == weight_q);
       assume (share_i == share_q);
+      assume (watch_i == watch_q);
     end
   end
 
@@ -157,10 +162,49 @@ module issue_arb_bound #(
       slot_bound_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           ProductW'(waited_slots_q[p]) * ProductW'(RoundSlots - share_i) < slot_budget[p]);
-    end else begin : g_grants
+    end else if (!RotationLemmas) begin : g_grants
       grant_bound_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           waited_grants_q[p] <= others[p]);
+    end
+  end
+
+  // ROTATION LEMMAS
+  // For one watched partition, the grants to others plus the credit and quanta
+  // still ahead of it in the rotation never exceed S, which makes the bound
+  // inductive in one step. abc pdr did not close 16 partitions without them.
+  if (RotationLemmas) begin : g_rotation
+    logic [WeightW-1:0] current_weight;
+    logic [   SumW-1:0] ahead;
+    logic [     IdxW:0] reach;
+
+    assign current_weight = weight_i[u_arb.current_q];
+    assign reach = (watch_i == u_arb.current_q) ? (IdxW + 1)'(NumReq) :
+        (IdxW + 1)'(IdxW'(watch_i - u_arb.current_q));
+
+    always_comb begin
+      logic [IdxW:0] distance;
+      ahead = (watch_i == u_arb.current_q) ? '0 : SumW'(u_arb.credit_q);
+      for (int unsigned q = 0; q < NumReq; q++) begin
+        distance = (IdxW + 1)'(IdxW'(IdxW'(q) - u_arb.current_q));
+        if ((distance != '0) && (distance < reach)) begin
+          ahead += (weight_i[q] == '0) ? SumW'(1) : SumW'(weight_i[q]);
+        end
+      end
+    end
+
+    // Immediate checks constrain the same state they read, which the
+    // induction needs.
+    always_comb begin
+      if (rst_ni) begin
+        ahead_within_others_a :
+        assert ((SumW + 1)'(waited_grants_q[watch_i]) + (SumW + 1)'(ahead) <=
+                (SumW + 1)'(others[watch_i]));
+        watched_grant_bound_a : assert (waited_grants_q[watch_i] <= others[watch_i]);
+        credit_within_quantum_a :
+        assert ((current_weight == '0) ? (u_arb.credit_q == '0) :
+                                         (u_arb.credit_q < current_weight));
+      end
     end
   end
 
