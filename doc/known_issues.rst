@@ -22,8 +22,10 @@ Not built
   cleaning it, would be wrong or would leak a tenant's lines.
 - Randomness in the walker's slots during a rekey follows from the walker and
   is not built either.
-- The formal proofs (pointer bijection, no line resident twice, no MSHR
-  duplicated, same-ID order, bounded grant, noninterference) are not written.
+- The pointer-bijection, no-line-resident-twice and noninterference proofs
+  are not written. Same-ID order (depth 11) and the MSHR properties (depth 8)
+  are proved to a bounded depth only, and the MSHR proof sees tag misses
+  alone. See *Cutbank-SLC proofs*.
 - ``make synth`` and ``make pnr`` have no target yet, so no timing or layout
   figure is claimed. ``make coverage`` and ``make formal`` exist but are not
   in CI, and no coverage figure is claimed (see *Cutbank-SLC proofs* for
