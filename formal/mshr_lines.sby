@@ -1,10 +1,10 @@
 [options]
 mode bmc
-depth 8
-timeout 900
+depth 20
+timeout 1100
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang --allow-use-before-declare cb_pkg.sv cb_fifo.sv cb_rr_arb.sv cb_mshr_part.sv cb_mshr_rsp.sv cb_mshr_wb.sv cb_mshr.sv mshr_lines_check.sv mshr_lines.sv --top mshr_lines
