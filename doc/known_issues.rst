@@ -23,9 +23,10 @@ Not built
 - Randomness in the walker's slots during a rekey follows from the walker and
   is not built either.
 - The pointer-bijection, no-line-resident-twice and noninterference proofs
-  are not written. Same-ID order (depth 11) and the MSHR properties (depth 8)
-  are proved to a bounded depth only, and the MSHR proof sees tag misses
-  alone. See *Cutbank-SLC proofs*.
+  are not written. Same-ID order (depth 12) and the MSHR properties (depth
+  20) are proved to a bounded depth only, and the MSHR proof sees tag
+  misses alone. The arbiter's grant bound is proved at 4 and 8 partitions,
+  and its induction at the slice's 16 timed out. See *Cutbank-SLC proofs*.
 - ``make synth`` and ``make pnr`` have no target yet, so no timing or layout
   figure is claimed. ``make coverage`` and ``make formal`` exist but are not
   in CI, and no coverage figure is claimed (see *Cutbank-SLC proofs* for

@@ -26,8 +26,9 @@ every instance of the unit in its unit testbench. Those runs are in
 Results
 -------
 
-Run times are wall times of ``make formal`` for one proof on the development
-machine with two cores busy, and include reading the RTL.
+Run times are wall times of one proof under ``make formal`` on the shared
+development machine, which other jobs kept loaded, and include reading the
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -80,8 +81,8 @@ machine with two cores busy, and include reading the RTL.
        MSHR or a free slot of the matching one). Every response leaves for a
        slot that holds a request and has not been answered, and an MSHR
        retires only after each of its targets was due and answered.
-     - smtbmc with bitwuzla, bounded, depth 8 from reset
-     - 300 s
+     - abc bmc3, bounded, depth 20 from reset
+     - 500 s
      - ``cb_mshr.lines.alt``
    * - ``port_order``
      - cb_port and cb_xbar_ret, 4 reorder-buffer and write-tracker entries,
@@ -91,8 +92,8 @@ machine with two cores busy, and include reading the RTL.
        burst of its ID has ended. Its beats carry its own lines in address
        order with RLAST on beat LEN, and its B carries the response of its own
        line.
-     - abc bmc3, bounded, depth 11 from reset
-     - 44 s
+     - abc bmc3, bounded, depth 12 from reset
+     - 219 s
      - ``cb_port.order.alt``
    * - ``slice_persist``
      - cb_xbar_slice, 16 partitions, queues of depth 2, 2 ingress entries and
@@ -119,8 +120,9 @@ Contracts and limits
   depth that is not a power of two is covered.
 - The MSHR proof takes requests as tag misses only (no SAE, installs, victim
   messages, D-stage responses or maintenance), and memory answers only
-  outstanding fetches and writes. Depth 12 did not reach the solver within
-  300 s. In simulation the checker sees every kind of op of the unit
+  outstanding fetches and writes. Most of its run time is spent reading the
+  RTL, and smtbmc with bitwuzla reached only depth 8 in the same time. In
+  simulation the checker sees every kind of op of the unit
   testbench, hits and installs included.
 - The port proof drives full-line INCR bursts inside one 4 KiB page, reads of
   one to four lines and writes of one line, with IDs 0 and 1 so that bursts
@@ -143,12 +145,12 @@ Contracts and limits
   slice's 16. A direct proof on the whole slice was stopped without an
   answer (abc pdr after 10 minutes, k-induction with the lemmas below after
   7 minutes), and so was abc pdr on the arbiter alone at 16 partitions after
-  7 minutes. ``issue_arb_grants8`` holds
-  the grants to others, plus the credit and quanta still ahead of the
-  partition in the rotation, to at most S. With these lemmas the induction
-  closes in one step at 8 partitions, while at 16 partitions it had no
-  answer after 19 minutes. The number of issue slots follows from
-  ``issue_arb_slots``, which is proved at 4 partitions only.
+  7 minutes. ``issue_arb_grants8`` holds the grants to others, plus the
+  credit and quanta still ahead of the partition in the rotation, to at most
+  S. With these lemmas the induction closes in one step at 8 partitions,
+  while at 16 partitions it timed out after 18 minutes. The number of issue
+  slots follows from ``issue_arb_slots``, which is proved at 4 partitions
+  only.
 - The time a retried partition waits for its wake is outside the bound,
   because the wake comes from the MSHR file when the cause of the retry
   clears.
@@ -156,8 +158,8 @@ Contracts and limits
 Faults
 ------
 
-Each proof was run against a one-line fault in a build copy of the RTL, and
-each failed on its fault.
+The faults below were planted in build copies of the RTL, and each proof or
+test named failed on its fault.
 
 .. list-table::
    :header-rows: 1
@@ -176,11 +178,17 @@ each failed on its fault.
      - The reorder buffer offers entries that are not the head of their ID.
      - counterexample at step 10 (``r_last_on_len_a``,
        ``r_line_in_order_a``)
+   * - ``slice_persist``
+     - A queued partition is eligible only while no service op waits.
+     - counterexample at step 5 (``stays_eligible_a``)
    * - ``cb_port.order.alt``
-     - The same fault.
+     - The same fault as ``port_order``.
      - ``r_last_on_len_a`` and ``r_has_open_burst_a`` fail
-   * - ``cb_mshr.lines.alt``
+   * - ``mshr_lines``
      - The response merge does not clear the due bit of a read target.
+     - counterexample at step 6 (``read_answer_once_a``)
+   * - ``cb_mshr.lines.alt``
+     - The same fault as ``mshr_lines``.
      - ``read_answer_once_a`` fails
 
 Not proved
