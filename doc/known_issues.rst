@@ -19,8 +19,11 @@ Not built
   operation, REASSIGN included, is refused with PSLVERR, because an accepted
   command that did nothing, or a REASSIGN that moved a cluster without
   cleaning it, would be wrong or would leak a tenant's lines.
-- The formal proofs (pointer bijection, no line resident twice, no MSHR
-  duplicated, same-ID order, bounded grant, noninterference) are not written.
+- The pointer-bijection, no-line-resident-twice and noninterference proofs
+  are not written. Same-ID order (depth 12) and the MSHR properties (depth
+  20) are proved to a bounded depth only, and the MSHR proof sees tag
+  misses alone. The arbiter's grant bound is proved at 4 and 8 partitions,
+  and its induction at the slice's 16 timed out. See *Cutbank-SLC proofs*.
 - ``make pnr`` has no target yet, so no layout figure is claimed. ``make
   synth`` of the whole block did not finish here: the run was stopped in
   mapping after 52 minutes at 6.4 GB on the shared machine, so the units ran
