@@ -557,7 +557,8 @@ module cb_data
           line: d3_q.hit_line,
           force_inv: 1'b1,
           check_addr: 1'b0,
-          addr: '0
+          addr: '0,
+          keep: 1'b0
       };
       track_need_rsp = 1'b1;
     end else if (d3_evicts) begin
@@ -573,7 +574,8 @@ module cb_data
             line: d3_q.aline,
             force_inv: 1'b0,
             check_addr: 1'b0,
-            addr: '0
+            addr: '0,
+            keep: 1'b0
         };
       end
     end else begin
@@ -586,7 +588,8 @@ module cb_data
             line: d3_q.op.dline,
             force_inv: 1'b0,
             check_addr: 1'b1,
-            addr: d3_q.op.line
+            addr: d3_q.op.line,
+            keep: 1'b0
         };
         track_need_rsp = 1'b1;
         track_decl = 1'b1;

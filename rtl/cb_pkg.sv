@@ -524,6 +524,7 @@ package cb_pkg;
     logic        force_inv;   // invalidate even if fwd differs
     logic        check_addr;  // also require the entry's line address
     line_addr_t  addr;
+    logic        keep;        // read the entry and leave it valid
   } cb_tinv_req_t;
 
   typedef struct packed {
@@ -545,6 +546,7 @@ package cb_pkg;
     victim_kind_e kind;
     mshr_id_t     mshr;
     wb_id_t       wb;
+    pid_t         pid;     // owner of the line's cluster, for maintenance counts
     logic         dirty;
     logic         uncorr;  // a word or the reverse pointer was uncorrectable
     line_addr_t   line;
@@ -661,10 +663,16 @@ package cb_pkg;
     cb_err_evt_t         err;
   } cb_slice_evt_t;
 
+  // Progress of one slice's maintenance engine, for MAINT_BUSY and the REASSIGN map change
   typedef struct packed {
-    logic init_done;
-    logic rekey_busy;
-    logic maint_busy;
+    logic busy;     // command accepted and its ops not all through the pipeline
+    logic wb_idle;  // no maintenance writeback waits for its B
+  } cb_maint_status_t;
+
+  typedef struct packed {
+    logic             init_done;
+    logic             rekey_busy;
+    cb_maint_status_t maint;
     logic [NumParts-1:0][OccW-1:0] occ;
   } cb_slice_status_t;
 
@@ -698,14 +706,6 @@ package cb_pkg;
     logic key_load;     // pulse at the flip: next_key becomes the current key
     logic rand_slot;    // walker slot that leaves datapath A free for randomness
   } cb_rekey_ctl_t;
-
-  // MAINTENANCE
-  // Progress of one slice's engine, for MAINT_BUSY and the REASSIGN map change
-  typedef struct packed {
-    logic busy;       // command accepted and not finished in this slice
-    logic wb_idle;    // no maintenance writeback waits for its B
-    logic done;       // pulse: walk finished and its writebacks answered
-  } cb_maint_status_t;
 
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */

@@ -260,7 +260,7 @@ module cb_regs
     slices_maint_busy = 1'b0;
     for (int unsigned s = 0; s < NumSlices; s++) begin
       slices_rekey_busy |= status_i[s].rekey_busy;
-      slices_maint_busy |= status_i[s].maint_busy;
+      slices_maint_busy |= status_i[s].maint.busy || !status_i[s].maint.wb_idle;
     end
   end
 

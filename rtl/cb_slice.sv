@@ -389,6 +389,7 @@ module cb_slice
   always_comb begin
     status_o           = '0;
     status_o.init_done = tag_init_done && data_init_done;
+    status_o.maint.wb_idle = 1'b1;
     status_o.occ       = occupancy;
   end
 

@@ -128,6 +128,7 @@ module cb_tag
         tinv_q.force_inv  <= tinv_req_i.force_inv;
         tinv_q.check_addr <= tinv_req_i.check_addr;
         tinv_q.addr       <= tinv_req_i.addr;
+        tinv_q.keep       <= tinv_req_i.keep;
       end
     end
   end
@@ -217,7 +218,7 @@ module cb_tag
   assign tinv_corr = !wbuf_find_hit && tinv_ram_corr;
   assign tinv_match = !tinv_uncorr && tinv_entry.valid && tinv_entry.fwd == tinv_q.line &&
       (!tinv_q.check_addr || tinv_entry.line == tinv_q.addr);
-  assign tinv_write  = tinv_q.valid &&
+  assign tinv_write  = tinv_q.valid && !tinv_q.keep &&
       (tinv_uncorr || (tinv_entry.valid && (tinv_match || tinv_q.force_inv)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

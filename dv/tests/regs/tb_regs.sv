@@ -262,6 +262,7 @@ module tb_regs;
     ready = 1'b0;
     evt = '0;
     status = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) status[s].maint.wb_idle = 1'b1;
     clear_expected();
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -455,7 +456,7 @@ module tb_regs;
             @(posedge clk);
             if (maint.start) begin
               pulses++;
-              status[1].maint_busy <= 1'b1;
+              status[1].maint.busy <= 1'b1;
               if (maint.line !== 42'h261_D848_D159 || maint.op !== MaintCleanInval
                 || maint.scope !== ScopeAddr) begin
                 fail("maint command fields");
@@ -468,7 +469,7 @@ module tb_regs;
       rd(Status, 32'h6, 1'b0);
       wr(MaintCmd, 32'h0000_0000, 1'b1);
       wr(MaintAddrLo, 32'h0, 1'b1);
-      status[1].maint_busy = 1'b0;
+      status[1].maint.busy = 1'b0;
       idle(2);
       rd(Status, 32'h4, 1'b0);
       rd(IrqStatus, 32'h4, 1'b0);
@@ -483,21 +484,21 @@ module tb_regs;
     // Reassign
     if (Engines && (clusters_built >= 16)) begin
       wr(MaintCmd, 32'h0508_0003, 1'b0);  // cluster 8 to partition 5
-      status[0].maint_busy = 1'b1;
+      status[0].maint.busy = 1'b1;
       rd(DrainLo, 32'h0000_0100, 1'b0);
       if (cfg.draining !== 64'h0000_0000_0000_0100) fail("cfg draining");
       wr(part_cfg(6, 0), 32'h0000_0100, 1'b1);
       rd(part_cfg(3, 0), 32'h0000_FF00, 1'b0);
-      status[0].maint_busy = 1'b0;
+      status[0].maint.busy = 1'b0;
       idle(3);
       rd(DrainLo, 32'h0, 1'b0);
       if (cfg.draining !== '0) fail("cfg draining after reassign");
       rd(part_cfg(3, 0), 32'h0000_FE00, 1'b0);
       rd(part_cfg(5, 0), (clusters_built == 64) ? 32'h0000_0100 : 32'h0000_0101, 1'b0);
       wr(MaintCmd, 32'h0514_0003, 1'b0);  // unowned cluster 20 to partition 5
-      status[0].maint_busy = 1'b1;
+      status[0].maint.busy = 1'b1;
       wr(part_cfg(6, 0), 32'h0010_0000, 1'b1);  // draining, though unowned
-      status[0].maint_busy = 1'b0;
+      status[0].maint.busy = 1'b0;
       idle(4);
       rd(part_cfg(5, 0), (clusters_built == 64) ? 32'h0010_0100 : 32'h0010_0101, 1'b0);
       wr(MaintCmd, 32'h1010_0003, 1'b0);  // cluster 16 to no owner
