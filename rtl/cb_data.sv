@@ -13,6 +13,9 @@ module cb_data
     input  logic          [MaxClusters-1:0] draining_i,
     output cb_free_cand_t [   NumParts-1:0] free_cand_o,
     output logic          [   NumParts-1:0] free_any_o,
+    input  logic          [   ClusterW-1:0] walk_cluster_i,  // free-bitmap word for maintenance
+    input  logic          [            4:0] walk_word_i,
+    output logic          [           31:0] walk_free_o,
     input  logic                            claim_i,
     input  line_idx_t                       claim_line_i,
     input  line_idx_t                       k_hit_line_i,
@@ -28,7 +31,7 @@ module cb_data
     output cb_slc_rdrsp_t                   rd_o,
     output logic                            wr_valid_o,
     output cb_slc_wrack_t                   wr_o,
-    output logic                            rd_pending_o,   // D3 will respond when it advances
+    output logic                            rd_pending_o,    // D3 will respond when it advances
     output logic                            wr_pending_o,
     output cb_occ_evt_t                     occ_o,
     output logic                            hold_o,
@@ -86,11 +89,20 @@ module cb_data
     return drops(op) && op.ins_valid;
   endfunction
 
+  function automatic logic maintains(cb_pipe_t op);
+    return is_act(op, ActMaint);
+  endfunction
+
+  function automatic logic cleans(cb_pipe_t op);
+    return maintains(op) && op.op.mop != MaintInval;
+  endfunction
+
   function automatic line_idx_t main_line(cb_pipe_t op);
     case (op.act)
       ActReadHit, ActWriteHit: return op.hit_line;
       ActAlloc: return op.aline;
       ActInstall, ActDrop: return op.op.dline;
+      ActMaint: return (op.op.kind == OpMaintAddr) ? op.hit_line : op.op.dline;
       default: return '0;
     endcase
   endfunction
@@ -100,18 +112,19 @@ module cb_data
   endfunction
 
   function automatic logic reads_rptr(cb_pipe_t op);
-    return is_act(op, ActReadHit) || is_act(op, ActWriteHit) || evicts(op) || frees_sae(op);
+    return is_act(op, ActReadHit) || is_act(op, ActWriteHit) || evicts(op) || frees_sae(op) ||
+        maintains(op);
   endfunction
 
   // A full-line write does not need the old data.
   function automatic logic reads_data(cb_pipe_t op);
     return is_act(op, ActReadHit) || (is_act(op, ActWriteHit) && !(&op.op.mask)) || evicts(op) ||
-        frees_sae(op);
+        frees_sae(op) || cleans(op);
   endfunction
 
   function automatic logic declares(cb_pipe_t op, line_idx_t line);
     return (evicts(op) && op.aline == line) || (frees_sae(op) && op.sae_dline == line) ||
-        (drops_tag(op) && op.op.dline == line);
+        (drops_tag(op) && op.op.dline == line) || (maintains(op) && main_line(op) == line);
   endfunction
 
   // verilator lint_on UNUSEDSIGNAL
@@ -146,6 +159,9 @@ module cb_data
   logic d3_frees;
   logic d3_tracked;
   logic d3_drops_tag;
+  logic d3_maint;
+  logic d3_maint_found;  // the line is resident, and by address it is the one that hit
+  logic d3_maint_frees;
 
   assign d3_read_hit  = is_act(d3_q, ActReadHit);
   assign d3_write_hit = is_act(d3_q, ActWriteHit);
@@ -153,6 +169,7 @@ module cb_data
   assign d3_evicts    = evicts(d3_q);
   assign d3_frees     = frees_sae(d3_q);
   assign d3_drops_tag = drops_tag(d3_q);
+  assign d3_maint     = maintains(d3_q);
 
   // CLUSTER MAP
   logic [MaxClusters-1:0] owned_q;
@@ -224,6 +241,8 @@ module cb_data
       .install_i        (d3_install),
       .evicts_i         (d3_evicts),
       .frees_i          (d3_frees),
+      .maint_i          (d3_maint_found),
+      .maint_keep_i     (d3_q.op.mop == MaintClean),
       .data_i           (d3_data_q),
       .bad_i            (d3_bad_q),
       .rptr_i           (d3_rptr_q),
@@ -241,6 +260,10 @@ module cb_data
       .main_rptr_o      (main_rptr),
       .main_rptr_code_o (main_rptr_code)
   );
+
+  assign d3_maint_found = d3_maint && victim_live &&
+      (d3_q.op.kind != OpMaintAddr || d3_rptr_q.loc == d3_q.hit_loc);
+  assign d3_maint_frees = d3_maint_found && d3_q.op.mop != MaintClean;
 
   // The init walk clears data lines as well, so that no array word is ever
   // read before it is written.
@@ -443,11 +466,15 @@ module cb_data
   end
 
   // RESERVED LINES
-  logic       k_claim;
-  logic       k_release;
-  logic [1:0] line_busy;
-  logic [1:0] line_held;
+  // The first free port serves an SAE victim or a line that maintenance
+  // invalidates, which never come from one op.
+  line_idx_t       d3_free_line;
+  logic            k_claim;
+  logic            k_release;
+  logic      [1:0] line_busy;
+  logic      [1:0] line_held;
 
+  assign d3_free_line = d3_maint ? main_line(d3_q) : d3_q.sae_dline;
   assign k_claim = advance && is_act(k_i, ActAlloc);
   assign k_release = advance && k_i.valid && (k_i.op.kind == OpInstall) &&
                      (k_i.act == ActInstall || k_i.act == ActDrop);
@@ -465,7 +492,7 @@ module cb_data
       .held_mshr_i   ({k_i.op.mshr, k_inst_mshr_i}),
       .held_line_i   ({k_i.op.dline, k_inst_line_i}),
       .held_o        (line_held),
-      .busy_line_i   ({d3_q.op.dline, d3_q.sae_dline}),
+      .busy_line_i   ({d3_q.op.dline, d3_free_line}),
       .busy_o        (line_busy)
   );
 
@@ -500,7 +527,8 @@ module cb_data
     end
   end
 
-  assign release_line[0] = advance && d3_frees && sae_rptr_ok && !line_busy[0];
+  assign release_line[0] = advance && ((d3_frees && sae_rptr_ok) || d3_maint_frees) &&
+                           !line_busy[0];
   assign release_line[1] = advance && d3_drop_free_q && !line_busy[1];
 
   cb_data_free #(
@@ -516,9 +544,12 @@ module cb_data
       .take_i        (advance && evicts(k_i)),
       .take_line_i   (k_i.aline),
       .release_i     (release_line),
-      .release_line_i({d3_q.op.dline, d3_q.sae_dline}),
+      .release_line_i({d3_q.op.dline, d3_free_line}),
       .free_cand_o   (free_cand_o),
-      .free_any_o    (free_any_o)
+      .free_any_o    (free_any_o),
+      .walk_cluster_i(walk_cluster_i),
+      .walk_word_i   (walk_word_i),
+      .walk_free_o   (walk_free_o)
   );
 
   // TAG INVALIDATION AND VICTIMS
@@ -540,7 +571,7 @@ module cb_data
 
   assign hit_op     = d3_read_hit || d3_write_hit;
   assign hit_error  = hit_op && !hit_rptr_ok;
-  assign d3_tracked = hit_error || d3_evicts || d3_frees || d3_drops_tag;
+  assign d3_tracked = hit_error || d3_evicts || d3_frees || d3_drops_tag || d3_maint;
 
   always_comb begin
     tinv_req_o     = '0;
@@ -578,6 +609,25 @@ module cb_data
             keep: 1'b0
         };
       end
+    end else if (d3_maint) begin
+      // A CLEAN only reads the tag, for the address of its writeback
+      if (d3_maint_found) begin
+        tinv_req_o = '{
+            valid: 1'b1,
+            loc: d3_rptr_q.loc,
+            line: main_line(d3_q),
+            force_inv: 1'b0,
+            check_addr: d3_q.op.kind == OpMaintAddr,
+            addr: d3_q.op.line,
+            keep: d3_q.op.mop == MaintClean
+        };
+      end
+      track_need_rsp = d3_maint_found;
+      track_victim   = d3_q.op.wb_valid;
+      track_decl     = 1'b1;
+      track_kind     = VictimMaint;
+      track_dirty    = d3_maint_found && d3_rptr_q.dirty && d3_q.op.mop != MaintInval;
+      track_uncorr   = d3_maint_found && (|d3_bad_q);
     end else begin
       if (d3_drops_tag) begin
         // Matched by address as well: a younger SAE install may already
@@ -633,7 +683,8 @@ module cb_data
       .push_wb_i       (d3_q.op.wb),
       .push_dirty_i    (track_dirty),
       .push_uncorr_i   (track_uncorr),
-      .push_addr_i     (d3_q.sae_line),
+      .push_pid_i      (owner_q[cluster_of(read_line(d3_q))]),
+      .push_addr_i     (d3_maint ? d3_q.op.line : d3_q.sae_line),
       .push_loc_i      (d3_rptr_q.loc),
       .push_data_i     (track_dirty ? d3_data_q : '0),
       .push_decl_i     (track_decl),
@@ -696,6 +747,8 @@ module cb_data
       d2_q
   ) || drops_tag(
       d2_q
+  ) || maintains(
+      d2_q
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -722,6 +775,8 @@ module cb_data
       ) && !d2_rptr_next.dirty) || is_act(
           d2_q, ActInstall
       ) || evicts(
+          d2_q
+      ) || maintains(
           d2_q
       );
       d3_frees_q <= frees_sae(d2_q);
@@ -774,8 +829,8 @@ module cb_data
     occ_o          = '0;
     occ_o.inc      = advance && d3_install;
     occ_o.inc_pid  = owner_q[cluster_of(d3_q.op.dline)];
-    occ_o.dec      = advance && d3_evicts && victim_live;
-    occ_o.dec_pid  = owner_q[cluster_of(d3_q.aline)];
+    occ_o.dec      = advance && ((d3_evicts && victim_live) || d3_maint_frees);
+    occ_o.dec_pid  = owner_q[cluster_of(main_line(d3_q))];
     occ_o.dec2     = advance && d3_frees && sae_rptr_ok;
     occ_o.dec2_pid = owner_q[cluster_of(d3_q.sae_dline)];
   end
@@ -849,10 +904,9 @@ module cb_data
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance && hit_op && !d3_rptr_bad_q && d3_rptr_q.valid |-> d3_rptr_q.loc == d3_q.hit_loc);
 
-  // Maintenance and relocation reach this unit only once their engines exist.
+  // Relocation reaches this unit only once the walker exists.
   unbuilt_act_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      k_i.valid |-> k_i.act != ActMaint && k_i.act != ActReloc);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) k_i.valid |-> k_i.act != ActReloc);
   // verilator lint_on SYNCASYNCNET
 
 endmodule

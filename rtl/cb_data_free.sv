@@ -16,7 +16,10 @@ module cb_data_free
     input  logic          [            1:0] release_i,
     input  line_idx_t     [            1:0] release_line_i,
     output cb_free_cand_t [   NumParts-1:0] free_cand_o,
-    output logic          [   NumParts-1:0] free_any_o
+    output logic          [   NumParts-1:0] free_any_o,
+    input  logic          [   ClusterW-1:0] walk_cluster_i,
+    input  logic          [            4:0] walk_word_i,
+    output logic          [           31:0] walk_free_o      // lines past the cluster read free
 );
 
   localparam int unsigned Clusters = Cfg.Clusters;
@@ -262,6 +265,14 @@ module cb_data_free
 
   assign free_cand_o = cand_q;
   assign free_any_o  = any_q;
+
+  // WORD READ FOR MAINTENANCE
+  always_comb begin
+    walk_free_o = '1;
+    if (32'(walk_cluster_i) < Clusters && 32'(walk_word_i) < Words) begin
+      walk_free_o[WordBits-1:0] = free_q[walk_cluster_i][32'(walk_word_i)*WordBits+:WordBits];
+    end
+  end
 
   // ASSERTIONS
   // verilator lint_off SYNCASYNCNET

@@ -16,11 +16,11 @@ module cb_data_merge
     input  logic                        install_i,
     input  logic                        evicts_i,
     input  logic                        frees_i,            // SAE victim of an install or drop
+    input  logic                        maint_i,            // maintenance on a resident line
+    input  logic                        maint_keep_i,       // CLEAN: the line stays, clean
     input  line_t                       data_i,             // line as read at D1
     input  logic     [WordsPerLine-1:0] bad_i,              // uncorrectable words of data_i
-    // verilator lint_off UNUSEDSIGNAL
-    input  cb_rptr_t                    rptr_i,             // dirty is the victim path's
-    // verilator lint_on UNUSEDSIGNAL
+    input  cb_rptr_t                    rptr_i,
     input  logic                        rptr_bad_i,
     output logic                        hit_rptr_ok_o,
     output logic                        sae_rptr_ok_o,
@@ -86,6 +86,11 @@ module cb_data_merge
       main_rptr_o       = '{valid: 1'b1, dirty: op_i.op.dirty, loc: op_i.ins_loc};
     end else if (evicts_i) begin
       write_main_rptr_o = 1'b1;
+    end else if (maint_i && maint_keep_i) begin
+      write_main_rptr_o = rptr_i.dirty;
+      main_rptr_o       = '{valid: 1'b1, dirty: 1'b0, loc: rptr_i.loc};
+    end else if (maint_i) begin
+      write_main_rptr_o = 1'b1;
     end
   end
 
@@ -114,7 +119,7 @@ module cb_data_merge
   always_comb begin
     assert final (!(write_data_o && !(write_hit_i || install_i)));
     assert final (!(|poison_o) || write_hit_i);
-    assert final ($onehot0({write_hit_i, install_i, evicts_i}));
+    assert final ($onehot0({write_hit_i, install_i, evicts_i, maint_i}));
   end
 
 endmodule

@@ -17,6 +17,7 @@ module cb_data_track
     input victim_kind_e push_kind_i,
     input mshr_id_t push_mshr_i,
     input wb_id_t push_wb_i,
+    input pid_t push_pid_i,
     input logic push_dirty_i,
     input logic push_uncorr_i,
     input line_addr_t push_addr_i,  // SAE victims; a miss victim takes the tag's
@@ -44,6 +45,7 @@ module cb_data_track
     victim_kind_e kind;
     mshr_id_t     mshr;
     wb_id_t       wb;
+    pid_t         pid;
     logic         dirty;
     logic         uncorr;
     line_addr_t   addr;
@@ -83,7 +85,7 @@ module cb_data_track
       patch_hit[i]  = 1'b0;
       patch_addr[i] = '0;
       for (int unsigned j = 0; j < Watchers; j++) begin
-        if (live_q[i] && entry_q[i].victim && entry_q[i].kind == VictimMiss &&
+        if (live_q[i] && entry_q[i].victim && entry_q[i].kind != VictimSae &&
             entry_q[i].need_rsp && !entry_q[i].patched && sae_valid_i[j] &&
             sae_dline_i[j] == entry_q[i].decl_line && sae_loc_i[j] == entry_q[i].loc) begin
           patch_hit[i]  = 1'b1;
@@ -127,7 +129,7 @@ module cb_data_track
     if (tinv_rsp_i.valid && rsp_slot_found && rsp_slot == head_q) begin
       head.got_rsp = 1'b1;
       head.match   = tinv_rsp_i.match && !tinv_rsp_i.uncorr;
-      if (!head.patched && head.kind == VictimMiss) head.addr = tinv_rsp_i.entry.line;
+      if (!head.patched && head.kind != VictimSae) head.addr = tinv_rsp_i.entry.line;
     end
     if (patch_hit[head_q]) begin
       head.patched = 1'b1;
@@ -147,9 +149,10 @@ module cb_data_track
       victim_o.kind  = head.kind;
       victim_o.mshr  = head.mshr;
       victim_o.wb    = head.wb;
+      victim_o.pid   = head.pid;
       victim_o.line  = head.addr;
       victim_o.data  = data_q[head_q];
-      if (head.need_rsp && head.kind == VictimMiss) begin
+      if (head.need_rsp && head.kind != VictimSae) begin
         victim_o.dirty  = head.dirty && (head.match || head.patched);
         victim_o.uncorr = head.uncorr || !(head.match || head.patched);
       end else begin
@@ -159,7 +162,7 @@ module cb_data_track
     end
     // A tag that did not point back at the victim line means the pointers
     // disagreed, so the line is dropped without a writeback and logged.
-    if (pop && head.victim && head.kind == VictimMiss && head.need_rsp && !head.match &&
+    if (pop && head.victim && head.kind != VictimSae && head.need_rsp && !head.match &&
         !head.patched) begin
       err_o.valid = 1'b1;
       err_o.kind  = ErrRptr;
@@ -181,7 +184,7 @@ module cb_data_track
         entry_q[rsp_slot].got_rsp <= 1'b1;
         entry_q[rsp_slot].match   <= tinv_rsp_i.match && !tinv_rsp_i.uncorr;
         if (!entry_q[rsp_slot].patched && !patch_hit[rsp_slot] &&
-            entry_q[rsp_slot].kind == VictimMiss) begin
+            entry_q[rsp_slot].kind != VictimSae) begin
           entry_q[rsp_slot].addr <= tinv_rsp_i.entry.line;
         end
       end
@@ -199,6 +202,7 @@ module cb_data_track
             kind: push_kind_i,
             mshr: push_mshr_i,
             wb: push_wb_i,
+            pid: push_pid_i,
             dirty: push_dirty_i,
             uncorr: push_uncorr_i,
             addr: push_addr_i,

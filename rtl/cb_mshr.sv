@@ -19,6 +19,12 @@ module cb_mshr
     output cb_inst_offer_t [  NumParts-1:0] inst_offer_o,
     input  logic           [  NumParts-1:0] inst_take_i,
     output cb_wd_rd_t                       wd_rd_o,
+    // maintenance
+    output logic                            wb_free_any_o,
+    output wb_id_t                          wb_free_id_o,
+    input  logic                            maint_wb_take_i,  // a maintenance op took wb_free_id_o
+    output logic                            maint_wb_idle_o,
+    output logic           [   MaxMshr-1:0] mshr_valid_o,
     input  line_t                           wd_rd_data_i,
     // randomness and placement
     input  logic           [NumStreams-1:0] rand_avail_i,
@@ -135,6 +141,7 @@ module cb_mshr
   cb_mem_wr_t wb_wr;
   logic wb_wr_take;
   logic wb_poison;
+  logic wb_wr_maint;
   // verilator lint_off UNUSEDSIGNAL
   line_addr_t wb_poison_line;  // low bits go to the error log
   line_addr_t wb_b_line;
@@ -180,7 +187,7 @@ module cb_mshr
 
   // K1 DECISION
   // verilator lint_off UNUSEDSIGNAL
-  cb_op_t op;  // relocation and maintenance fields have no engine yet
+  cb_op_t op;  // relocation fields have no engine yet
   // verilator lint_on UNUSEDSIGNAL
   logic k1_valid;
   logic is_request;
@@ -210,6 +217,8 @@ module cb_mshr
   logic inst_drop;
   logic [IdxW-1:0] inst_idx;
   logic ack_now;
+  logic is_maint;
+  line_idx_t ahead_maint_line;
 
   assign op = k1_q.op;
   assign k1_valid = k1_valid_q;
@@ -218,6 +227,8 @@ module cb_mshr
   assign full_line = &op.mask;
   assign wdata = k1_fresh_q ? wd_rd_data_i : k1_wdata_q;
   assign inst_idx = IdxW'(op.mshr);
+  assign is_maint = op.kind == OpMaintAddr || op.kind == OpMaintLine;
+  assign ahead_maint_line = (k_o.op.kind == OpMaintAddr) ? k_o.hit_line : k_o.op.dline;
 
   always_comb begin
     fill_match = k1_fill_match_q & valid_q & active_q;
@@ -236,7 +247,8 @@ module cb_mshr
 
     // The op ahead may have declared the line this op hit, or taken a reserved line
     decl_now = k1_decl_q || (k_o.valid && k_o.act == ActAlloc && k_o.avictim &&
-                             k_o.aline == k1_q.hit_line);
+                             k_o.aline == k1_q.hit_line) ||
+        (k_o.valid && k_o.act == ActMaint && ahead_maint_line == k1_q.hit_line);
   end
 
   always_comb begin
@@ -281,8 +293,21 @@ module cb_mshr
           (k_o.valid && k_o.act == ActAlloc && k_o.aline == dline_q[inst_idx] &&
            k_o.kmshr != mshr_id_t'(inst_idx));
       act = inst_drop ? ActDrop : ActInstall;
+    end else if (op.kind == OpMaintLine) begin
+      // The line is read at D1 after every older write, so nothing here can delay it
+      act = ActMaint;
+    end else if (op.kind == OpMaintAddr) begin
+      // A line with an MSHR or writeback in flight is handled after that entry
+      // retires, so the engine sends the op again.
+      if (k1_q.hit) begin
+        act = decl_now ? ActRetry : ActMaint;
+      end else if (wb_match_now || (|vic_match) || any_fill_match) begin
+        act = ActRetry;
+      end else begin
+        act = ActDrop;
+      end
     end else if (!is_request) begin
-      // Walker and maintenance ops have no engine yet and are dropped
+      // Walker ops have no engine yet and are dropped
       act = ActDrop;
     end else if (stale) begin
       act = ActNone;
@@ -488,9 +513,17 @@ module cb_mshr
     end
   end
 
-  assign wb_reserve = take_any;
+  assign wb_reserve = take_any || maint_wb_take_i;
   assign wb_reserve_id = wb_free_id;
   assign wb_resolve = commit_k1 && op.kind == OpInstall;
+  assign wb_free_any_o = wb_free_any;
+  assign wb_free_id_o = wb_free_id;
+  assign mshr_valid_o = MaxMshr'(valid_q);
+
+  // A maintenance op that does no D work gives its writeback entry back here
+  logic wb_maint_release;
+
+  assign wb_maint_release = commit_k1 && is_maint && op.wb_valid && act != ActMaint;
 
   // MEMORY READS
   logic [Entries-1:0] rd_req;
@@ -866,28 +899,33 @@ module cb_mshr
   cb_mshr_wb #(
       .Cfg(Cfg)
   ) u_wb (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .free_any_o    (wb_free_any),
-      .free_id_o     (wb_free_id),
-      .reserve_i     (wb_reserve),
-      .reserve_id_i  (wb_reserve_id),
-      .resolve_i     (wb_resolve),
-      .resolve_id_i  (op.wb),
-      .resolve_sae_i (k1_q.sae),
-      .resolve_line_i(k1_q.sae_line),
-      .victim_i      (victim_i),
-      .match_line_i  (t3_i.op.line),
-      .match_o       (wb_match),
-      .match_id_o    (wb_match_id),
-      .busy_o        (wb_busy),
-      .wr_valid_o    (wb_wr_valid),
-      .wr_o          (wb_wr),
-      .wr_take_i     (wb_wr_take),
-      .bret_i        (mem_bret_i),
-      .poison_o      (wb_poison),
-      .poison_line_o (wb_poison_line),
-      .b_line_o      (wb_b_line)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .free_any_o     (wb_free_any),
+      .free_id_o      (wb_free_id),
+      .reserve_i      (wb_reserve),
+      .reserve_id_i   (wb_reserve_id),
+      .reserve_maint_i(maint_wb_take_i),
+      .release_i      (wb_maint_release),
+      .release_id_i   (op.wb),
+      .maint_idle_o   (maint_wb_idle_o),
+      .wr_maint_o     (wb_wr_maint),
+      .resolve_i      (wb_resolve),
+      .resolve_id_i   (op.wb),
+      .resolve_sae_i  (k1_q.sae),
+      .resolve_line_i (k1_q.sae_line),
+      .victim_i       (victim_i),
+      .match_line_i   (t3_i.op.line),
+      .match_o        (wb_match),
+      .match_id_o     (wb_match_id),
+      .busy_o         (wb_busy),
+      .wr_valid_o     (wb_wr_valid),
+      .wr_o           (wb_wr),
+      .wr_take_i      (wb_wr_take),
+      .bret_i         (mem_bret_i),
+      .poison_o       (wb_poison),
+      .poison_line_o  (wb_poison_line),
+      .b_line_o       (wb_b_line)
   );
 
   // STATISTICS AND ERRORS
@@ -904,8 +942,8 @@ module cb_mshr
     hit_pid_o = op.pid;
     miss_o = commit_k1 && is_request && !stale && alloc_new;
     miss_pid_o = op.pid;
-    wback_o = wr_take && wr_is_victim;
-    wback_pid_o = pid_q[wr_idx];
+    wback_o = (wr_take && wr_is_victim) || (wb_wr_take && wb_wr_maint);
+    wback_pid_o = wb_wr_take ? wb_wr.pid : pid_q[wr_idx];
     mem_err_o = (mem_rret_i.valid && mem_rret_i.resp != RespOkay) ||
         (mem_bret_i.valid && mem_bret_i.resp != RespOkay);
     err_o = '0;
@@ -947,6 +985,10 @@ module cb_mshr
 
   one_take_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(inst_take_i));
+
+  maint_take_alone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_wb_take_i |-> !take_any && wb_free_any);
 
   take_offered_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

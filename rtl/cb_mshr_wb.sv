@@ -11,6 +11,11 @@ module cb_mshr_wb
     output wb_id_t free_id_o,
     input logic reserve_i,
     input wb_id_t reserve_id_i,
+    input logic reserve_maint_i,  // the reservation is a maintenance op's
+    // maintenance op that left K without D work
+    input logic release_i,
+    input wb_id_t release_id_i,
+    output logic maint_idle_o,  // no maintenance entry in use
     // install at K: the reserved entry either takes an SAE victim or is released
     input logic resolve_i,
     input wb_id_t resolve_id_i,
@@ -28,6 +33,7 @@ module cb_mshr_wb
     // memory write
     output logic wr_valid_o,
     output cb_mem_wr_t wr_o,
+    output logic wr_maint_o,  // the entry sent is a maintenance writeback
     input logic wr_take_i,
     // verilator lint_off UNUSEDSIGNAL
     input cb_mem_bret_t bret_i,  // errors are logged by the MSHR file
@@ -48,8 +54,14 @@ module cb_mshr_wb
   } wb_state_e;
 
   wb_state_e [Entries-1:0] state_q;
+  logic [Entries-1:0] maint_q;
   line_addr_t [Entries-1:0] line_q;
+  pid_t [Entries-1:0] pid_q;
   line_t [Entries-1:0] data_q;
+
+  logic takes_victim;
+
+  assign takes_victim = victim_i.valid && (victim_i.kind == VictimSae || victim_i.kind == VictimMaint);
 
   // FREE ENTRY
   always_comb begin
@@ -107,11 +119,20 @@ module cb_mshr_wb
     wr_o.valid = send_any;
     wr_o.id = MemIdWbBase + MemIdW'(send_idx);
     wr_o.line = line_q[send_idx];
+    wr_o.pid = pid_q[send_idx];
     wr_o.regulated = 1'b0;
     wr_o.data = data_q[send_idx];
     wr_o.strb = '1;
   end
   assign wr_valid_o = send_any;
+  assign wr_maint_o = maint_q[send_idx];
+
+  always_comb begin
+    maint_idle_o = 1'b1;
+    for (int i = 0; i < Entries; i++) begin
+      if (maint_q[i] && state_q[i] != WbFree) maint_idle_o = 1'b0;
+    end
+  end
 
   // STATE
   logic b_here;
@@ -125,12 +146,17 @@ module cb_mshr_wb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q  <= '{default: WbFree};
+      maint_q  <= '0;
       poison_o <= 1'b0;
     end else begin
       poison_o <= 1'b0;
-      if (reserve_i) state_q[reserve_id_i] <= WbReserved;
+      if (reserve_i) begin
+        state_q[reserve_id_i] <= WbReserved;
+        maint_q[reserve_id_i] <= reserve_maint_i;
+      end
       if (resolve_i) state_q[resolve_id_i] <= resolve_sae_i ? WbWaitData : WbFree;
-      if (victim_i.valid && victim_i.kind == VictimSae) begin
+      if (release_i) state_q[release_id_i] <= WbFree;
+      if (takes_victim) begin
         state_q[victim_i.wb] <= victim_i.dirty ? WbSend : WbFree;
         poison_o <= victim_i.dirty && victim_i.uncorr;
       end
@@ -141,8 +167,14 @@ module cb_mshr_wb
 
   always_ff @(posedge clk_i) begin
     if (resolve_i && resolve_sae_i) line_q[resolve_id_i] <= resolve_line_i;
-    if (victim_i.valid && victim_i.kind == VictimSae) data_q[victim_i.wb] <= victim_i.data;
+    if (takes_victim) begin
+      data_q[victim_i.wb] <= victim_i.data;
+      pid_q[victim_i.wb]  <= victim_i.pid;
+    end
+    // A maintenance victim learns its address from the tag it read
+    if (victim_i.valid && victim_i.kind == VictimMaint) line_q[victim_i.wb] <= victim_i.line;
     if (victim_i.valid && victim_i.kind == VictimSae) poison_line_o <= line_q[victim_i.wb];
+    if (victim_i.valid && victim_i.kind == VictimMaint) poison_line_o <= victim_i.line;
   end
 
   // ASSERTIONS
@@ -157,6 +189,15 @@ module cb_mshr_wb
   victim_waited_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       victim_i.valid && victim_i.kind == VictimSae |-> state_q[victim_i.wb] == WbWaitData);
+
+  maint_victim_reserved_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_i.valid && victim_i.kind == VictimMaint |->
+        state_q[victim_i.wb] == WbReserved && maint_q[victim_i.wb]);
+
+  release_reserved_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_i |-> state_q[release_id_i] == WbReserved && maint_q[release_id_i]);
 
   b_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_here |-> state_q[b_idx] == WbWaitB);

@@ -32,10 +32,7 @@ module cb_slice
     // The walker that takes rekey_start is not built, and the crossbar takes rekey_share.
     input  cb_cfg_regs_t                    cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    // verilator lint_off UNUSEDSIGNAL
-    // Maintenance has no engine in the slice yet.
     input  cb_maint_cmd_t                   maint_i,
-    // verilator lint_on UNUSEDSIGNAL
     output cb_slice_evt_t                   evt_o,
     output cb_slice_status_t                status_o,
     // memory
@@ -47,10 +44,7 @@ module cb_slice
   cb_pipe_t c11;
   cb_pipe_t t3;
   cb_pipe_t k_stage;
-  // verilator lint_off UNUSEDSIGNAL
-  // The D3 register is visible for debug and tests only.
   cb_pipe_t d3;
-  // verilator lint_on UNUSEDSIGNAL
   logic     hold_front;
   logic     rsp_hold;
   logic     data_hold;
@@ -76,8 +70,8 @@ module cb_slice
     end
   end
 
-  // REKEY AND MAINTENANCE TIE-OFFS
-  // The rekey walker and maintenance engine are not built, so their controls are tied off.
+  // REKEY TIE-OFFS
+  // The rekey walker is not built, so its controls are tied off.
   localparam logic NoRekey = 1'b0;
 
   logic   rekey_svc_valid;
@@ -87,8 +81,6 @@ module cb_slice
 
   assign rekey_svc_valid = 1'b0;
   assign rekey_svc_op    = '0;
-  assign maint_svc_valid = 1'b0;
-  assign maint_svc_op    = '0;
 
   // SERVICE OPS
   // The walker and maintenance share the reserved slots in turn.
@@ -98,7 +90,8 @@ module cb_slice
   logic [1:0] svc_req;
   logic [1:0] svc_gnt;
   // verilator lint_off UNUSEDSIGNAL
-  // Each engine's take is its grant while the crossbar takes the op.
+  // Each engine's take is its grant while the crossbar takes the op. The
+  // walker's take has no reader until the walker is built.
   logic [1:0] svc_take;
   // verilator lint_on UNUSEDSIGNAL
   logic       svc_idx;
@@ -120,6 +113,40 @@ module cb_slice
 
   assign svc_op_o = (svc_idx == 1'(SvcMaint)) ? maint_svc_op : rekey_svc_op;
   assign svc_take = svc_gnt & {2{svc_take_i}};
+
+  // MAINTENANCE
+  logic                  wb_free_any;
+  wb_id_t                wb_free_id;
+  logic                  maint_wb_take;
+  logic                  maint_wb_idle;
+  logic   [ MaxMshr-1:0] mshr_valid;
+  logic   [ClusterW-1:0] walk_cluster;
+  logic   [         4:0] walk_word;
+  logic   [        31:0] walk_free;
+  logic                  maint_busy;
+
+  cb_maint #(
+      .Cfg    (Cfg),
+      .SliceId(SliceId)
+  ) u_maint (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cmd_i         (maint_i),
+      .part_cfg_i    (cfg_i.part),
+      .svc_valid_o   (maint_svc_valid),
+      .svc_op_o      (maint_svc_op),
+      .svc_take_i    (svc_take[SvcMaint]),
+      .wb_free_any_i (wb_free_any),
+      .wb_free_id_i  (wb_free_id),
+      .wb_take_o     (maint_wb_take),
+      .walk_cluster_o(walk_cluster),
+      .walk_word_o   (walk_word),
+      .walk_free_i   (walk_free),
+      .d3_i          (d3),
+      .d3_advance_i  (!hold_back),
+      .mshr_valid_i  (mshr_valid),
+      .busy_o        (maint_busy)
+  );
 
   // CIPHER
   cb_cipher #(
@@ -213,62 +240,67 @@ module cb_slice
   cb_mshr #(
       .Cfg(Cfg)
   ) u_mshr (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .t3_i          (t3),
-      .hold_back_i   (hold_back),
-      .rsp_hold_o    (rsp_hold),
-      .k_o           (k_stage),
-      .part_gen_i    (part_gen_i),
-      .part_cfg_i    (cfg_i.part),
-      .commit_o      (commit_o),
-      .wake_o        (wake_o),
-      .inst_offer_o  (inst_offer_o),
-      .inst_take_i   (inst_take_i),
-      .wd_rd_o       (wd_rd_o),
-      .wd_rd_data_i  (wd_rd_data_i),
-      .rand_avail_i  (rand_avail),
-      .rand_head_i   (rand_head),
-      .part_pop_o    (part_pop),
-      .part_pop_pid_o(part_pop_pid),
-      .alloc_req_o   (alloc_req),
-      .alloc_rsp_i   (alloc_rsp),
-      .decl_hit_i    (decl_hit),
-      .line_ok_i     (line_ok),
-      .victim_i      (victim),
-      .d_rd_valid_i  (d_rd_valid),
-      .d_rd_i        (d_rd),
-      .d_wr_valid_i  (d_wr_valid),
-      .d_wr_i        (d_wr),
-      .rd_pending_i  (d_rd_pending),
-      .wr_pending_i  (d_wr_pending),
-      .rsp_rd_valid_o(rsp_rd_valid_o),
-      .rsp_rd_o      (rsp_rd_o),
-      .rsp_rd_ready_i(rsp_rd_ready_i),
-      .rsp_wr_valid_o(rsp_wr_valid_o),
-      .rsp_wr_o      (rsp_wr_o),
-      .rsp_wr_ready_i(rsp_wr_ready_i),
-      .mem_rd_o      (mem_rd),
-      .mem_rd_ready_i(mem_rd_ready),
-      .mem_wr_o      (mem_wr),
-      .mem_wr_ready_i(mem_wr_ready),
-      .mem_rret_i    (mem_rret),
-      .mem_bret_i    (mem_bret),
-      .rd_token_ok_i (rd_token_ok),
-      .wr_token_ok_i (wr_token_ok),
-      .rd_wait_o     (rd_wait),
-      .wr_wait_o     (wr_wait),
-      .hit_o         (stat_hit),
-      .hit_pid_o     (stat_hit_pid),
-      .miss_o        (stat_miss),
-      .miss_pid_o    (stat_miss_pid),
-      .wback_o       (stat_wback),
-      .wback_pid_o   (stat_wback_pid),
-      .stall_quota_o (stall_quota),
-      .stall_hazard_o(stall_hazard),
-      .stall_rand_o  (stall_rand),
-      .mem_err_o     (mem_err),
-      .err_o         (mshr_err)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .t3_i           (t3),
+      .hold_back_i    (hold_back),
+      .rsp_hold_o     (rsp_hold),
+      .k_o            (k_stage),
+      .part_gen_i     (part_gen_i),
+      .part_cfg_i     (cfg_i.part),
+      .commit_o       (commit_o),
+      .wake_o         (wake_o),
+      .inst_offer_o   (inst_offer_o),
+      .inst_take_i    (inst_take_i),
+      .wd_rd_o        (wd_rd_o),
+      .wd_rd_data_i   (wd_rd_data_i),
+      .wb_free_any_o  (wb_free_any),
+      .wb_free_id_o   (wb_free_id),
+      .maint_wb_take_i(maint_wb_take),
+      .maint_wb_idle_o(maint_wb_idle),
+      .mshr_valid_o   (mshr_valid),
+      .rand_avail_i   (rand_avail),
+      .rand_head_i    (rand_head),
+      .part_pop_o     (part_pop),
+      .part_pop_pid_o (part_pop_pid),
+      .alloc_req_o    (alloc_req),
+      .alloc_rsp_i    (alloc_rsp),
+      .decl_hit_i     (decl_hit),
+      .line_ok_i      (line_ok),
+      .victim_i       (victim),
+      .d_rd_valid_i   (d_rd_valid),
+      .d_rd_i         (d_rd),
+      .d_wr_valid_i   (d_wr_valid),
+      .d_wr_i         (d_wr),
+      .rd_pending_i   (d_rd_pending),
+      .wr_pending_i   (d_wr_pending),
+      .rsp_rd_valid_o (rsp_rd_valid_o),
+      .rsp_rd_o       (rsp_rd_o),
+      .rsp_rd_ready_i (rsp_rd_ready_i),
+      .rsp_wr_valid_o (rsp_wr_valid_o),
+      .rsp_wr_o       (rsp_wr_o),
+      .rsp_wr_ready_i (rsp_wr_ready_i),
+      .mem_rd_o       (mem_rd),
+      .mem_rd_ready_i (mem_rd_ready),
+      .mem_wr_o       (mem_wr),
+      .mem_wr_ready_i (mem_wr_ready),
+      .mem_rret_i     (mem_rret),
+      .mem_bret_i     (mem_bret),
+      .rd_token_ok_i  (rd_token_ok),
+      .wr_token_ok_i  (wr_token_ok),
+      .rd_wait_o      (rd_wait),
+      .wr_wait_o      (wr_wait),
+      .hit_o          (stat_hit),
+      .hit_pid_o      (stat_hit_pid),
+      .miss_o         (stat_miss),
+      .miss_pid_o     (stat_miss_pid),
+      .wback_o        (stat_wback),
+      .wback_pid_o    (stat_wback_pid),
+      .stall_quota_o  (stall_quota),
+      .stall_hazard_o (stall_hazard),
+      .stall_rand_o   (stall_rand),
+      .mem_err_o      (mem_err),
+      .err_o          (mshr_err)
   );
 
   // DATA
@@ -288,38 +320,41 @@ module cb_slice
   cb_data #(
       .Cfg(Cfg)
   ) u_data (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .k_i          (k_stage),
-      .hold_back_i  (hold_back),
-      .d3_o         (d3),
-      .part_cfg_i   (cfg_i.part),
-      .draining_i   (cfg_i.draining),
-      .free_cand_o  (free_cand),
-      .free_any_o   (free_any),
-      .claim_i      (claim),
-      .claim_line_i (alloc_rsp.line),
-      .k_hit_line_i (t3.hit_line),
-      .decl_hit_o   (decl_hit),
-      .k_inst_line_i(t3.op.dline),
-      .k_inst_pid_i (t3.op.pid),
-      .k_inst_mshr_i(t3.op.mshr),
-      .line_ok_o    (line_ok),
-      .tinv_req_o   (tinv_req),
-      .tinv_rsp_i   (tinv_rsp),
-      .victim_o     (victim),
-      .rd_valid_o   (d_rd_valid),
-      .rd_o         (d_rd),
-      .wr_valid_o   (d_wr_valid),
-      .wr_o         (d_wr),
-      .rd_pending_o (d_rd_pending),
-      .wr_pending_o (d_wr_pending),
-      .occ_o        (occ_evt),
-      .hold_o       (data_hold),
-      .init_done_o  (data_init_done),
-      .ecc_corr_o   (data_ecc_corr),
-      .ecc_uncorr_o (data_ecc_uncorr),
-      .err_o        (data_err)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .k_i           (k_stage),
+      .hold_back_i   (hold_back),
+      .d3_o          (d3),
+      .part_cfg_i    (cfg_i.part),
+      .draining_i    (cfg_i.draining),
+      .free_cand_o   (free_cand),
+      .free_any_o    (free_any),
+      .walk_cluster_i(walk_cluster),
+      .walk_word_i   (walk_word),
+      .walk_free_o   (walk_free),
+      .claim_i       (claim),
+      .claim_line_i  (alloc_rsp.line),
+      .k_hit_line_i  (t3.hit_line),
+      .decl_hit_o    (decl_hit),
+      .k_inst_line_i (t3.op.dline),
+      .k_inst_pid_i  (t3.op.pid),
+      .k_inst_mshr_i (t3.op.mshr),
+      .line_ok_o     (line_ok),
+      .tinv_req_o    (tinv_req),
+      .tinv_rsp_i    (tinv_rsp),
+      .victim_o      (victim),
+      .rd_valid_o    (d_rd_valid),
+      .rd_o          (d_rd),
+      .wr_valid_o    (d_wr_valid),
+      .wr_o          (d_wr),
+      .rd_pending_o  (d_rd_pending),
+      .wr_pending_o  (d_wr_pending),
+      .occ_o         (occ_evt),
+      .hold_o        (data_hold),
+      .init_done_o   (data_init_done),
+      .ecc_corr_o    (data_ecc_corr),
+      .ecc_uncorr_o  (data_ecc_uncorr),
+      .err_o         (data_err)
   );
 
   // EVICTION
@@ -387,18 +422,16 @@ module cb_slice
   end
 
   always_comb begin
-    status_o           = '0;
-    status_o.init_done = tag_init_done && data_init_done;
-    status_o.maint.wb_idle = 1'b1;
-    status_o.occ       = occupancy;
+    status_o               = '0;
+    status_o.init_done     = tag_init_done && data_init_done;
+    status_o.maint.busy    = maint_busy;
+    status_o.maint.wb_idle = maint_wb_idle;
+    status_o.occ           = occupancy;
   end
 
   // ASSERTIONS
   claim_is_free_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> !alloc_rsp.no_cluster);
-
-  no_service_ops_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !svc_take_i);
 
   if (SliceId >= NumSlices) begin : g_slice_check
     $error("cb_slice: SliceId out of range");

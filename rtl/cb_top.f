@@ -37,5 +37,6 @@ rtl/cb_mshr_rsp.sv
 rtl/cb_mshr_part.sv
 rtl/cb_mshr.sv
 rtl/cb_regs.sv
+rtl/cb_maint.sv
 rtl/cb_slice.sv
 rtl/cb_top.sv

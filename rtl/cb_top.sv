@@ -40,7 +40,8 @@ module cb_top
   end
 
   cb_regs #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .MaintEngine(1'b1)
   ) u_regs (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),

@@ -59,6 +59,9 @@ module tb_cb_data;
       .draining_i   (draining),
       .free_cand_o  (free_cand),
       .free_any_o   (free_any),
+      .walk_cluster_i('0),
+      .walk_word_i  ('0),
+      .walk_free_o  (),
       .claim_i      (claim && !hold_back),
       .claim_line_i (claim_line),
       .k_hit_line_i (k_hit_line),
@@ -338,7 +341,7 @@ module tb_cb_data;
     tags[loc] = '{1'b1, addr, line};
     if (!expect_ok)
       tinv_expect.push_back('{valid: 1'b1, loc: loc, line: line, force_inv: 1'b0,
-                            check_addr: 1'b1, addr: addr});
+                            check_addr: 1'b1, addr: addr, keep: 1'b0});
     issue(op);
     if (expect_ok) begin
       lines[line] = '{1'b1, dirty, loc, data, '0};
@@ -365,7 +368,7 @@ module tb_cb_data;
     end else begin
       expected = '{RespSlvErr, '0, 1'b0};
       tinv_expect.push_back('{valid: 1'b1, loc: loc, line: line, force_inv: 1'b1,
-                            check_addr: 1'b0, addr: '0});
+                            check_addr: 1'b0, addr: '0, keep: 1'b0});
     end
     rd_expect.push_back(expected);
     issue(op);
@@ -419,7 +422,7 @@ module tb_cb_data;
       expected.line  = tags[lines[line].loc].addr;
       expected.data  = lines[line].data;
       tinv_expect.push_back('{valid: 1'b1, loc: lines[line].loc, line: line, force_inv: 1'b0,
-                            check_addr: 1'b0, addr: '0});
+                            check_addr: 1'b0, addr: '0, keep: 1'b0});
       model_occ[owner(line)]--;
     end
     victim_expect.push_back(expected);
@@ -618,7 +621,7 @@ module tb_cb_data;
       expected.mshr = 6'd2;
       victim_expect.push_back(expected);
       tinv_expect.push_back('{valid: 1'b1, loc: lines[used[5]].loc, line: used[5],
-                            force_inv: 1'b0, check_addr: 1'b0, addr: '0});
+                            force_inv: 1'b0, check_addr: 1'b0, addr: '0, keep: 1'b0});
       model_occ[1]--;
       op = '0;
       op.valid = 1'b1;
@@ -670,7 +673,7 @@ module tb_cb_data;
       expected.wb = 4'd2;
       victim_expect.push_back(expected);
       tinv_expect.push_back('{valid: 1'b1, loc: victim_loc, line: victim_line, force_inv: 1'b0,
-                            check_addr: 1'b0, addr: '0});
+                            check_addr: 1'b0, addr: '0, keep: 1'b0});
 
       alloc_op = '0;
       alloc_op.valid = 1'b1;

@@ -63,6 +63,9 @@ module tb_cb_data_rand;
       .draining_i   (draining),
       .free_cand_o  (free_cand),
       .free_any_o   (free_any),
+      .walk_cluster_i('0),
+      .walk_word_i  ('0),
+      .walk_free_o  (),
       .claim_i      (claim && !hold_back),
       .claim_line_i (alloc_rsp.line),
       .k_hit_line_i (k_hit_line),
@@ -452,7 +455,7 @@ module tb_cb_data_rand;
               expected.line  = addr_of[line];
               expected.data  = data_of[line];
               tinv_expect.push_back('{valid: 1'b1, loc: loc_of_addr[addr_of[line]], line: line,
-                                    force_inv: 1'b0, check_addr: 1'b0, addr: '0});
+                                    force_inv: 1'b0, check_addr: 1'b0, addr: '0, keep: 1'b0});
               model_occ[owner(line)]--;
               occ_now.dec = 1'b1;
               occ_now.dec_pid = owner(line);
@@ -562,7 +565,7 @@ module tb_cb_data_rand;
           tag_at[op.ins_loc] = '{entry.addr, entry.line};
           loc_of_addr[entry.addr] = op.ins_loc;
           tinv_expect.push_back('{valid: 1'b1, loc: op.ins_loc, line: entry.line,
-                                force_inv: 1'b0, check_addr: 1'b1, addr: entry.addr});
+                                force_inv: 1'b0, check_addr: 1'b1, addr: entry.addr, keep: 1'b0});
           stats_drops++;
         end
         mshr[cand_mshr].valid = 1'b0;
