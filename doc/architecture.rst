@@ -384,18 +384,53 @@ counted and queues one more rekey.
 Maintenance and reassignment
 ----------------------------
 
-``cb_regs`` broadcasts ``MAINT`` to ``cb_maint`` in every slice and holds
-``STATUS.MAINT_BUSY`` until all slices report idle. ADDR scope runs in the one
-slice that owns the address. PARTITION and ALL scopes walk the data lines of
-the selected clusters, skipping empty lines through the free bitmaps, and
-issue one op per line in the service slots.
+``cb_regs`` broadcasts the command (``cb_maint_cmd_t``) to ``cb_maint`` in
+every slice. Each slice reports ``cb_maint_status_t``: ``busy`` while its engine
+has ops to send or ops in the pipeline, and ``wb_idle`` while no writeback
+entry reserved by maintenance waits for its B. ``STATUS.MAINT_BUSY`` falls when
+every slice is neither busy nor waiting on a writeback.
+
+ADDR scope runs in the one slice that the hash names, as one op by address
+(``OpMaintAddr``) that finds its line at T3. PARTITION, ALL and REASSIGN walk
+the clusters in scope in ascending order. The engine fetches one 32-bit word
+of the free bitmap per cycle and sends one op by data line (``OpMaintLine``)
+per used line of the word, lowest first, one op per service slot. Empty words
+cost one cycle each and empty lines cost nothing, so no search of a whole
+cluster is made in one cycle. The service slots are shared with the rekey
+walker by a round robin in ``cb_slice``.
+
+Each op follows the hazard rules of a line it evicts.
+
+- It declares its line from K on (the line is known at issue, or at T3 by
+  address), so a younger hit that lands on it retries.
+- At K an op by data line always proceeds. It reads the reverse pointer and
+  data at D1 after every older write, so a line that an older op evicts or
+  installs is seen in its final state. An op by address that missed, or whose
+  line has an MSHR or writeback entry in flight, leaves K as a retry, and the
+  engine sends it again when it leaves D3.
+- CLEAN and CLEAN_INVAL reserve a writeback entry when the op is issued, as an
+  install does. At D3 a dirty line goes to that entry through the victim
+  tracker with the owner's partition, and a clean or absent line frees it.
+- The tag is found through the reverse pointer. INVAL and CLEAN_INVAL
+  invalidate it, clear the reverse pointer and free the line, which lowers the
+  owner's occupancy. CLEAN reads the tag without invalidating it (the
+  ``keep`` flag of the tag invalidation), because a line found by its data
+  line has no address until its tag is read, and then clears the dirty bit.
+- A younger SAE install that takes the tag before the tag is read gives the
+  op its address, as it does for a capacity victim.
 
 The owner map and the draining mask live in ``cb_regs``. REASSIGN sets the
-cluster's draining bit (no installs or victims in it from then on), lets every
-slice clean and invalidate the cluster's lines under traffic and wait for the
-writebacks' B responses, and then changes the map and clears the draining bit
-in the same clock edge, so the cluster never reopens to its old owner. A
-cluster without an owner is always empty.
+cluster's draining bit (no installs or victims in it from then on) in the edge
+that accepts the command. Every slice then cleans and invalidates the
+cluster's lines under traffic. A miss that had already chosen a line in the
+cluster finds it unusable at its install, writes its merged bytes to memory
+and retires. The engine waits for the MSHRs that were valid during the first
+eight cycles of the command, because a free-line candidate or a victim draw
+made before the drain was seen can still name the cluster. When the walk, the
+writebacks and those MSHRs are done, ``cb_regs`` changes the map and clears
+the draining bit in the same clock edge, so the cluster never reopens to its
+old owner, and ``MAINT_BUSY`` falls in that edge. A cluster without an owner
+is always empty.
 
 Registers, statistics and interrupts
 ------------------------------------
@@ -534,12 +569,11 @@ Budgets
 Build status
 ------------
 
-The first build has no rekey walker (``cb_rekey``) and no maintenance engine
-(``cb_maint``). Their interfaces exist and are tied off in ``cb_slice``, and
-``HW_FEATURES`` reads 0. ``cb_regs`` refuses ``CTRL.REKEY`` and every
-``MAINT_CMD`` write with ``PSLVERR``, because a command accepted and then
-skipped would be worse than none (a REASSIGN without its drain would hand the
-old owner's lines to the new one). An SAE is counted and interrupts but
-starts no rekey, the index key stays all zeros, and datapath B of
-``cb_cipher`` makes randomness all the time. The formal proofs are not built
-either.
+The build has no rekey walker (``cb_rekey``). Its interface exists and is
+tied off in ``cb_slice``, and ``HW_FEATURES.REKEY_ENGINE`` reads 0.
+``cb_regs`` refuses ``CTRL.REKEY`` with ``PSLVERR``, because a command
+accepted and then skipped would be worse than none. An SAE is counted and
+interrupts but starts no rekey, the index key stays all zeros, and datapath B
+of ``cb_cipher`` makes randomness all the time. The maintenance engine
+(``cb_maint``) is built and ``HW_FEATURES.MAINT_ENGINE`` reads 1. The formal
+proofs are not built.

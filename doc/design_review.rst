@@ -44,8 +44,8 @@ First review
        line.
      - High
      - The declared-line rule, with the line known at issue.
-     - ``s2_reassign_under_traffic`` is written but cannot pass until the
-       maintenance engine is built.
+     - ``s2_reassign_under_traffic``. A directed test with a write one
+       cycle behind a maintenance op on its line is not written.
    * - 4
      - During a rekey, a lookup skipped the old-epoch probe of a set the
        walker had passed while a relocation from it was still pending. It
@@ -136,8 +136,7 @@ The six cases of the second review and their resolutions follow.
    happen. Now an MSHR with written bytes writes them to memory with their
    strobes and acknowledges its writes with that B, and a clean MSHR retires
    without installing. The same rule covers a reserved line taken over by a
-   later miss of the partition. Test: ``s2_reassign_under_traffic`` (cannot
-   pass until the maintenance engine is built).
+   later miss of the partition. Test: ``s2_reassign_under_traffic``.
 3. **Victims chosen at fill time.** Fill order follows memory latency, which
    other tenants' traffic changes, so a partition's victims, and with them its
    later hits and misses, depended on its neighbours. Now the line is chosen

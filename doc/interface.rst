@@ -1295,9 +1295,11 @@ and ``IRQ_STATUS.MAINT_DONE`` is set when it falls.
      - See below (scope is ignored)
 
 Scope ADDR acts on the one line at the address, in the slice the hash names.
-Scope PARTITION acts on every line in the clusters that partition ``PID`` owns,
-and scope ALL on every line in every slice. Maintenance writebacks use the
-writeback buffer and are counted in the line's partition's ``WRITEBACKS``.
+Scope PARTITION acts on every line in the clusters that partition ``PID`` owns
+when the command is accepted, and scope ALL on every line in every slice.
+Maintenance writebacks use the writeback buffer and are counted in the
+``WRITEBACKS`` of the partition that owns the line's cluster, when the write is
+sent to memory.
 
 A command acts on every line in scope that is resident when the command is
 accepted and stays resident until the walk reaches it. Lines installed or
@@ -1317,11 +1319,28 @@ when ``NEW_NONE`` is set:
 2. Every line of the cluster is cleaned and invalidated while traffic goes on.
    Hits to its lines are served until the walk reaches them, and a write hit
    before then is written back.
-3. After every writeback of the cluster has its B, the owner map changes,
+3. After every writeback of the cluster has its B, and every MSHR that was
+   allocated before the drain began has retired, the owner map changes,
    ``DRAIN`` clears and ``MAINT_BUSY`` falls, in that order or in one cycle.
 
 A cluster without an owner is always empty. A REASSIGN to the cluster's
 present owner cleans and empties the cluster and keeps the owner.
+
+When the cluster is the last one its owner has, the owner has no usable
+cluster from the accepted command on, so its misses read through and its
+stashes write around, as for a partition that owns no cluster. During a
+REASSIGN the old owner's ``CLUSTERS`` still shows the cluster. A ``PART_CFG``
+write that would set the draining cluster's bit for any partition, or clear it
+for its owner, is refused. Writes for other clusters are accepted as usual.
+
+Maintenance ops take the service slots of ``REKEY_SHARE``. During a rekey the
+walker and maintenance take those slots in turn while both have work, so each
+runs at about half the share and both complete. A ``MAINT_CMD`` write while
+``MAINT_BUSY`` is set is refused (see ``MAINT_CMD``).
+
+A reset during a command abandons it like any other work in flight. After the
+reset ``MAINT_BUSY``, ``DRAIN``, ``MAINT_CMD`` and the address registers read
+0, no partition owns a cluster, and no maintenance writeback is sent.
 
 Where requests meet
 -------------------

@@ -16,10 +16,6 @@ Not built
   rekey. A CTRL write that sets REKEY is refused with PSLVERR, and
   ``HW_FEATURES`` says that the engine is absent. The current key stays at its
   reset value of zero.
-- The maintenance engine (``cb_maint``). A MAINT_CMD write that starts an
-  operation, REASSIGN included, is refused with PSLVERR, because an accepted
-  command that did nothing, or a REASSIGN that moved a cluster without
-  cleaning it, would be wrong or would leak a tenant's lines.
 - Randomness in the walker's slots during a rekey follows from the walker and
   is not built either.
 - The formal proofs (pointer bijection, no line resident twice, no MSHR
@@ -43,6 +39,10 @@ Tests not yet written
   into an uncorrectable word) and review finding 10: the RAM models have an
   error-injection task, but the top-level testbench does not use it yet.
 - Review findings 4, 6, 7 and 8 need the rekey walker.
+- Maintenance at the top level is run only by ``s2_reassign_under_traffic``.
+  Tests of every op and scope with data checked, of maintenance under
+  four-port random traffic and of a reset in the middle of a walk are not
+  written yet.
 - The noninterference proof with several requests outstanding.
 
 Targets not measured or not met
@@ -143,6 +143,14 @@ Known weaknesses
   40,000-cell limit of ``make pnr`` even at the reduced configuration.
 - The slice reports at most one error per cycle to the error log; a second
   error in the same cycle is counted but not logged.
+- A REASSIGN waits for every MSHR that was valid in its first eight cycles,
+  not only those holding a line of the cluster, so a slow fill of another
+  partition delays the map change.
+- A maintenance op by address is sent again for as long as its line has an
+  MSHR or writeback entry in flight, so a steady stream of misses to that
+  line can hold ``MAINT_BUSY`` up.
+- The free-bitmap word read of the maintenance walk selects one of 2,048
+  words at full size in one cycle. Its timing has not been checked.
 
 Expected to fail
 ----------------
@@ -155,8 +163,6 @@ Expected to fail
      - Reason
    * - ``d_rekey``
      - Needs the rekey walker, which is not built.
-   * - ``s2_reassign_under_traffic``
-     - Needs the maintenance engine, which is not built.
    * - ``r10_poison``
      - Needs an uncorrectable error injected into a data word; the
        injection path is not in the testbench yet.
