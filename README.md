@@ -30,6 +30,8 @@ MSHR quota, random stream and memory bandwidth are its own.
 - Per-partition queues with deficit round-robin issue, MSHR minimum and maximum, and memory token buckets.
 - SECDED on tags, reverse pointers and data; uncorrectable data returns SLVERR and a partial write into such a
   word writes the poison pattern.
+- Maintenance (CLEAN, INVAL, CLEAN_INVAL) of one address, one partition or the whole cache, and REASSIGN of a
+  cluster to another partition, all under traffic in the slots reserved for service work.
 
 The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture
 [doc/architecture.rst](doc/architecture.rst), the review findings [doc/design_review.rst](doc/design_review.rst)
