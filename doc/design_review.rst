@@ -141,8 +141,9 @@ The six cases of the second review and their resolutions follow.
    it. The message model confirms the rule (*Cutbank-SLC protocol models*).
    Test: ``s1_inval_reclaim`` invalidates a partition while misses that
    claimed its lines wait for slow fills, then installs into every free line
-   and reads all of them back. It fails until the maintenance engine is
-   merged. ``s1_sae_forced`` and ``rnd_stress_sae`` free lines by SAE under
+   and reads all of them back. Its data checks pass, and it fails on a count
+   of memory reads that the specification does not promise (*Cutbank-SLC
+   known issues*, Expected to fail). ``s1_sae_forced`` and ``rnd_stress_sae`` free lines by SAE under
    traffic and check every line's data.
 2. **An install with nowhere to go.** A miss reserves a line in a cluster that
    REASSIGN then drains. Its merged writes wait for an install that cannot
