@@ -46,8 +46,7 @@ First review
      - The declared-line rule, with the line known at issue.
      - ``r3_maint_stale_tag`` (by-line CLEAN and CLEAN_INVAL, each met by a
        write to the line in one of the next twelve cycles) and
-       ``s2_reassign_under_traffic``. Both fail until the maintenance engine
-       is merged.
+       ``s2_reassign_under_traffic``.
    * - 4
      - During a rekey, a lookup skipped the old-epoch probe of a set the
        walker had passed while a relocation from it was still pending. It
@@ -141,16 +140,16 @@ The six cases of the second review and their resolutions follow.
    it. The message model confirms the rule (*Cutbank-SLC protocol models*).
    Test: ``s1_inval_reclaim`` invalidates a partition while misses that
    claimed its lines wait for slow fills, then installs into every free line
-   and reads all of them back. It fails until the maintenance engine is
-   merged. ``s1_sae_forced`` and ``rnd_stress_sae`` free lines by SAE under
+   and reads all of them back. Its data checks pass, and it fails on a count
+   of memory reads that the specification does not promise (*Cutbank-SLC
+   known issues*, Expected to fail). ``s1_sae_forced`` and ``rnd_stress_sae`` free lines by SAE under
    traffic and check every line's data.
 2. **An install with nowhere to go.** A miss reserves a line in a cluster that
    REASSIGN then drains. Its merged writes wait for an install that cannot
    happen. Now an MSHR with written bytes writes them to memory with their
    strobes and acknowledges its writes with that B, and a clean MSHR retires
    without installing. The same rule covers a reserved line taken over by a
-   later miss of the partition. Test: ``s2_reassign_under_traffic`` (cannot
-   pass until the maintenance engine is built).
+   later miss of the partition. Test: ``s2_reassign_under_traffic``.
 3. **Victims chosen at fill time.** Fill order follows memory latency, which
    other tenants' traffic changes, so a partition's victims, and with them its
    later hits and misses, depended on its neighbours. Now the line is chosen

@@ -15,10 +15,6 @@ Not built
   sets are both full stays in place when its old set is one of them, and
   otherwise waits for the next pass, so a rekey whose new sets stay full does
   not end.
-- The maintenance engine (``cb_maint``). A MAINT_CMD write that starts an
-  operation, REASSIGN included, is refused with PSLVERR, because an accepted
-  command that did nothing, or a REASSIGN that moved a cluster without
-  cleaning it, would be wrong or would leak a tenant's lines.
 - The pointer-bijection, no-line-resident-twice and noninterference proofs
   are not written. Same-ID order (depth 12) and the MSHR properties (depth
   20) are proved to a bounded depth only, and the MSHR proof sees tag
@@ -219,6 +215,14 @@ Known weaknesses
   and cycle.
 - The slice reports at most one error per cycle to the error log; a second
   error in the same cycle is counted but not logged.
+- A REASSIGN waits for every MSHR that was valid in its first eight cycles,
+  not only those holding a line of the cluster, so a slow fill of another
+  partition delays the map change.
+- A maintenance op by address is sent again for as long as its line has an
+  MSHR or writeback entry in flight, so a steady stream of misses to that
+  line can hold ``MAINT_BUSY`` up.
+- The free-bitmap word read of the maintenance walk selects one of 2,048
+  words at full size in one cycle. Its timing has not been checked.
 - Which free data line a miss takes is not known to the testbench, so the
   error-injection tests flip the same bits in every line of the cluster.
   ``e_tag_ecc`` computes the tag's skew from draw 0 of the partition's stream
@@ -241,13 +245,14 @@ Expected to fail
 
    * - Test
      - Reason
-   * - ``s2_reassign_under_traffic``
-     - Needs the maintenance engine, which is not built.
    * - ``c_rekey_miss``, ``c_rekey_writeback``, ``c_rekey_write_around``,
        ``c_sae_rekey``, ``c_rekey_reset``,
        ``r4_rekey_probe``, ``r6_rekey_random``, ``r7_rekey_crowding``,
        ``r8_rekey_throughput``
      - Need the rekey engine, which is not merged.
-   * - ``r3_maint_stale_tag``, ``s1_inval_reclaim``, ``m_ops``,
-       ``m_traffic``, ``m_reset_mid``
-     - Need the maintenance engine, which is not merged.
+   * - ``s1_inval_reclaim``
+     - The test expects each of the six misses made before the INVAL to
+       install once. With seed 331 two of them in every slice draw the same
+       victim line, and as specified under Allocation and eviction the later
+       miss takes it, so the earlier one installs nothing and its line is
+       read from memory again at read-back.

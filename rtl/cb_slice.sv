@@ -32,10 +32,7 @@ module cb_slice
     // The crossbar takes rekey_share.
     input  cb_cfg_regs_t                    cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    // verilator lint_off UNUSEDSIGNAL
-    // Maintenance has no engine in the slice yet.
     input  cb_maint_cmd_t                   maint_i,
-    // verilator lint_on UNUSEDSIGNAL
     output cb_slice_evt_t                   evt_o,
     output cb_slice_status_t                status_o,
     // memory
@@ -47,10 +44,7 @@ module cb_slice
   cb_pipe_t c11;
   cb_pipe_t t3;
   cb_pipe_t k_stage;
-  // verilator lint_off UNUSEDSIGNAL
-  // The D3 register is visible for debug and tests only.
   cb_pipe_t d3;
-  // verilator lint_on UNUSEDSIGNAL
   logic     hold_front;
   logic     rsp_hold;
   logic     data_hold;
@@ -84,27 +78,19 @@ module cb_slice
 
   assign sys_pop = tag_sys_pop || rekey_sys_pop;
 
-  // MAINTENANCE TIE-OFFS
-  // The maintenance engine is not built, so its service requests are tied off.
+  // SERVICE OPS
+  // The walker and maintenance share the reserved slots in turn.
   logic   rekey_svc_valid;
   cb_op_t rekey_svc_op;
   logic   maint_svc_valid;
   cb_op_t maint_svc_op;
 
-  assign maint_svc_valid = 1'b0;
-  assign maint_svc_op    = '0;
-
-  // SERVICE OPS
-  // The walker and maintenance share the reserved slots in turn.
   localparam int unsigned SvcRekey = 0;
   localparam int unsigned SvcMaint = 1;
 
   logic [1:0] svc_req;
   logic [1:0] svc_gnt;
-  // verilator lint_off UNUSEDSIGNAL
-  // The maintenance take has no engine yet.
-  logic [1:0] svc_take;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [1:0] svc_take;  // an engine's grant while the crossbar takes the op
   logic       svc_idx;
 
   assign svc_req[SvcRekey] = rekey_svc_valid;
@@ -162,6 +148,38 @@ module cb_slice
       .ctl_o        (rekey_ctl),
       .busy_o       (rekey_busy),
       .done_o       (rekey_done)
+  // MAINTENANCE
+  logic                  wb_free_any;
+  wb_id_t                wb_free_id;
+  logic                  maint_wb_take;
+  logic                  maint_wb_idle;
+  logic   [ MaxMshr-1:0] mshr_valid;
+  logic   [ClusterW-1:0] walk_cluster;
+  logic   [         4:0] walk_word;
+  logic   [        31:0] walk_free;
+  logic                  maint_busy;
+
+  cb_maint #(
+      .Cfg    (Cfg),
+      .SliceId(SliceId)
+  ) u_maint (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cmd_i         (maint_i),
+      .part_cfg_i    (cfg_i.part),
+      .svc_valid_o   (maint_svc_valid),
+      .svc_op_o      (maint_svc_op),
+      .svc_take_i    (svc_take[SvcMaint]),
+      .wb_free_any_i (wb_free_any),
+      .wb_free_id_i  (wb_free_id),
+      .wb_take_o     (maint_wb_take),
+      .walk_cluster_o(walk_cluster),
+      .walk_word_o   (walk_word),
+      .walk_free_i   (walk_free),
+      .d3_i          (d3),
+      .d3_advance_i  (!hold_back),
+      .mshr_valid_i  (mshr_valid),
+      .busy_o        (maint_busy)
   );
 
   // CIPHER
@@ -321,7 +339,12 @@ module cb_slice
       .stall_hazard_o  (stall_hazard),
       .stall_rand_o    (stall_rand),
       .mem_err_o       (mem_err),
-      .err_o           (mshr_err)
+      .err_o           (mshr_err),
+      .wb_free_any_o  (wb_free_any),
+      .wb_free_id_o   (wb_free_id),
+      .maint_wb_take_i(maint_wb_take),
+      .maint_wb_idle_o(maint_wb_idle),
+      .mshr_valid_o   (mshr_valid)
   );
 
   // DATA
@@ -374,7 +397,10 @@ module cb_slice
       .init_done_o     (data_init_done),
       .ecc_corr_o      (data_ecc_corr),
       .ecc_uncorr_o    (data_ecc_uncorr),
-      .err_o           (data_err)
+      .err_o           (data_err),
+      .walk_cluster_i(walk_cluster),
+      .walk_word_i   (walk_word),
+      .walk_free_o   (walk_free)
   );
 
   // EVICTION
@@ -443,18 +469,17 @@ module cb_slice
   end
 
   always_comb begin
-    status_o           = '0;
-    status_o.init_done = tag_init_done && data_init_done;
-    status_o.rekey_busy = rekey_busy;
-    status_o.occ       = occupancy;
+    status_o               = '0;
+    status_o.init_done     = tag_init_done && data_init_done;
+    status_o.rekey_busy    = rekey_busy;
+    status_o.maint.busy    = maint_busy;
+    status_o.maint.wb_idle = maint_wb_idle;
+    status_o.occ           = occupancy;
   end
 
   // ASSERTIONS
   claim_is_free_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> !alloc_rsp.no_cluster);
-
-  no_maintenance_ops_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !svc_take[SvcMaint]);
 
   if (SliceId >= NumSlices) begin : g_slice_check
     $error("cb_slice: SliceId out of range");

@@ -48,6 +48,7 @@ module cb_top
   cb_regs #(
       .Cfg        (Cfg),
       .RekeyEngine(1'b1),
+      .MaintEngine(1'b1),
       .apb_req_t  (apb_req_t),
       .apb_rsp_t  (apb_rsp_t)
   ) u_regs (

@@ -137,7 +137,12 @@ module tb_cb_mshr;
       .stall_hazard_o  (stall_hazard),
       .stall_rand_o    (stall_rand),
       .mem_err_o       (mem_err),
-      .err_o           (err)
+      .err_o           (err),
+      .wb_free_any_o (),
+      .wb_free_id_o  (),
+      .maint_wb_take_i(1'b0),
+      .maint_wb_idle_o(),
+      .mshr_valid_o  ()
   );
 
   initial clk = 1'b0;
