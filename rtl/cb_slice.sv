@@ -148,6 +148,8 @@ module cb_slice
       .ctl_o        (rekey_ctl),
       .busy_o       (rekey_busy),
       .done_o       (rekey_done)
+  );
+
   // MAINTENANCE
   logic                  wb_free_any;
   wb_id_t                wb_free_id;
