@@ -3,8 +3,7 @@ module slice_grant_check
   import cb_pkg::*;
 #(
     parameter int unsigned SumW = 13,  // holds S for any weights
-    parameter bit CheckPersist = 1'b1,
-    parameter bit CheckBound = 1'b1  // with CheckPersist clear, persistence is assumed
+    parameter bit CheckBound = 1'b1
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -59,18 +58,12 @@ module slice_grant_check
   end
 
   // PROPERTIES
-  if (CheckPersist) begin : g_persist
-    stays_eligible_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !kept_q || eligible);
+  stays_eligible_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !kept_q || eligible);
 
-    grant_takes_work_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !granted || inst_take_i[part_i] || queue_issue_i[part_i]);
-  end else begin : g_persist_given
-    always_comb begin
-      if (rst_ni) assume (!kept_q || eligible);
-    end
-  end
+  grant_takes_work_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !granted || inst_take_i[part_i] || queue_issue_i[part_i]);
 
   if (CheckBound) begin : g_bound
     grant_bound_a :

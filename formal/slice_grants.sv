@@ -122,8 +122,7 @@ module slice_grants
   // The bound on grants to others follows from the arbiter proof, so only the
   // eligibility and grant properties are checked here.
   slice_grant_check #(
-      .CheckPersist(1'b1),
-      .CheckBound  (1'b0)
+      .CheckBound(1'b0)
   ) u_check (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
