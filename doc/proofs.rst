@@ -28,7 +28,7 @@ Results
 
 Run times are wall times of one proof under ``make formal`` on the shared
 development machine, which other jobs kept loaded, and include reading the
-RTL.
+RTL. The whole target took 9 minutes in its last run.
 
 .. list-table::
    :header-rows: 1
@@ -63,7 +63,7 @@ RTL.
      - The grant count of ``issue_arb_grants`` for a partition that the
        solver picks, with the rotation lemmas below.
      - smtbmc with bitwuzla, k-induction of length 1
-     - 38 s
+     - 23 to 38 s
      - not run
    * - ``queue_pointers``
      - cb_fifo and cb_part_queue, depth 3
@@ -82,7 +82,7 @@ RTL.
        slot that holds a request and has not been answered, and an MSHR
        retires only after each of its targets was due and answered.
      - abc bmc3, bounded, depth 20 from reset
-     - 500 s
+     - 264 to 500 s
      - ``cb_mshr.lines.alt``
    * - ``port_order``
      - cb_port and cb_xbar_ret, 4 reorder-buffer and write-tracker entries,
@@ -93,7 +93,7 @@ RTL.
        order with RLAST on beat LEN, and its B carries the response of its own
        line.
      - abc bmc3, bounded, depth 12 from reset
-     - 219 s
+     - 134 to 219 s
      - ``cb_port.order.alt``
    * - ``slice_persist``
      - cb_xbar_slice, 16 partitions, queues of depth 2, 2 ingress entries and
@@ -103,7 +103,7 @@ RTL.
        its own request is retried, and its grant always takes its install or
        its oldest unissued request.
      - abc pdr, unbounded
-     - 266 s
+     - 92 to 266 s
      - ``cb_xbar.grants.alt``
 
 Contracts and limits
