@@ -105,6 +105,13 @@ Targets not measured or not met
          counts ``used_q`` of ``cb_mshr_part``. A miss this large makes the
          synthesis tool relax the whole clock, so the unit's other paths are
          not judged.
+     * - ``cb_data``
+       - -1,936 ps
+       - +17 ps
+       - From the D1 register ``d1_q`` through the bank's address select onto
+         the address pins of the 36 macro tiles of one data bank. Most of the
+         delay is the unbuffered fan-out of that net (38 and 36 loads), which
+         the estimate buffers.
      * - ``cb_mem``
        - +186 ps
        - +356 ps
