@@ -163,8 +163,8 @@ output register thus takes the place of the issue register for those fields,
 and the pid, generation and op source are registered beside it. The issue
 stage keeps its single cycle, and the hit latency does not change. The op's
 byte mask is read from the write slot after the RAM and the decoder, on a path
-that ends at the first cipher register. While the slice holds the issue op, no read is started
-and the RAM output stays as it is.
+that ends at the first cipher register. While the slice holds the issue op, no
+read is started and the RAM output stays as it is.
 
 A retry rewinds the partition's issue pointer to its commit row. The entries
 between commit and write pointers are still in the RAM, so the next grant
