@@ -26,8 +26,9 @@ Not built
   duplicated, same-ID order, bounded grant, noninterference) are not written.
 - ``make pnr`` has no target yet, so no layout figure is claimed. ``make
   synth`` of the whole block did not finish here: the run was stopped in
-  mapping after 52 minutes at 6.4 GB on the shared machine, so the units ran
-  one at a time (see below). ``make coverage`` and ``make formal`` exist but are not
+  mapping after 52 minutes at 6.4 GB on the shared machine, and a run of one
+  ``cb_slice`` was stopped the same way, so the units ran one at a time (see
+  below). ``make coverage`` and ``make formal`` exist but are not
   in CI, and no coverage figure is claimed (see *Cutbank-SLC proofs* for
   what the proofs cover).
 - The top-level tests run in CI in the second simulator only. A Verilator
