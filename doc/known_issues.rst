@@ -22,8 +22,9 @@ Not built
   and its induction at the slice's 16 timed out. See *Cutbank-SLC proofs*.
 - ``make pnr`` has no target yet, so no layout figure is claimed. ``make
   synth`` of the whole block did not finish here: the run was stopped in
-  mapping after 52 minutes at 6.4 GB on the shared machine, so the units ran
-  one at a time (see below). ``make coverage`` and ``make formal`` exist but are not
+  mapping after 52 minutes at 6.4 GB on the shared machine, and a run of one
+  ``cb_slice`` was stopped the same way, so the units ran one at a time (see
+  below). ``make coverage`` and ``make formal`` exist but are not
   in CI, and no coverage figure is claimed (see *Cutbank-SLC proofs* for
   what the proofs cover).
 - The full-size top-level tests run in CI in the second simulator only. The
@@ -97,6 +98,13 @@ Targets not measured or not met
          counts ``used_q`` of ``cb_mshr_part``. A miss this large makes the
          synthesis tool relax the whole clock, so the unit's other paths are
          not judged.
+     * - ``cb_data``
+       - -1,936 ps
+       - +17 ps
+       - From the D1 register ``d1_q`` through the bank's address select onto
+         the address pins of the 36 macro tiles of one data bank. Most of the
+         delay is the unbuffered fan-out of that net (38 and 36 loads), which
+         the estimate buffers.
      * - ``cb_mem``
        - +186 ps
        - +356 ps
