@@ -41,43 +41,84 @@ module cb_mshr_part
   // QUOTA
   // Below MSHR_MAX, and below MSHR_MIN or leaving every other partition's
   // unused minimum free.
-  logic [CountW-1:0] used_total;
-  logic [CountW-1:0] reserved_total;
-  logic [NumParts-1:0][CountW-1:0] reserved_part;
+  function automatic logic [NumParts-1:0] quota(logic [NumParts-1:0][CountW-1:0] used,
+                                                cb_part_cfg_t [NumParts-1:0] cfg);
+    logic [CountW-1:0] used_total;
+    logic [CountW-1:0] reserved_total;
+    logic [NumParts-1:0][CountW-1:0] reserved_part;
+    logic [NumParts-1:0] ok;
 
-  always_comb begin
     used_total = '0;
     reserved_total = '0;
     for (int p = 0; p < NumParts; p++) begin
       logic [CountW-1:0] min_count;
-      min_count = CountW'(part_cfg_i[p].mshr_min);
-      reserved_part[p] = (used_q[p] < min_count) ? min_count - used_q[p] : '0;
-      used_total = used_total + used_q[p];
+      min_count = CountW'(cfg[p].mshr_min);
+      reserved_part[p] = (used[p] < min_count) ? min_count - used[p] : '0;
+      used_total = used_total + used[p];
       reserved_total = reserved_total + reserved_part[p];
     end
+
     for (int p = 0; p < NumParts; p++) begin
       logic [CountW-1:0] max_count;
       logic [  CountW:0] free_count;
       logic [  CountW:0] others;
-      max_count = (part_cfg_i[p].mshr_max == '0) ? CountW'(Entries) :
-          CountW'(part_cfg_i[p].mshr_max);
+      max_count = (cfg[p].mshr_max == '0) ? CountW'(Entries) : CountW'(cfg[p].mshr_max);
       free_count = (CountW + 1)'(Entries) - (CountW + 1)'(used_total);
       others = (CountW + 1)'(reserved_total) - (CountW + 1)'(reserved_part[p]);
-      quota_ok_o[p] = (used_q[p] < max_count) && (free_count != '0) &&
-          ((used_q[p] < CountW'(part_cfg_i[p].mshr_min)) || (free_count > others));
+      ok[p] = (used[p] < max_count) && (free_count != '0) &&
+          ((used[p] < CountW'(cfg[p].mshr_min)) || (free_count > others));
     end
-  end
+    return ok;
+  endfunction
 
-  // WAKE-UP
-  logic [NumParts-1:0] wait_over;
+  // Retirements per partition
   logic [NumParts-1:0][CountW-1:0] retire_count;
 
   always_comb begin
-    retire_count = '0;
-    for (int i = 0; i < Entries; i++) begin
-      if (retire_i[i]) retire_count[entry_pid_i[i]] = retire_count[entry_pid_i[i]] + 1'b1;
+    for (int p = 0; p < NumParts; p++) begin
+      logic [Entries-1:0] retire_part;
+      for (int i = 0; i < Entries; i++) begin
+        retire_part[i] = retire_i[i] && entry_pid_i[i] == pid_t'(p);
+      end
+      retire_count[p] = CountW'($countones(retire_part));
     end
   end
+
+  // Counts after this cycle, without and with its allocation
+  logic [NumParts-1:0][CountW-1:0] used_kept;
+  logic [NumParts-1:0][CountW-1:0] used_grown;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      used_kept[p]  = used_q[p] - retire_count[p];
+      used_grown[p] = used_kept[p] + CountW'(alloc_pid_i == pid_t'(p));
+    end
+  end
+
+  // The quota of the next cycle is computed here for both outcomes of the op at
+  // K1, whose partition is known early, and picked by whether it allocated. The
+  // K1 decision then reads one flop instead of the sums over all partitions. A
+  // new MSHR_MIN or MSHR_MAX is therefore seen one cycle after it arrives.
+  logic [NumParts-1:0] quota_kept_q;
+  logic [NumParts-1:0] quota_grown_q;
+  logic grown_q;  // the op ahead allocated
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quota_kept_q <= '0;
+      quota_grown_q <= '0;
+      grown_q <= 1'b0;
+    end else begin
+      quota_kept_q <= quota(used_kept, part_cfg_i);
+      quota_grown_q <= quota(used_grown, part_cfg_i);
+      grown_q <= alloc_i;
+    end
+  end
+
+  assign quota_ok_o = grown_q ? quota_grown_q : quota_kept_q;
+
+  // WAKE-UP
+  logic [NumParts-1:0] wait_over;
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
@@ -103,7 +144,7 @@ module cb_mshr_part
       wait_idx_q <= '0;
     end else begin
       for (int p = 0; p < NumParts; p++) begin
-        used_q[p] <= used_q[p] + CountW'(alloc_i && alloc_pid_i == pid_t'(p)) - retire_count[p];
+        used_q[p] <= alloc_i ? used_grown[p] : used_kept[p];
       end
       blocked_q <= blocked_q & ~wake_o;
       if (retry_i) begin
@@ -134,6 +175,14 @@ module cb_mshr_part
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         alloc_i && alloc_pid_i == pid_t'(p) |-> quota_ok_o[p]);
   end
+
+  logic [NumParts-1:0] quota_now;
+
+  assign quota_now = quota(used_q, part_cfg_i);
+
+  quota_exact_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $past(rst_ni) && $stable(part_cfg_i) |-> quota_ok_o == quota_now);
 
   one_partition_blocked_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
