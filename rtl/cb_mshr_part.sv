@@ -40,33 +40,31 @@ module cb_mshr_part
 
   // QUOTA
   // Below MSHR_MAX, and below MSHR_MIN or leaving every other partition's
-  // unused minimum free.
+  // unused minimum free. A partition at or above its minimum has none unused,
+  // so the second test is that the claims max(used, MSHR_MIN) of all
+  // partitions stay under the pool. This needs one sum for all partitions.
+  localparam int unsigned ClaimW = CountW + $clog2(NumParts);
+
   function automatic logic [NumParts-1:0] quota(logic [NumParts-1:0][CountW-1:0] used,
                                                 cb_part_cfg_t [NumParts-1:0] cfg);
-    logic [CountW-1:0] used_total;
-    logic [CountW-1:0] reserved_total;
-    logic [NumParts-1:0][CountW-1:0] reserved_part;
+    logic [ClaimW-1:0] used_total;
+    logic [ClaimW-1:0] claim_total;
     logic [NumParts-1:0] ok;
 
-    used_total = '0;
-    reserved_total = '0;
+    used_total  = '0;
+    claim_total = '0;
     for (int p = 0; p < NumParts; p++) begin
       logic [CountW-1:0] min_count;
       min_count = CountW'(cfg[p].mshr_min);
-      reserved_part[p] = (used[p] < min_count) ? min_count - used[p] : '0;
-      used_total = used_total + used[p];
-      reserved_total = reserved_total + reserved_part[p];
+      used_total = used_total + ClaimW'(used[p]);
+      claim_total = claim_total + ClaimW'((used[p] < min_count) ? min_count : used[p]);
     end
 
     for (int p = 0; p < NumParts; p++) begin
       logic [CountW-1:0] max_count;
-      logic [  CountW:0] free_count;
-      logic [  CountW:0] others;
       max_count = (cfg[p].mshr_max == '0) ? CountW'(Entries) : CountW'(cfg[p].mshr_max);
-      free_count = (CountW + 1)'(Entries) - (CountW + 1)'(used_total);
-      others = (CountW + 1)'(reserved_total) - (CountW + 1)'(reserved_part[p]);
-      ok[p] = (used[p] < max_count) && (free_count != '0) &&
-          ((used[p] < CountW'(cfg[p].mshr_min)) || (free_count > others));
+      ok[p] = (used[p] < max_count) && (used_total < ClaimW'(Entries)) &&
+          ((used[p] < CountW'(cfg[p].mshr_min)) || (claim_total < ClaimW'(Entries)));
     end
     return ok;
   endfunction
@@ -176,9 +174,27 @@ module cb_mshr_part
         alloc_i && alloc_pid_i == pid_t'(p) |-> quota_ok_o[p]);
   end
 
+  // The rule as the specification states it, summed over the other partitions
   logic [NumParts-1:0] quota_now;
 
-  assign quota_now = quota(used_q, part_cfg_i);
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      int max_count;
+      int free_count;
+      int others;
+      max_count = (part_cfg_i[p].mshr_max == '0) ? Entries : int'(part_cfg_i[p].mshr_max);
+      free_count = Entries;
+      others = 0;
+      for (int q = 0; q < NumParts; q++) begin
+        free_count -= int'(used_q[q]);
+        if (q != p && used_q[q] < CountW'(part_cfg_i[q].mshr_min)) begin
+          others += int'(part_cfg_i[q].mshr_min) - int'(used_q[q]);
+        end
+      end
+      quota_now[p] = int'(used_q[p]) < max_count && free_count > 0 &&
+          (used_q[p] < CountW'(part_cfg_i[p].mshr_min) || free_count > others);
+    end
+  end
 
   quota_exact_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
