@@ -429,6 +429,13 @@ K:
   interface specification (MSHRs and merges), which keeps every partition's
   unused minimum free for it.
 
+The quota is not summed at K1. Each cycle ``cb_mshr_part`` computes the next
+cycle's quota bits twice, once as if the op now at K1 allocates and once as if
+it does not, from the counts less this cycle's retirements. The next K1 picks
+one set by whether that op allocated, so its decision is exact and reads one
+flop. A new ``MSHR_MIN`` or ``MSHR_MAX`` reaches the quota one cycle after it
+arrives at the slice.
+
 An install reads its MSHR's line buffer at K1 rather than at issue, because a
 write from an older lookup can still merge into the filled MSHR after the
 install has issued. An MSHR has one memory write in flight at a time on its

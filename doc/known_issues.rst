@@ -91,13 +91,15 @@ Targets not measured or not met
        - ``tinv_req_i`` through the bank and way select of a tag-invalidation
          read into the read-row register of the way RAMs.
      * - ``cb_mshr``
-       - -15,030 ps
-       - -13,459 ps
-       - From the K-stage ``pid_q`` through the allocation decision (about 400
-         two- and three-input gates in series) into the per-partition MSHR
-         counts ``used_q`` of ``cb_mshr_part``. A miss this large makes the
-         synthesis tool relax the whole clock, so the unit's other paths are
-         not judged.
+       - -684 ps
+       - -30 ps
+       - ``wr_token_ok_i`` through the memory write arbiter into the victim
+         flag ``mw_victim_q`` of ``cb_mshr_buf``, a path from a port. The
+         quota path, from the entry state through the per-partition
+         retirement counts and the pool sum into the quota flops of
+         ``cb_mshr_part``, is at -63 ps. It was at -15,836 ps when the
+         retirements were counted by a chain over all 64 entries into
+         ``used_q``.
      * - ``cb_data``
        - -1,936 ps
        - +17 ps
