@@ -47,16 +47,16 @@ module cb_mshr_part
 
   function automatic logic [NumParts-1:0] quota(logic [NumParts-1:0][CountW-1:0] used,
                                                 cb_part_cfg_t [NumParts-1:0] cfg);
-    logic [ClaimW-1:0] used_total;
-    logic [ClaimW-1:0] claim_total;
+    logic [  ClaimW-1:0] used_total;
+    logic [  ClaimW-1:0] claim_total;
     logic [NumParts-1:0] ok;
 
     used_total  = '0;
     claim_total = '0;
     for (int p = 0; p < NumParts; p++) begin
       logic [CountW-1:0] min_count;
-      min_count = CountW'(cfg[p].mshr_min);
-      used_total = used_total + ClaimW'(used[p]);
+      min_count   = CountW'(cfg[p].mshr_min);
+      used_total  = used_total + ClaimW'(used[p]);
       claim_total = claim_total + ClaimW'((used[p] < min_count) ? min_count : used[p]);
     end
 
@@ -197,8 +197,11 @@ module cb_mshr_part
   end
 
   quota_exact_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $past(rst_ni) && $stable(part_cfg_i) |-> quota_ok_o == quota_now);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && $stable(
+      part_cfg_i
+  ) |-> quota_ok_o == quota_now);
 
   one_partition_blocked_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
