@@ -42,7 +42,9 @@ module mshr_lines_check
   logic                            missed;
 
   assign merged = commit_k1 && (act == ActMerge) && !alloc_new;
-  assign missed = commit_k1 && is_request && !stale && !hit && (act != ActRetry);
+  // A miss beside an uncorrectable tag is refused at K and takes no MSHR
+  assign missed = commit_k1 && is_request && !stale && !hit && (act != ActRetry) &&
+                  (act != ActTagErr);
 
   always_comb begin
     filled_now = '0;
