@@ -155,11 +155,17 @@ Expected to fail
      - Reason
    * - ``s2_reassign_under_traffic``
      - Needs the maintenance engine, which is not built.
-   * - ``c_rekey_miss``, ``c_rekey_writeback``, ``c_rekey_write_around``,
-       ``c_sae_rekey``, ``c_rekey_reset``,
-       ``r4_rekey_probe``, ``r6_rekey_random``, ``r7_rekey_crowding``,
-       ``r8_rekey_throughput``
-     - Need the rekey engine, which is not merged.
+   * - ``r7_rekey_crowding``
+     - Not yet run against the rekey engine. It fills a full-size slice and
+       takes longer than the runs made so far allowed.
+   * - ``r8_rekey_throughput``
+     - Measures 0.399 lookups per cycle per slice. Its reads are single
+       lines with at most 12 outstanding per port, which holds the stream
+       near 0.4 per slice with or without a rekey. The four-port stream of
+       ``m_rekey_lookups`` gives 0.773 during a rekey.
+   * - ``rnd_stress_sae_s24``
+     - Every SAE now starts a rekey, and the writeback buffer of some slices
+       peaks at one or two entries of four (see Known weaknesses).
    * - ``r3_maint_stale_tag``, ``s1_inval_reclaim``, ``m_ops``,
        ``m_traffic``, ``m_reset_mid``
      - Need the maintenance engine, which is not merged.
