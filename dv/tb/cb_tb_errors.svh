@@ -69,7 +69,7 @@ class cb_error_tests extends cb_tests;
     bit [127:0] cipher;
     bit [127:0] block;
     cbm_aes128('0, {86'd0, line}, cipher);
-    cbm_aes128(rand_key, {8'(pid), 120'd0}, block);
+    cbm_aes128(rand_key, {8'(pid), 8'(slice_of_line(line)), 112'd0}, block);
     skew = int'(block[DrawTieBit]);
     set = int'((skew ? cipher[23:12] : cipher[11:0]) & 12'(env.cfg.TagSets - 1));
   endfunction
