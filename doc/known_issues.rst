@@ -26,8 +26,13 @@ Not built
   duplicated, same-ID order, bounded grant, noninterference) are not written.
 - ``make synth`` and ``make pnr`` have no target yet, so no timing or layout
   figure is claimed. ``make coverage`` and ``make formal`` exist but are not
-  in CI, and no coverage figure is claimed (see *Cutbank-SLC proofs* for
-  what the proofs cover).
+  in CI (see *Cutbank-SLC proofs* for what the proofs cover).
+- ``make coverage`` has not been run to its end, so the unit runs have no
+  coverage figure. Its top-level part alone (the coverage model and the
+  Verilator runs of ``dv/tests/top.list``, summed by ``make coverage-report``
+  with ``OUT=build/coverage``) gave 95.9% of lines and 97.1% of branches of
+  ``rtl/`` (39 files). The testbench's cover points are written to the same
+  databases but are not yet reported or checked.
 - The full-size top-level tests run in CI in the second simulator only. The
   measurement tests (``m_hit_latency``, ``m_all_hit``, ``m_drr_weights``,
   ``r9_port_bandwidth``, ``r12_write_hit_throughput``, ``s5_enqueue_fair``)
