@@ -27,6 +27,28 @@ Not built
   below). ``make coverage`` and ``make formal`` exist but are not
   in CI, and no coverage figure is claimed (see *Cutbank-SLC proofs* for
   what the proofs cover).
+- The rekey walker (``cb_rekey``). There is no relocation, no dual-epoch
+  probe and no epoch flip, and an SAE is counted and interrupts but starts no
+  rekey. A CTRL write that sets REKEY is refused with PSLVERR, and
+  ``HW_FEATURES`` says that the engine is absent. The current key stays at its
+  reset value of zero.
+- The maintenance engine (``cb_maint``). A MAINT_CMD write that starts an
+  operation, REASSIGN included, is refused with PSLVERR, because an accepted
+  command that did nothing, or a REASSIGN that moved a cluster without
+  cleaning it, would be wrong or would leak a tenant's lines.
+- Randomness in the walker's slots during a rekey follows from the walker and
+  is not built either.
+- The formal proofs (pointer bijection, no line resident twice, no MSHR
+  duplicated, same-ID order, bounded grant, noninterference) are not written.
+- ``make synth`` and ``make pnr`` have no target yet, so no timing or layout
+  figure is claimed. ``make coverage`` and ``make formal`` exist but are not
+  in CI (see *Cutbank-SLC proofs* for what the proofs cover).
+- ``make coverage`` has not been run to its end, so the unit runs have no
+  coverage figure. Its top-level part alone (the coverage model and the
+  Verilator runs of ``dv/tests/top.list``, summed by ``make coverage-report``
+  with ``OUT=build/coverage``) gave 95.9% of lines and 97.1% of branches of
+  ``rtl/`` (39 files). The testbench's cover points are written to the same
+  databases but are not yet reported or checked.
 - The full-size top-level tests run in CI in the second simulator only. The
   measurement tests (``m_hit_latency``, ``m_all_hit``, ``m_drr_weights``,
   ``r9_port_bandwidth``, ``r12_write_hit_throughput``, ``s5_enqueue_fair``)
