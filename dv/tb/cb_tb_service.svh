@@ -357,56 +357,77 @@ class cb_service_tests extends cb_random_tests;
     if (saes != 0) fail($sformatf("%0d SAEs during the rekey of a full slice", saes));
   endtask
 
-  // Review finding 8: lookups per cycle per slice while a rekey runs
+  // Review finding 8: lookups per cycle per slice while a rekey runs. Reads
+  // of four resident lines each keep every port busy, so the rate before the
+  // rekey shows what the stream can reach.
+  function void slice_beats(ref longint beats[NumSlices]);
+    foreach (beats[s]) begin
+      beats[s] = 0;
+      foreach (env.up[p]) beats[s] += env.up[p].slice_beats[s];
+    end
+  endfunction
+
+  function real slowest_rate(longint baseline[NumSlices], longint cycles, ref string text);
+    longint after[NumSlices];
+    real    worst = 1.0;
+    slice_beats(after);
+    foreach (after[s]) begin
+      real rate = real'(after[s] - baseline[s]) / real'(cycles);
+      text = {text, $sformatf(" %.3f", rate)};
+      if (rate < worst) worst = rate;
+    end
+    return worst;
+  endfunction
+
   task r8_rekey_throughput();
     bit [41:0] cursor = 42'h4800_0000;
+    bit [41:0] groups[$];
     bit [41:0] resident[$];
-    longint    beats_before[NumSlices];
+    longint    beats[NumSlices];
     longint    start;
-    real       worst = 1.0;
+    real       before_rekey, during_rekey;
+    string     text_before = "", text_during = "";
     bit        ok;
     env.watchdog = 20_000_000;
     env.bring_up();
     env.program_part(0, clusters(0, 16));
-    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, 256, cursor, resident);
+    for (int g = 0; g < 256; g++) begin
+      groups.push_back(cursor);
+      for (int l = 0; l < 4; l++) resident.push_back(cursor + 42'(l));
+      cursor += 42'd4;
+    end
     fill(resident, 0, 16);
     background = 1;
     fork
       while (background) begin
         for (int port = 0; port < NumPorts; port++) begin
           if (env.up[port].outstanding < 12) begin
-            env.send(env.new_read(port, {resident[$urandom_range(resident.size() - 1)], 6'd0}, 0, 0,
-                                  6, BurstIncr, port));
+            env.send(env.new_read(port, {groups[$urandom_range(groups.size() - 1)], 6'd0}, 0, 3, 6,
+                                  BurstIncr, port));
           end
         end
         env.tick();
       end
     join_none
     env.tick(1000);
+    slice_beats(beats);
+    start = env.now;
+    env.tick(3000);
+    before_rekey = slowest_rate(beats, env.now - start, text_before);
     start_rekey(128'h3243f6a8885a308d313198a2e0370734, env.cfg.ReserveWays, ok);
     if (!ok) begin
       background = 0;
       return;
     end
+    slice_beats(beats);
     start = env.now;
-    foreach (beats_before[s]) begin
-      beats_before[s] = 0;
-      foreach (env.up[p]) beats_before[s] += env.up[p].slice_beats[s];
-    end
     wait_rekey(20_000_000);
-    figure = "lookups per cycle per slice during a rekey:";
-    foreach (beats_before[s]) begin
-      longint beats = 0;
-      real    rate;
-      foreach (env.up[p]) beats += env.up[p].slice_beats[s];
-      rate = real'(beats - beats_before[s]) / real'(env.now - start);
-      figure = {figure, $sformatf(" %.3f", rate)};
-      if (rate < worst) worst = rate;
-    end
-    figure = {figure, " (target 0.75)"};
+    during_rekey = slowest_rate(beats, env.now - start, text_during);
     background = 0;
     env.wait_idle();
-    if (worst < 0.75) fail($sformatf("%.3f lookups per cycle during a rekey, target 0.75", worst));
+    figure = $sformatf("lookups per cycle per slice:%s before the rekey,%s during it (target 0.75)",
+                       text_before, text_during);
+    if (during_rekey < 0.75) fail($sformatf("%.3f lookups per cycle during a rekey, target 0.75", during_rekey));
   endtask
 
   // A reset in mid-rekey ends it, with an access waiting for the first cycle
