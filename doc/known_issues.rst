@@ -66,7 +66,7 @@ Mutants that survive
 --------------------
 
 One row of ``dv/mutants/mutants.tsv`` is still open: M003 of cb_tag, which is
-equivalent by inspection but whose eqy proof did not end in the time we had.
+equivalent by inspection but not yet proved by eqy.
 Of the other 29 rows, 26 are caught by a test, one is proved equivalent by a
 script in ``dv/mutants/equiv`` that ``make mutants`` runs on the faulty copy,
 and two are waived as equivalent by inspection. A proof that fails or does not
@@ -85,10 +85,11 @@ stand as follows.
    * - M003
      - cb_tag
      - Open. At a corrected-error total of eight both bounds leave seven
-       owed, so the fault is equivalent. ``M003.eqy`` proves it at the
-       reduced configuration with the tag RAMs and SECDED coders as empty
-       boxes, but it splits cb_tag into 5,766 partitions, and only 2,225 were
-       proved after 16 minutes on the loaded machine.
+       owed, so the fault is equivalent. ``M003.eqy`` runs at the reduced
+       configuration with the tag RAMs and SECDED coders as empty boxes. It
+       proved 5,765 of the 5,766 partitions of cb_tag in 40 minutes, and
+       ended with the ``corr_owed_q`` partition unknown under its one-step
+       strategy, so ``make mutants UNITS=cb_tag`` fails this row.
    * - M005
      - cb_data
      - Caught by ``cb_data.alt``, which reports responses missing when the
