@@ -86,10 +86,12 @@ stand as follows.
      - cb_tag
      - Open. At a corrected-error total of eight both bounds leave seven
        owed, so the fault is equivalent. ``M003.eqy`` runs at the reduced
-       configuration with the tag RAMs and SECDED coders as empty boxes. It
-       proved 5,765 of the 5,766 partitions of cb_tag in 40 minutes, and
-       ended with the ``corr_owed_q`` partition unknown under its one-step
-       strategy, so ``make mutants UNITS=cb_tag`` fails this row.
+       configuration with the tag RAMs and SECDED coders as empty boxes. Its
+       first form proved 5,765 of the 5,766 partitions of cb_tag in 40
+       minutes. The last, the owed count, was unknown because the partition
+       cut it off from the correction flag it depends on. The script now
+       keeps the two together, and that partition then proves on its own,
+       but no full run of the amended script has ended yet.
    * - M005
      - cb_data
      - Caught by ``cb_data.alt``, which reports responses missing when the
