@@ -65,15 +65,15 @@ Targets not measured or not met
 Mutants that survive
 --------------------
 
-One row of ``dv/mutants/mutants.tsv`` is still open: M003 of cb_tag, which is
-equivalent by inspection but not yet proved by eqy.
-Of the other 29 rows, 26 are caught by a test, one is proved equivalent by a
-script in ``dv/mutants/equiv`` that ``make mutants`` runs on the faulty copy,
-and two are waived as equivalent by inspection. A proof that fails or does not
-end within the proof time-out (2,400 s) counts as a survivor. The units with
-every row closed (cb_port, cb_mem, cb_data, cb_mshr, cb_regs) run their
-mutants in CI, and cb_tag does not. The ten rows that survived the first run
-stand as follows.
+No row of ``dv/mutants/mutants.tsv`` survives. Of the 30 rows, 26 are caught
+by a test, two are proved equivalent with eqy by scripts in
+``dv/mutants/equiv`` that ``make mutants`` runs on the faulty copy, and two are
+waived as equivalent by inspection. A proof that fails or does not end within
+the proof time-out (2,400 s) counts as a survivor. The units whose rows all
+close quickly (cb_port, cb_mem, cb_data, cb_mshr, cb_regs) run their mutants in
+CI. cb_tag does not, because its proof took 16 minutes with eqy running two
+jobs and about 40 with one. The ten rows that survived the first run were
+closed as follows.
 
 .. list-table::
    :header-rows: 1
@@ -84,14 +84,11 @@ stand as follows.
      - How it is closed
    * - M003
      - cb_tag
-     - Open. At a corrected-error total of eight both bounds leave seven
-       owed, so the fault is equivalent. ``M003.eqy`` runs at the reduced
-       configuration with the tag RAMs and SECDED coders as empty boxes. Its
-       first form proved 5,765 of the 5,766 partitions of cb_tag in 40
-       minutes. The last, the owed count, was unknown because the partition
-       cut it off from the correction flag it depends on. The script now
-       keeps the two together, and that partition then proves on its own,
-       but no full run of the amended script has ended yet.
+     - Proved equivalent (``M003.eqy``). At a corrected-error total of eight
+       both bounds leave seven owed. The proof runs at the reduced
+       configuration with the tag RAMs and SECDED coders as empty boxes, and
+       keeps the owed count in one partition with the correction flag that
+       it depends on.
    * - M005
      - cb_data
      - Caught by ``cb_data.alt``, which reports responses missing when the
