@@ -66,10 +66,15 @@ Targets not measured or not met
 Mutants that survive
 --------------------
 
-Of the 30 rows of ``dv/mutants/mutants.tsv``, 20 are caught by their unit's
-test and 10 survive (run with ``make mutants`` over every unit). Until each
-survivor has a test, or a proof that it is equivalent, only the units with no
-survivor (cb_port, cb_mem) run their mutants in CI.
+No row of ``dv/mutants/mutants.tsv`` survives. Of the 30 rows, 26 are caught
+by a test, two are proved equivalent with eqy by scripts in
+``dv/mutants/equiv`` that ``make mutants`` runs on the faulty copy, and two are
+waived as equivalent by inspection. A proof that fails or does not end within
+the proof time-out (2,400 s) counts as a survivor. The units whose rows all
+close quickly (cb_port, cb_mem, cb_data, cb_mshr, cb_regs) run their mutants in
+CI. cb_tag does not, because its proof took 16 minutes with eqy running two
+jobs and about 40 with one. The ten rows that survived the first run were
+closed as follows.
 
 .. list-table::
    :header-rows: 1
@@ -80,8 +85,11 @@ survivor (cb_port, cb_mem) run their mutants in CI.
      - Note
    * - M003
      - cb_tag
-     - Saturation bound of the corrected-error count; the test never owes more
-       than eight corrections at once.
+     - Proved equivalent (``M003.eqy``). At a corrected-error total of eight
+       both bounds leave seven owed. The proof runs at the reduced
+       configuration with the tag RAMs and SECDED coders as empty boxes, and
+       keeps the owed count in one partition with the correction flag that
+       it depends on.
    * - M005
      - cb_data
      - Init walk counting down; the unit tests start from cleared RAM models.
