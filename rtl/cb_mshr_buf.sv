@@ -158,6 +158,7 @@ module cb_mshr_buf
       .Width(DataW)
   ) u_fill_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (fill_we_i),
       .waddr_i(fill_idx_i),
       .wdata_i(fill_data_i),
@@ -171,6 +172,7 @@ module cb_mshr_buf
       .Width(DataW)
   ) u_wbuf_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (wbuf_we),
       .waddr_i(d1_idx_q),
       .wdata_i(wbuf_wdata),
@@ -184,6 +186,7 @@ module cb_mshr_buf
       .Width(DataW)
   ) u_victim_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (victim_we_i),
       .waddr_i(victim_idx_i),
       .wdata_i(victim_data_i),

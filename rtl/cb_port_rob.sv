@@ -103,6 +103,7 @@ module cb_port_rob #(
       .Width(DataW)
   ) u_data (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (rdrsp_valid_i),
       .waddr_i(rsp_idx),
       .wdata_i(rdrsp_i.data),

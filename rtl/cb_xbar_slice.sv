@@ -385,6 +385,7 @@ module cb_xbar_slice
         .Width(QueueCodeW)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .we_i   (enqueued[port]),
         .waddr_i(enqueue_row[port]),
         .wdata_i(queue_wcode[port]),

@@ -102,6 +102,7 @@ module cb_xbar_wbuf #(
       .Width(Width)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (alloc_i),
       .waddr_i(alloc_slot_o),
       .wdata_i(alloc_data_i),

@@ -4,6 +4,7 @@ module cb_ram_1r1w #(
     parameter int unsigned Width = 64
 ) (
     input  logic                     clk_i,
+    input  logic                     rst_ni,  // checks only
     input  logic                     we_i,
     input  logic [$clog2(Depth)-1:0] waddr_i,
     input  logic [        Width-1:0] wdata_i,
@@ -171,16 +172,18 @@ module cb_ram_1r1w #(
     $error("cb_ram_1r1w needs a depth of at least two");
   end
 
+  // The enables come from reset logic, which may hold any value at the first
+  // edge of a reset whose synchronizer started low, so the checks wait for it.
   write_in_range_a :
-  assert property (@(posedge clk_i) we_i |-> 32'(waddr_i) < Depth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) we_i |-> 32'(waddr_i) < Depth);
 
   read_in_range_a :
-  assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < Depth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> 32'(raddr_i) < Depth);
 
   known_write_a :
-  assert property (@(posedge clk_i) we_i |-> !$isunknown(waddr_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) we_i |-> !$isunknown(waddr_i));
 
   known_read_a :
-  assert property (@(posedge clk_i) re_i |-> !$isunknown(raddr_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> !$isunknown(raddr_i));
 
 endmodule

@@ -22,6 +22,7 @@ module ram_1r1w_check #(
       .Width(Width)
   ) u_dut (
       .clk_i  (clk_i),
+      .rst_ni (1'b1),
       .we_i   (we),
       .waddr_i(waddr),
       .wdata_i(wdata),
