@@ -48,9 +48,9 @@ Targets not measured or not met
   rekey walker.
 - Zero SAEs over 500,000 random-address installs into a full slice has no
   test yet. ``r7_rekey_crowding`` installs 32,768 lines into a full slice
-  during a rekey, but it has not given a result: its fill of a full-size
-  slice did not finish in 47 minutes in the second simulator, and a Verilator
-  run against the rekey engine's branch had not finished after 30 minutes.
+  during a rekey. Its fill of a full-size slice did not finish in 47 minutes
+  in the second simulator. In Verilator, against the rekey engine's branch
+  before its merge, it ran 801,840 cycles in about 30 minutes and saw no SAE.
 - The 400 MHz clock is not shown: no synthesis or layout target exists yet.
   Trial syntheses of single units at the slow ASAP7 corner met 2.5 ns by the
   synthesis tool's estimate with little margin (cb_data 5 ps, cb_port 7 ps,
