@@ -73,13 +73,14 @@ Targets not measured or not met
   minutes in the second simulator, and Verilator's lint of the whole block
   takes two to three minutes per view.
 - With the top-level tests added in Verilator, ``.ci/run`` on a clean clone
-  pinned to two cores (``taskset -c 0,1``, empty ``HOME``) had not finished
-  after 105 minutes, on a machine whose load average stood between 25 and 60
-  on eight cores. Lint took 20 minutes there, and both Verilator lint checks
-  failed on the 600 s limit that lint had then. The Verilator build of the
-  top level took 17 minutes (about 8 minutes of processor time), its 28
-  tests about 290 s of summed run time, and ``m_drr_weights.alt`` over 25
-  minutes. The time on an unloaded machine has not been measured.
+  pinned to two cores (``taskset -c 0,1``, empty ``HOME``) took 108 minutes,
+  on a machine whose load average stood between 25 and 60 on eight cores,
+  and ended with 99 passed and 2 failed. The two failures were the Verilator
+  lint checks, stopped by the 600 s limit that lint had then. The Verilator
+  build of the top level took 17 minutes (about 8 minutes of processor
+  time), its 28 tests about 290 s of summed run time, and
+  ``m_drr_weights.alt`` 30 minutes. The time on an unloaded machine has not
+  been measured.
 
 Mutants that survive
 --------------------
