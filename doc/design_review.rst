@@ -80,8 +80,8 @@ First review
        a later pass, with no deferral on the third pass.
      - ``r7_rekey_crowding``: a full-size slice filled by stashes and
        rekeyed under installs of half as many new lines, expecting zero
-       SAEs. A soak run of the full list, outside CI. Fails until the rekey
-       engine is merged.
+       SAEs. A soak run of the full list, outside CI, not yet run on the
+       final RTL. Against the rekey engine alone it saw no SAE in Verilator.
    * - 8
      - With 8 tag banks, dual-epoch probes and relocation writes cut lookups
        during a rekey to about 0.69 per cycle.
@@ -338,3 +338,55 @@ and a rewind reads rows again, and found no fault in them.
        uncorrectable word is counted and interrupts but still issues.
      - ``cb_xbar.arb`` phase ``queue_ecc`` (one bit flipped in every row).
        Killing an uncorrectable request at K is not built.
+
+Code review of the rekey, maintenance and commit timing
+-------------------------------------------------------
+
+These rows come from building and integrating the rekey walker, the
+maintenance engine and the commit-stage timing fix. No separate reviewer
+worked through them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A relocation posted its two tag writes at T3 and could still be
+       dropped at K when its data line was declared, with nothing to undo
+       the writes.
+     - High
+     - A relocation declares its old and new sets until it leaves K and
+       posts both writes only then.
+     - ``cb_tag`` unit test (drops relocations at K), ``d_rekey``,
+       ``c_rekey_miss``
+   * - R2
+     - The MSHR quota decision at K summed all 16 partitions' counts, and
+       retirements were counted by a chain over all 64 entries, a path of
+       -15.8 ns at 400 MHz.
+     - High
+     - Retirements are counted in parallel, and the quota bits for the next
+       cycle are flopped for both outcomes of the op at K1.
+     - ``quota_exact_a`` against the rule as specified, ``cb_mshr`` in both
+       simulators, ``r1_mshr_max``, ``make synth SYNTH_TOP=cb_mshr``
+   * - R3
+     - A free-line candidate or victim draw made one cycle before a DRAIN
+       was seen can still name the draining cluster.
+     - Medium
+     - The REASSIGN waits for every MSHR valid in its first eight cycles
+       before the map changes.
+     - ``cb_maint`` unit test. ``s2_reassign_under_traffic`` runs REASSIGN
+       under traffic but does not aim at this window.
+   * - R4
+     - From some random start states the range check of a partition-queue
+       RAM fired at the first clock edge, because a reset synchronizer that
+       starts low gives the logic behind it no reset edge.
+     - Low
+     - The checks of the two-port RAM wrapper take the reset of the logic
+       that drives them. The design itself was not at fault.
+     - ``d_no_clusters``, ``d_capacity`` and ``r4_fill_error_capacity`` in
+       Verilator with random start state

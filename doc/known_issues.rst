@@ -11,66 +11,143 @@ Expected to fail are also listed, with the same reason, in
 Not built
 ---------
 
-- The rekey walker (``cb_rekey``). There is no relocation, no dual-epoch
-  probe and no epoch flip, and an SAE is counted and interrupts but starts no
-  rekey. A CTRL write that sets REKEY is refused with PSLVERR, and
-  ``HW_FEATURES`` says that the engine is absent. The current key stays at its
-  reset value of zero.
-- The maintenance engine (``cb_maint``). A MAINT_CMD write that starts an
-  operation, REASSIGN included, is refused with PSLVERR, because an accepted
-  command that did nothing, or a REASSIGN that moved a cluster without
-  cleaning it, would be wrong or would leak a tenant's lines.
-- Randomness in the walker's slots during a rekey follows from the walker and
-  is not built either.
-- The formal proofs (pointer bijection, no line resident twice, no MSHR
-  duplicated, same-ID order, bounded grant, noninterference) are not written.
-- ``make synth`` and ``make pnr`` have no target yet, so no timing or layout
-  figure is claimed. ``make coverage`` and ``make formal`` exist but are not
-  in CI, and no coverage figure is claimed (see *Cutbank-SLC proofs* for
-  what the proofs cover).
-- The top-level tests run in CI in the second simulator only. A Verilator
-  build of the whole block with its testbench takes tens of minutes, so the
-  Verilator runs of the top level are in the coverage list; the complete
-  reduced list has not yet been run in Verilator on the final RTL.
+- The SAE of a relocation. On the last pass, a relocation whose two new
+  sets are both full stays in place when its old set is one of them, and
+  otherwise waits for the next pass, so a rekey whose new sets stay full does
+  not end. No test reaches this case.
+- The pointer-bijection and no-line-resident-twice proof, across a rekey and
+  across maintenance, and the bounded noninterference proof are not written.
+  Same-ID order (depth 12) and the MSHR properties (depth 20, tag misses
+  only) are proved to a bounded depth. The arbiter's grant bound is proved
+  at 4 and 8 partitions, and its induction at the slice's 16 timed out. See
+  *Cutbank-SLC proofs*.
+- ``make pnr`` has no target, so no layout figure is claimed.
+- ``make synth`` of the whole block did not finish: the run was stopped in
+  mapping after 52 minutes at 6.4 GB on a shared machine, and a run of one
+  ``cb_slice`` was stopped the same way. The units were synthesized one at a
+  time (see below).
+- ``make coverage`` and ``make formal`` exist but are not in CI. The last
+  ``make formal`` run (8 proofs, all passed, about 9 minutes) was made before
+  the MSHR buffers moved to RAM and the rekey and maintenance engines were
+  merged, and has not been repeated on the final RTL. The coverage model with
+  the Verilator runs of ``dv/tests/top.list`` gave 95.9% of lines and 97.1% of
+  branches of ``rtl/`` (39 files), also before those merges. The unit runs
+  have not been added to that figure, and the testbench's cover points are
+  collected but not reported.
 
-Tests not yet written
----------------------
+Tests not yet written or not run
+--------------------------------
 
-- The noninterference proof with several requests outstanding.
 - A reverse pointer that an injected error turns into another valid pointer
   (the mismatch case of the second review, case 4). Bit flips of the RAM
   model give correctable or uncorrectable words only.
+- A directed test of review finding P2 (a write right behind an install).
+- Maintenance during a rekey. Both engines share the service slots, and the
+  specification states the outcome, but no test starts one during the other.
+- The full-size top-level tests in Verilator (``dv/tests/top_full.list``)
+  have not been run on the final RTL. ``r7_rekey_crowding`` is among them.
+  Before the merge, against the rekey engine alone, it ran 801,840 cycles in
+  Verilator and saw no SAE. Its fill of a full-size slice did not finish in 47
+  minutes in the second simulator.
+- The six measurement tests (``m_hit_latency``, ``m_all_hit``,
+  ``m_drr_weights``, ``r9_port_bandwidth``, ``r12_write_hit_throughput``,
+  ``s5_enqueue_fair``) and ``m_rekey_lookups`` are written for the full size
+  and run in CI in the second simulator only. ``m_hit_latency`` and
+  ``m_all_hit`` refuse the reduced configuration (their cluster masks are
+  sized for the full one).
 
 Targets not measured or not met
 -------------------------------
 
-- Lookups during a rekey (0.75 per cycle) cannot be measured without the
-  rekey walker.
-- Zero SAEs over 500,000 random-address installs into a full slice has no
-  test yet. ``r7_rekey_crowding`` installs 32,768 lines into a full slice
-  during a rekey. Its fill of a full-size slice did not finish in 47 minutes
-  in the second simulator. In Verilator, against the rekey engine's branch
-  before its merge, it ran 801,840 cycles in about 30 minutes and saw no SAE.
-- The 400 MHz clock is not shown: no synthesis or layout target exists yet.
-  Trial syntheses of single units at the slow ASAP7 corner met 2.5 ns by the
-  synthesis tool's estimate with little margin (cb_data 5 ps, cb_port 7 ps,
-  cb_regs 14 ps), and cb_data's ``line_ok_o`` path missed by 244 ps in one
-  area-traded run. These were build-folder trials, not sign-off.
+- The 400 MHz clock is not met in every unit. ``make synth`` at full size,
+  one unit at a time, gives these worst slacks with ideal clocks and wires by
+  fan-out. The synthesis tool's own layout estimate, which buffers large nets,
+  is given beside each. A unit run applies the block's port delays (a fifth of
+  the period) to the unit's own ports, which overstates paths that start at a
+  neighbour's flop.
 
-- ``make ci`` took about 35 minutes on two cores of a loaded machine
-  (run of ``.ci/run`` on a clean clone), against an aim of ten. The
-  full-size 200,000-cycle share measurement alone takes ten to fifteen
-  minutes in the second simulator, and Verilator's lint of the whole block
-  takes two to three minutes per view.
-- With the top-level tests added in Verilator, ``.ci/run`` on a clean clone
-  pinned to two cores (``taskset -c 0,1``, empty ``HOME``) took 108 minutes,
+  .. list-table::
+     :header-rows: 1
+     :widths: 14 12 12 62
+
+     * - Unit
+       - Slack
+       - Estimate
+       - Worst path
+     * - ``cb_port``
+       - -222 ps
+       - +15 ps
+       - Reorder-buffer release: the 64-entry round-robin arbiter, the beat
+         count of the granted entry, then the successor's head bit through
+         ``next_q``. Two fixes moved the free-entry search off this path
+         (from -284 ps).
+     * - ``cb_regs``
+       - -66 ps
+       - +33 ps
+       - APB address decode into the read-time sum of the four slices'
+         occupancy (a ripple of full adders) into ``rdata_q``. A registered
+         per-partition sum would remove it.
+     * - ``cb_xbar``
+       - -0.3 ps
+       - +48 ps
+       - ``lreq_i`` through the slice hash and the cut-through enqueue into an
+         ingress FIFO. The port drives ``lreq_i`` from a flop.
+     * - ``cb_cipher``
+       - -202 ps
+       - +65 ps
+       - ``stream_en_i`` through the refill rotation's choice of stream into
+         the counter registers ``counter_q``.
+     * - ``cb_tag``
+       - -598 ps
+       - +26 ps
+       - ``tinv_req_i`` through the bank and way select of a tag-invalidation
+         read into the read-row register of the way RAMs.
+     * - ``cb_mshr``
+       - -684 ps
+       - -30 ps
+       - ``wr_token_ok_i`` through the memory write arbiter into the victim
+         flag ``mw_victim_q`` of ``cb_mshr_buf``, a path from a port. The
+         quota path, from the entry state through the per-partition
+         retirement counts and the pool sum into the quota flops of
+         ``cb_mshr_part``, is at -63 ps. It was at -15,836 ps when the
+         retirements were counted by a chain over all 64 entries into
+         ``used_q``.
+     * - ``cb_data``
+       - -1,936 ps
+       - +17 ps
+       - From the D1 register ``d1_q`` through the bank's address select onto
+         the address pins of the 36 macro tiles of one data bank. Most of the
+         delay is the unbuffered fan-out of that net (38 and 36 loads), which
+         the estimate buffers.
+     * - ``cb_mem``
+       - +186 ps
+       - +356 ps
+       - ``part_cfg_i`` into the write token accumulator.
+     * - ``cb_evict``
+       - +46 ps
+       - +14 ps
+       - An output port.
+
+- The crossbar at the reduced configuration synthesizes to 287,730 cells
+  (74,229 registers) against the 40,000-cell limit of ``make pnr``, although
+  its partition queues are in RAM. Its 512-bit paths dominate: the write-data
+  slots (4 per port and slice, below the RAM threshold), their read registers
+  and the return queues (``make synth SYNTH_TOP=cb_xbar
+  SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced``).
+- The timing of the rekey's four-set tag decode and two T3 selections, and of
+  the maintenance walk's free-bitmap word select (one of 2,048 words at full
+  size), has not been synthesized since those were built.
+- CI time. ``.ci/run`` on a clean clone pinned to two cores took 108 minutes
   on a machine whose load average stood between 25 and 60 on eight cores,
-  and ended with 99 passed and 2 failed. The two failures were the Verilator
-  lint checks, stopped by the 600 s limit that lint had then. The Verilator
-  build of the top level took 17 minutes (about 8 minutes of processor
-  time), its 28 tests about 290 s of summed run time, and
-  ``m_drr_weights.alt`` 30 minutes. The time on an unloaded machine has not
-  been measured.
+  before the last merges; the aim is ten minutes and the limit for this stage
+  thirty. The full-size measurements in the second simulator dominate
+  (``m_drr_weights.alt`` alone took 30 minutes there), with the Verilator
+  lint of the whole block (two views, 2 to 3 minutes each) and the build of
+  the top-level model. ``s3_noninterference.alt`` took 45 minutes in the
+  second simulator after the MSHR buffers moved to RAM (3.5 minutes before),
+  during which that simulator restarted twice with an internal fault, so it
+  runs from ``dv/tests/top_full.list`` outside CI. The same test runs in
+  Verilator in CI in about 20 s.
 
 Mutants that survive
 --------------------
@@ -91,7 +168,7 @@ closed as follows.
 
    * - Row
      - Unit
-     - Note
+     - How it is closed
    * - M003
      - cb_tag
      - Proved equivalent (``M003.eqy``). At a corrected-error total of eight
@@ -101,72 +178,101 @@ closed as follows.
        it depends on.
    * - M005
      - cb_data
-     - Init walk counting down; the unit tests start from cleared RAM models.
+     - Caught by ``cb_data.alt``, which reports responses missing when the
+       walk stops early.
    * - M014
      - cb_data
-     - Match of a tag-invalidation answer; no test sends an uncorrectable
-       answer with no match.
+     - Caught by ``cb_data.alt``, whose victim with a disagreeing tag must be
+       dropped.
    * - M016
      - cb_mshr
-     - Writeback-buffer index from a B; likely equivalent, because the base
-       is a multiple of the entry count, but not proved.
+     - Proved equivalent (``M016.eqy``) at the reduced configuration. The B
+       index keeps the low bits of the ID, and the base 64 is a multiple of
+       the entry count.
    * - M019
      - cb_data
-     - Response slot search of the invalidation queue; not reached by a test.
+     - Caught by ``cb_data.alt``: a late answer arrives while a victim that
+       sent no invalidation is at the head of the queue.
    * - M021
      - cb_data
-     - Clearing of a bank's pending write; the tests do not read the line
-       that the stale pending write would forward.
+     - Caught by ``cb_data.alt``: a bank whose pending write has retired must
+       not hold the slice.
    * - M024
      - cb_data
-     - Forced tag invalidation after a reverse-pointer mismatch; no unit test
-       makes the mismatch.
+     - Caught by ``cb_data.alt``, whose read through a stale tag expects a
+       forced invalidation.
    * - M025
      - cb_regs
-     - Default of the write-error flag; a write path the test does not use.
+     - Waived. Every branch of the write check assigns ``write_error``, so its
+       default is never read. A proof of cb_regs in the form of
+       ``M016.eqy`` was stopped after 25 minutes with 2,352 of its 4,138
+       partitions proved.
    * - M026
      - cb_mshr
-     - Default of the merge-write flag; the unit test does not check the
-       bytes a merged read leaves in the line buffer.
+     - Waived. ``merge_write`` is read only for a merge into an MSHR, and the
+       branch that decides that merge assigns it. No eqy run of cb_mshr,
+       which is larger than cb_regs, was taken to the end.
    * - M028
      - cb_mshr
-     - Memory ID of a writeback-buffer write; the unit test has no SAE
-       victims.
+     - Caught by ``cb_mshr.alt``, which keeps two SAE victims in the
+       writeback buffer and checks the ID of each write.
 
 Known weaknesses
 ----------------
 
-- An uncorrectable tag entry never matches and the lookup is handled as a
-  miss. If that entry held a dirty line, a later read returns memory's older
-  data with OKAY. The error is logged and interrupts, but the read itself is
-  not marked.
-- A fill that returns a memory error is not installed, and the line it had
-  reserved stays out of use until a later victim draw of the same partition
-  takes it, so the partition's capacity is one line short meanwhile.
-- Which free line a miss takes is not specified, and the free-line queues
-  are refilled at one line per cycle per cluster. The choice therefore
-  depends on how closely a partition's own misses follow each other, which
-  other partitions' load can change through the shared issue pipeline. The
-  noninterference test passes at the sizes it runs, but the property is not
-  proved.
-- The stream counters are 32 bits, so a partition stream repeats after
-  2^32 blocks (about 10.7 s at 400 MHz of continuous refill); firmware must
-  load a new RAND_KEY before then.
-- The tag unit fetches system draws ahead; a RAND_KEY load does not flush
-  them, so up to four SAE choices after a load use draws of the old key.
-- The MSHR line buffers and victim buffers are flops (about 70 kbit per
-  slice), and so are the partition queues. The crossbar alone is far past the
-  40,000-cell limit of ``make pnr`` even at the reduced configuration.
-- The slice reports at most one error per cycle to the error log; a second
-  error in the same cycle is counted but not logged.
+- A lookup that misses beside an uncorrectable tag entry is refused with
+  SLVERR until an install or relocation rewrites the entry, or maintenance of
+  the data line it held invalidates it. No miss installs into those two sets
+  meanwhile.
+- A failed fill frees its reserved line when its MSHR has seen the fill,
+  which memory timing places among the partition's own misses. In a run with
+  memory errors the next miss can therefore take that line or draw a victim
+  depending on other partitions' traffic (review finding P7).
+- The free-line rule makes the line choice a function of the partition's
+  own order, and ``s3_noninterference`` compares outcomes and residency with
+  a neighbour idle and saturating, but the property is not proved. That test
+  also passed on the earlier rule, whose queues did not run dry in its
+  traffic; the ``cb_data`` unit test checks every free-line claim against the
+  rule.
+- The MSHR fill, write and victim buffers have no check bits, so a soft error
+  in a waiting line reaches the requester or memory unreported (review
+  finding P6). The 16-entry writeback buffer is still flops.
+- An uncorrectable partition-queue word is counted and raises the interrupt,
+  but its request still issues with the damaged fields. Ending it at K with
+  SLVERR needs a kill input at K that the slice does not have.
+- A partition-queue ECC event in the same cycle as a slice ECC event of the
+  same kind is counted once, because each counter takes one event per slice
+  and cycle. The slice reports at most one error per cycle to the error log;
+  a second error in the same cycle is counted but not logged.
+- A relocation breaks a placement tie with a bit of its next-key ciphertext,
+  not with a drawn bit, because it belongs to no partition stream. The bit is
+  secret under the key but fixed for the line.
+- Entering and leaving rekey mode drains the front of the pipeline, which
+  stops issue for about 20 cycles twice per rekey. Up to seven SAE-started
+  rekeys are queued per slice, and further ones are dropped.
+- A REASSIGN waits for every MSHR that was valid in its first eight cycles,
+  not only those holding a line of the cluster, so a slow fill of another
+  partition delays the map change.
+- A maintenance op by address is sent again for as long as its line has an
+  MSHR or writeback entry in flight, so a steady stream of misses to that
+  line can hold ``MAINT_BUSY`` up.
+- The checks of the two-port RAM wrapper are held while the logic that drives
+  it is in reset. Without that, some random start states fired the range
+  check of the partition-queue RAMs at the first clock edge, because a reset
+  synchronizer that starts low gives the logic behind it no reset edge.
+- ``cb_mshr.sv`` is about 1,100 lines, past the split guide of about 600.
 - Which free data line a miss takes is not known to the testbench, so the
   error-injection tests flip the same bits in every line of the cluster.
-  ``e_tag_ecc`` computes the tag's skew from draw 0 of the partition's stream
-  and needs the block format of the stream it runs against.
 - ``rnd_stress_sae`` reaches the writeback-buffer limit through SAEs of lines
-  chosen to crowd two tag sets under the reset index key. Once an SAE starts
-  a rekey, later installs go to other sets, so the test will need
-  maintenance writebacks to reach that limit.
+  chosen to crowd two tag sets. Now that every SAE starts a rekey, later
+  installs go to other sets, so seed 24 no longer fills the buffer in every
+  slice; maintenance writebacks would reach that limit.
+- The zero-SAE figure of ``cb_tag_sae`` comes from cb_cipher and cb_tag
+  alone. The testbench stands in for cb_data and cb_evict: once the slice
+  holds 65,536 lines, each install first invalidates a uniformly drawn placed
+  line, so the dozen installs still in the pipeline are never drawn.
+- Mutant M019 is caught only because the ``cb_data`` testbench's tag model
+  answers invalidations in one to three cycles. cb_tag always answers in two.
 
 Expected to fail
 ----------------
@@ -177,15 +283,14 @@ Expected to fail
 
    * - Test
      - Reason
-   * - ``d_rekey``
-     - Needs the rekey walker, which is not built.
-   * - ``s2_reassign_under_traffic``
-     - Needs the maintenance engine, which is not built.
-   * - ``c_rekey_miss``, ``c_rekey_writeback``, ``c_rekey_write_around``,
-       ``c_sae_rekey``, ``c_rekey_reset``,
-       ``r4_rekey_probe``, ``r6_rekey_random``, ``r7_rekey_crowding``,
-       ``r8_rekey_throughput``
-     - Need the rekey engine, which is not merged.
-   * - ``r3_maint_stale_tag``, ``s1_inval_reclaim``, ``m_ops``,
-       ``m_traffic``, ``m_reset_mid``
-     - Need the maintenance engine, which is not merged.
+   * - ``s1_inval_reclaim``
+     - The test expects each of the six misses made before the INVAL to
+       install once. With seed 331 two of them in every slice draw the same
+       victim line, and as specified under Allocation and eviction the later
+       miss takes it, so the earlier one installs nothing and its line is
+       read from memory again at read-back. The data checks pass. The test's
+       expectation is to be corrected to the specification.
+   * - ``rnd_stress_sae_s24``
+     - The test requires every slice to fill its writeback buffer. Every SAE
+       now starts a rekey, and the buffer of some slices peaks at one or two
+       entries of four (see Known weaknesses).

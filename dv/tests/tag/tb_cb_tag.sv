@@ -797,7 +797,7 @@ module tb_cb_tag;
           if (burst_mode && tinv_script.size() == 0) begin
             repeat (4)
             tinv_script.push_back('{valid: 1'b1, loc: t3.ins_loc, line: t3.op.dline,
-                                  force_inv: 1'b0, check_addr: 1'b0, addr: '0});
+                                  force_inv: 1'b0, check_addr: 1'b0, addr: '0, keep: 1'b0});
           end
           model_write(key_of(t3.ins_loc.skew, t3.ins_loc.set, t3.ins_loc.way),
                       '{valid: 1'b1, epoch: rekey_mode ? !epoch : epoch, line: t3.op.line,
@@ -1007,7 +1007,7 @@ module tb_cb_tag;
       int unsigned key;
       key = injected_keys.pop_front();
       tinv_script.push_back('{valid: 1'b1, loc: loc_of(key), line: slot_at(key).entry.fwd,
-                            force_inv: 1'b0, check_addr: 1'b0, addr: '0});
+                            force_inv: 1'b0, check_addr: 1'b0, addr: '0, keep: 1'b0});
     end
   endtask
 

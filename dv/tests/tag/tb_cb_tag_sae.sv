@@ -190,7 +190,8 @@ module tb_cb_tag_sae;
           line: LineIdxW'(dline),
           force_inv: 1'b0,
           check_addr: 1'b1,
-          addr: line_of[dline]
+          addr: line_of[dline],
+          keep: 1'b0
       };
       resident.delete(line_of[dline]);
       evicted++;
