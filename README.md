@@ -15,6 +15,7 @@ MSHR quota, random stream and memory bandwidth are its own.
                   +---| AES-128 x2    2 skews    MSHRs, writeback   data banks, reverse    |
    responses via      | index, RNG    reserve    buffer, responses  pointers, free bitmaps |
    cb_xbar return     |               ways       cb_evict           cb_mem ---------------|--> AXI mem0..3
+                      | cb_rekey: rekey walker        cb_maint: CLEAN, INVAL, REASSIGN     |
                       +-----------------------------------------------------------------+
  APB --> cb_regs: partition configuration, keys, counters, interrupts --> irq
 ```
@@ -22,7 +23,9 @@ MSHR quota, random stream and memory bandwidth are its own.
 ## Features
 
 - Tags in two skews indexed by disjoint fields of one AES-128 encryption of the line address, with reserve
-  ways and load-aware placement; a set-associative eviction (SAE) is counted and interrupts.
+  ways and load-aware placement; a set-associative eviction (SAE) is counted, interrupts and starts a rekey.
+- Rekey under traffic: a walker moves every tag to the next key's sets while lookups probe both epochs, and
+  data never moves.
 - Data placed anywhere in the partition's own clusters through forward and reverse pointers; a partition at
   capacity evicts a uniformly random line of its own.
 - All randomness from AES in counter mode, one stream per partition plus a system stream, refilled in a fixed
@@ -63,7 +66,8 @@ Every testbench runs in Verilator in CI. The top-level testbench is built once f
 (`dv/tests/run_top.sh --build reduced`, the first check of `make test`), and every test of
 `dv/tests/top.list` then runs from that model with its own `+TEST` and seed, up to `JOBS` at a time. The
 top-level tests run again in the second simulator (`dv/tests/top_alt.list`), where the full-size tests of the
-measured results below also run. The full-size top-level tests in Verilator are in
+measured results below also run. `s3_noninterference` runs in the second simulator only from
+`dv/tests/top_full.list`, because it takes about 45 minutes there. The full-size top-level tests in Verilator are in
 `dv/tests/top_full.list`, which CI does not run.
 
 `make coverage` runs the Verilator entries of the CI lists and the full-size unit runs with a separate
@@ -85,10 +89,12 @@ with ideal clocks and wires by fan-out.
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
-| 400 MHz clock, worst slack per unit (0 ps or more) | crossbar -0.3 ps, port -222 ps, registers -66 ps, cb_mem +186 ps, cb_evict +46 ps, cb_cipher -202 ps, cb_tag -598 ps, cb_mshr -15,030 ps, cb_data -1,936 ps | `make synth` |
+| 400 MHz clock, worst slack per unit (0 ps or more) | crossbar -0.3 ps, port -222 ps, registers -66 ps, cb_mem +186 ps, cb_evict +46 ps, cb_cipher -202 ps, cb_tag -598 ps, cb_mshr -684 ps, cb_data -1,936 ps | `make synth` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
 
-The clock is missed in several units; see the known issues.
+The clock is missed in several units, and the whole block and one whole slice have not been synthesized;
+see the known issues. The SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the
+data store.
 
 ## Known issues
 
