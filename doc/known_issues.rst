@@ -137,17 +137,18 @@ Targets not measured or not met
 - The timing of the rekey's four-set tag decode and two T3 selections, and of
   the maintenance walk's free-bitmap word select (one of 2,048 words at full
   size), has not been synthesized since those were built.
-- CI time. ``.ci/run`` on a clean clone pinned to two cores took 108 minutes
-  on a machine whose load average stood between 25 and 60 on eight cores,
-  before the last merges; the aim is ten minutes and the limit for this stage
-  thirty. The full-size measurements in the second simulator dominate
-  (``m_drr_weights.alt`` alone took 30 minutes there), with the Verilator
-  lint of the whole block (two views, 2 to 3 minutes each) and the build of
-  the top-level model. ``s3_noninterference.alt`` took 45 minutes in the
-  second simulator after the MSHR buffers moved to RAM (3.5 minutes before),
-  during which that simulator restarted twice with an internal fault, so it
-  runs from ``dv/tests/top_full.list`` outside CI. The same test runs in
-  Verilator in CI in about 20 s.
+- CI time. ``.ci/run`` on a clean clone with an empty ``HOME`` ended with 168
+  passed, 0 failed and 4 known failures. Pinned to two cores it took 44
+  minutes, against an aim of ten and a limit of thirty for this stage; a run
+  on six other cores of the same machine went on beside it for its first 24
+  minutes and took 24 minutes. The full-size measurements in the second
+  simulator dominate (``m_drr_weights.alt`` alone took 394 s on two cores),
+  with the Verilator lint of the whole block (two views, about 5 minutes
+  each) and the build of the top-level model. ``s3_noninterference.alt``
+  took 45 minutes in the second simulator after the MSHR buffers moved to RAM
+  (3.5 minutes before), during which that simulator restarted twice with an
+  internal fault, so it runs from ``dv/tests/top_full.list`` outside CI. The
+  same test runs in Verilator in CI in about 20 s.
 
 Mutants that survive
 --------------------
