@@ -83,9 +83,13 @@ SIM_DIR = $(OUT)/sim/$(TEST).$(SIM)
 SIM_SOURCES = $(if $(filter 1,$(MACROS)),+define+$(MACRO_DEFINE) -f $(MACRO_MODELS) -f $(MACRO_FLIST)) \
   $(addprefix +define+,$(DEFINES)) $(addprefix -f ,$(FLIST)) $(SOURCES)
 
+# QUICK_BUILD=1 compiles the model's C++ without optimization, which builds about
+# two and a half times faster and runs about ten times slower, for tests whose
+# build is most of their time.
+VERILATOR_QUICK = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
   --x-initial unique -j $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) \
-  $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE))
+  $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE)) $(if $(filter 1,$(QUICK_BUILD)),$(VERILATOR_QUICK))
 
 # Tests share the compiled simulator runtime through ccache where it is installed.
 CCACHE := $(shell command -v ccache)
