@@ -610,8 +610,11 @@ and its old location. Datapath B gives its next-key sets, and a spare bit of
 the same ciphertext (bit 24) breaks a placement tie, because a relocation
 belongs to no partition stream. At T1 it reads its old set and both new
 sets. At T3 it is dropped if the old entry no longer holds the line with the
-same forward pointer, and deferred if both new sets hold 12 or more valid tags
-on the first or second pass (*Cutbank-SLC design review*, finding 7).
+same forward pointer. On the first or second pass it is deferred if both new
+sets hold 12 or more valid tags (*Cutbank-SLC design review*, finding 7), or
+if neither new set has an invalid usable way and it cannot keep its own way.
+It keeps its own way, rewritten with the new epoch, when both new sets are
+full and its old set is one of them.
 
 A relocation declares its old set and both new sets from T1 until its tag
 writes are posted. It posts them, old entry cleared and then new entry
@@ -624,6 +627,37 @@ At D1 the reverse pointer is read after every older write to the line and
 must name the old location. At D3 it is written with the new location and
 the same dirty bit. On a mismatch the new entry is invalidated and the error
 is logged as for a hit. An MSHR or writeback entry of the line is not touched.
+
+Relocation SAE
+~~~~~~~~~~~~~~
+
+From the third pass on, a relocation that finds both new sets full and
+cannot keep its own way evicts its own line. We chose the line being moved
+as the victim because its reverse pointer is the one the relocation already
+reads at D1. Evicting another tag of the new sets would need a second
+pointer read and a second pointer write in the same op.
+
+- The walker reserves a writeback entry with every relocation of the third
+  and later passes, as maintenance does, and waits for a free entry before it
+  offers one.
+- At T3 the SAE relocation names itself as the SAE victim (old location,
+  line and data line).
+- As it leaves the K register it posts only the clear of its old entry.
+  ``cb_mshr`` resolves the reserved entry at K to wait for the victim's data
+  if the relocation commits, and frees it if the relocation is dropped or
+  moves its tag.
+- ``cb_data`` treats it as the SAE victim of an install. D1 reads the reverse
+  pointer and data, D3 checks that the pointer names the old location, clears
+  it, frees the line, releases the occupancy and hands a dirty line to the
+  writeback entry.
+- The SAE is signalled as the relocation leaves the K register, so a
+  relocation dropped at K is not counted. An install SAE that leaves T3 in the
+  same cycle is signalled one cycle later.
+
+Every pass after the second therefore removes each old tag it reads from the
+old epoch, unless an older op in flight holds its data line. The next pass
+then finds that tag again. The rekey ends after at most four passes, plus one
+for each maintenance CLEAN that meets a relocation in this way.
 
 An SAE during a rekey is counted and queues one more rekey. The walker counts
 up to seven queued rekeys, and each takes its key from the system stream
@@ -844,8 +878,5 @@ Budgets
 Build status
 ------------
 
-Both engines are built, and ``HW_FEATURES`` reads 1 for each. The rekey walker
-has no SAE of its own for a relocation. A relocation on the last pass whose two
-new sets are both full stays where it is when its old set is one of them, and
-otherwise waits for the next pass. The proofs that exist are listed in
-*Cutbank-SLC proofs*.
+Both engines are built, and ``HW_FEATURES`` reads 1 for each. The proofs that
+exist are listed in *Cutbank-SLC proofs*.

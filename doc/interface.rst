@@ -344,7 +344,7 @@ and eviction) as follows.
      - cluster
      - Victim cluster draw ``r`` (21 bits)
 
-A draw of the system stream chooses the victim of an SAE.
+A draw of the system stream chooses the victim of an install's SAE.
 
 Requests
 --------
@@ -482,8 +482,9 @@ freed way. The SAE is counted, sets ``IRQ_STATUS.SAE``, and starts a rekey of
 that slice, or queues one if a rekey is running. The SAE victim can belong to
 any partition, and this is the only way a partition loses a line to another.
 
-At full size an SAE is not expected in the lifetime of the part. Tests lower
-``CTRL.RSV_WAYS`` to force them.
+A relocation late in a rekey can also take an SAE, of its own line (see
+Relocation SAE). At full size an SAE is not expected in the lifetime of the
+part. Tests lower ``CTRL.RSV_WAYS`` to force them.
 
 MSHRs and merges
 ~~~~~~~~~~~~~~~~
@@ -1264,8 +1265,14 @@ of the next four draws of the system stream, the first draw in key bits 31:0.
   and every install goes to the new key's sets.
 - The walker reads the old-key sets in order and moves each old tag to its
   new-key sets by the install rule, using the issue slots of ``REKEY_SHARE``.
-  A move whose two new sets both hold 12 or more valid tags is left for a
-  later pass, except on the third pass.
+- On the first and second pass, a move is left for a later pass when both
+  new sets hold 12 or more valid tags, or when neither new set has an invalid
+  usable way and its old set is not one of them.
+- A move that finds no invalid usable way in either new set, while its old
+  set is one of them, keeps its way and is rewritten there under the new key.
+- On the third and later passes, a move that finds no invalid usable way in
+  either new set, while its old set is not one of them, takes an SAE of its
+  own line (see Relocation SAE).
 - When no old-key tag remains, the slice drains its pipeline, makes the new
   key current, sets ``IRQ_STATUS.REKEY_DONE`` and adds one to ``REKEY_COUNT``.
 - ``STATUS.REKEY_BUSY`` is set while any slice is rekeying or has a rekey
@@ -1276,6 +1283,27 @@ data returned, except through an SAE it causes. A line is never resident twice.
 Requests are served throughout, more slowly. A rekey that moves the tag of a
 line with an MSHR or writeback in flight leaves that entry unchanged, and
 requests to the line retry as before until it retires.
+
+Relocation SAE
+~~~~~~~~~~~~~~
+
+A relocation SAE evicts the line whose tag is being moved, and no draw is
+taken for it. Its old tag is invalidated, its data line is freed and its
+occupancy released, and if dirty the line is written back through the
+writeback buffer, unregulated and not counted in ``WRITEBACKS``. The SAE is
+counted in ``SAE_COUNT``, sets ``IRQ_STATUS.SAE`` and queues one rekey of the
+slice. When the running rekey has finished, the queued one starts under a key
+of the next four draws of the system stream.
+
+A relocation whose data line an older op in flight evicts, moves or maintains
+is dropped, takes no SAE and is not counted. Its tag is then either gone or
+still in the old epoch, and the next pass moves it.
+
+Passes after the second therefore move or evict every old tag they read,
+except one whose line a maintenance CLEAN holds at that moment. A rekey ends
+after at most four passes, plus one pass for each such CLEAN that meets a
+relocation. A pass is at most ``2 * TagSets`` walk-reads and one relocation
+per old tag.
 
 Maintenance
 -----------
@@ -1394,7 +1422,8 @@ Where requests meet
      - Requests are served and their outcomes do not change, except through
        SAEs. ``CTRL.REKEY`` while busy is refused.
    * - SAE
-     - As under SAE. The victim's data is written back, never lost.
+     - As under SAE and Relocation SAE. The victim's data is written back,
+       never lost.
    * - Uncorrectable error met by a request
      - As under Errors.
    * - Memory error response
