@@ -651,8 +651,8 @@ pointer read and a second pointer write in the same op.
   it, frees the line, releases the occupancy and hands a dirty line to the
   writeback entry.
 - The SAE is signalled as the relocation leaves the K register, so a
-  relocation dropped at K is not counted. An install SAE that leaves T3 in the
-  same cycle is signalled one cycle later.
+  relocation dropped at K is not counted. When an install SAE leaves T3 in
+  the same cycle, one of the two is signalled a cycle later.
 
 Every pass after the second therefore removes each old tag it reads from the
 old epoch, unless an older op in flight holds its data line. The next pass

@@ -11,10 +11,6 @@ Expected to fail are also listed, with the same reason, in
 Not built
 ---------
 
-- The SAE of a relocation. On the last pass, a relocation whose two new
-  sets are both full stays in place when its old set is one of them, and
-  otherwise waits for the next pass, so a rekey whose new sets stay full does
-  not end. No test reaches this case.
 - The pointer-bijection and no-line-resident-twice proof, across a rekey and
   across maintenance, and the bounded noninterference proof are not written.
   Same-ID order (depth 12) and the MSHR properties (depth 20, tag misses

@@ -84,7 +84,7 @@ module cb_data
   endfunction
 
   function automatic logic frees_sae(cb_pipe_t op);
-    return (is_act(op, ActInstall) || drops(op)) && op.sae;
+    return (is_act(op, ActInstall) || drops(op) || is_act(op, ActReloc)) && op.sae;
   endfunction
 
   function automatic logic drops_tag(cb_pipe_t op);
@@ -171,7 +171,7 @@ module cb_data
   assign d3_read_hit  = is_act(d3_q, ActReadHit);
   assign d3_write_hit = is_act(d3_q, ActWriteHit);
   assign d3_tag_err   = is_act(d3_q, ActTagErr);
-  assign d3_reloc     = is_act(d3_q, ActReloc);
+  assign d3_reloc     = is_act(d3_q, ActReloc) && !d3_q.sae;  // an SAE relocation moves nothing
   assign d3_install   = is_act(d3_q, ActInstall);
   assign d3_evicts    = evicts(d3_q);
   assign d3_frees     = frees_sae(d3_q);
@@ -792,9 +792,9 @@ module cb_data
           d2_q, ActWriteHit
       ) && !d2_rptr_next.dirty) || is_act(
           d2_q, ActInstall
-      ) || is_act(
+      ) || (is_act(
           d2_q, ActReloc
-      ) || evicts(
+      ) && !d2_q.sae) || evicts(
           d2_q
       ) || maintains(
           d2_q

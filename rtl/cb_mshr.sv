@@ -23,6 +23,7 @@ module cb_mshr
     output logic                            wb_free_any_o,
     output wb_id_t                          wb_free_id_o,
     input  logic                            maint_wb_take_i,  // a maintenance op took wb_free_id_o
+    input  logic                            reloc_wb_take_i,  // a relocation took wb_free_id_o
     output logic                            maint_wb_idle_o,
     output logic           [   MaxMshr-1:0] mshr_valid_o,
     input  line_t                           wd_rd_data_i,
@@ -166,6 +167,7 @@ module cb_mshr
   logic prev_alloc_q;  // the op ahead allocated prev_idx_q for its line
   logic [IdxW-1:0] prev_idx_q;
   logic prev_sae_q;  // the op ahead sent an SAE victim to the writeback buffer
+  logic sae_commit;
   line_addr_t prev_sae_line_q;
 
   logic [Entries-1:0] k0_fill_match;
@@ -488,7 +490,7 @@ module cb_mshr
         k1_valid_q   <= t3_i.valid;
         k1_fresh_q   <= t3_i.valid;
         prev_alloc_q <= commit_k1 && alloc_new;
-        prev_sae_q   <= commit_k1 && op.kind == OpInstall && k1_q.sae;
+        prev_sae_q   <= commit_k1 && sae_commit;
       end
     end
   end
@@ -549,9 +551,13 @@ module cb_mshr
     end
   end
 
-  assign wb_reserve = take_any || maint_wb_take_i;
+  assign wb_reserve = take_any || maint_wb_take_i || reloc_wb_take_i;
   assign wb_reserve_id = wb_free_id;
-  assign wb_resolve = commit_k1 && op.kind == OpInstall;
+
+  // An install carries out its SAE even when dropped. A late relocation
+  // takes its own line only if it commits, and otherwise frees its entry.
+  assign sae_commit = k1_q.sae && (op.kind == OpInstall || act == ActReloc);
+  assign wb_resolve = commit_k1 && (op.kind == OpInstall || (op.kind == OpReloc && op.wb_valid));
   assign wb_free_any_o = wb_free_any;
   assign wb_free_id_o = wb_free_id;
   assign mshr_valid_o = MaxMshr'(valid_q);
@@ -1034,7 +1040,7 @@ module cb_mshr
       .wr_maint_o     (wb_wr_maint),
       .resolve_i      (wb_resolve),
       .resolve_id_i   (op.wb),
-      .resolve_sae_i  (k1_q.sae),
+      .resolve_sae_i  (sae_commit),
       .resolve_line_i (k1_q.sae_line),
       .victim_i       (victim_i),
       .match_line_i   (t3_i.op.line),
@@ -1110,7 +1116,15 @@ module cb_mshr
 
   maint_take_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      maint_wb_take_i |-> !take_any && wb_free_any);
+      maint_wb_take_i |-> !take_any && !reloc_wb_take_i && wb_free_any);
+
+  reloc_take_alone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reloc_wb_take_i |-> !take_any && wb_free_any);
+
+  sae_relocation_reserved_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_k1 && op.kind == OpReloc && k1_q.sae |-> op.wb_valid);
 
   take_offered_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,13 +6,13 @@ module cb_rekey
 ) (
     input  logic          clk_i,
     input  logic          rst_ni,
-    input  logic          start_i,       // CTRL.REKEY
+    input  logic          start_i,        // CTRL.REKEY
     input  key_t          key_next_i,
     input  logic          sae_i,
     // system stream, for the key of an SAE rekey
     input  logic          sys_avail_i,
     input  rand_t         sys_draw_i,
-    input  logic          sys_taken_i,   // the tag stage pops this cycle
+    input  logic          sys_taken_i,    // the tag stage pops this cycle
     output logic          sys_pop_o,
     // pipeline
     input  logic          front_empty_i,  // no op from C1 to T3
@@ -22,6 +22,10 @@ module cb_rekey
     output cb_op_t        svc_op_o,
     input  logic          svc_take_i,
     input  cb_walk_rsp_t  walk_rsp_i,
+    // writeback entry for a relocation that may take an SAE
+    input  logic          wb_free_any_i,
+    input  wb_id_t        wb_free_id_i,
+    output logic          wb_take_o,
     input  logic          op_done_i,      // a walk-read or relocation left K
     output cb_rekey_ctl_t ctl_o,
     output logic          busy_o,
@@ -77,16 +81,23 @@ module cb_rekey
   logic [1:0] buf_used;
   logic can_walk;
   logic head_has;
+  logic head_ready;
+  logic last_pass;
   logic pick_walk;
   logic [MaxWays-1:0] head_ways;
   way_t reloc_way;
   logic [MaxWays-1:0] head_left;
 
-  assign buf_used = 2'(buf_valid_q[0]) + 2'(buf_valid_q[1]);
-  assign can_walk = state_q == StateWalk && !walk_end_q && (walks_q + buf_used) < 2'(Buffers);
-  assign head_ways = buf_q[head_q].ways;
-  assign head_has = state_q == StateWalk && buf_valid_q[head_q];
-  assign pick_walk = can_walk && (walks_q == '0 || !head_has);
+  assign buf_used   = 2'(buf_valid_q[0]) + 2'(buf_valid_q[1]);
+  assign can_walk   = state_q == StateWalk && !walk_end_q && (walks_q + buf_used) < 2'(Buffers);
+  assign head_ways  = buf_q[head_q].ways;
+  assign head_has   = state_q == StateWalk && buf_valid_q[head_q];
+  assign pick_walk  = can_walk && (walks_q == '0 || !head_has);
+
+  // A relocation of the last pass may evict its own line, so it carries a
+  // writeback entry for the victim and waits until one is free.
+  assign last_pass  = pass_q == LastPass;
+  assign head_ready = head_has && (wb_free_any_i || !last_pass);
 
   always_comb begin
     reloc_way = '0;
@@ -106,11 +117,13 @@ module cb_rekey
       svc_op_o.line = buf_q[head_q].line[reloc_way];
       svc_op_o.dline = buf_q[head_q].fwd[reloc_way];
       svc_op_o.tloc = '{skew: buf_q[head_q].skew, set: buf_q[head_q].set, way: reloc_way};
-      svc_op_o.no_defer = pass_q == LastPass;
+      svc_op_o.no_defer = last_pass;
+      svc_op_o.wb_valid = last_pass;
+      svc_op_o.wb = wb_free_id_i;
     end
   end
 
-  assign svc_valid_o = pick_walk || head_has;
+  assign svc_valid_o = pick_walk || head_ready;
 
   // PASSES
   logic take_walk;
@@ -119,6 +132,7 @@ module cb_rekey
 
   assign take_walk = svc_take_i && pick_walk;
   assign take_reloc = svc_take_i && !pick_walk;
+  assign wb_take_o = take_reloc && last_pass;
   assign pass_done = state_q == StateWalk && walk_end_q && walks_q == '0 && buf_valid_q == '0 &&
       outstanding_q == '0;
 
@@ -273,6 +287,9 @@ module cb_rekey
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_rsp_i.valid && walk_rsp_i.ways != '0 |-> !buf_valid_q[tail_q] ||
       (take_reloc && head_q == tail_q && head_left == '0));
+
+  relocation_entry_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_take_o |-> wb_free_any_i);
 
   done_ops_were_issued_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) op_done_i |-> outstanding_q != '0);

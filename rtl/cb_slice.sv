@@ -121,6 +121,9 @@ module cb_slice
   logic          rekey_done;
   logic          walker_op_done;
   logic          tag_sae;
+  logic          wb_free_any;
+  wb_id_t        wb_free_id;
+  logic          reloc_wb_take;
 
   // A walk-read or relocation leaves the pipeline as the K register advances
   assign walker_op_done = k_stage.valid && (k_stage.op.kind inside {OpWalk, OpReloc}) && !hold_back;
@@ -144,6 +147,9 @@ module cb_slice
       .svc_op_o     (rekey_svc_op),
       .svc_take_i   (svc_take[SvcRekey]),
       .walk_rsp_i   (walk_rsp),
+      .wb_free_any_i(wb_free_any),
+      .wb_free_id_i (wb_free_id),
+      .wb_take_o    (reloc_wb_take),
       .op_done_i    (walker_op_done),
       .ctl_o        (rekey_ctl),
       .busy_o       (rekey_busy),
@@ -151,15 +157,13 @@ module cb_slice
   );
 
   // MAINTENANCE
-  logic                  wb_free_any;
-  wb_id_t                wb_free_id;
-  logic                  maint_wb_take;
-  logic                  maint_wb_idle;
-  logic   [ MaxMshr-1:0] mshr_valid;
-  logic   [ClusterW-1:0] walk_cluster;
-  logic   [         4:0] walk_word;
-  logic   [        31:0] walk_free;
-  logic                  maint_busy;
+  logic                maint_wb_take;
+  logic                maint_wb_idle;
+  logic [ MaxMshr-1:0] mshr_valid;
+  logic [ClusterW-1:0] walk_cluster;
+  logic [         4:0] walk_word;
+  logic [        31:0] walk_free;
+  logic                maint_busy;
 
   cb_maint #(
       .Cfg    (Cfg),
@@ -345,6 +349,7 @@ module cb_slice
       .wb_free_any_o  (wb_free_any),
       .wb_free_id_o   (wb_free_id),
       .maint_wb_take_i(maint_wb_take),
+      .reloc_wb_take_i(reloc_wb_take),
       .maint_wb_idle_o(maint_wb_idle),
       .mshr_valid_o   (mshr_valid)
   );

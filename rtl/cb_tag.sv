@@ -26,7 +26,7 @@ module cb_tag
     output logic                    ecc_corr_o,
     // rekey
     // verilator lint_off UNUSEDSIGNAL
-    // Only a relocation's act, locations, line and data line are used.
+    // Only a relocation's act, SAE flag, locations, line and data line are used.
     input  cb_pipe_t                k_i,
     // verilator lint_on UNUSEDSIGNAL
     output cb_walk_rsp_t            walk_rsp_o,
@@ -295,7 +295,7 @@ module cb_tag
   assign wbuf_push_loc[1] = k_i.op.tloc;
   assign wbuf_push_entry[1] = '0;
 
-  assign wbuf_push[2] = reloc_post;
+  assign wbuf_push[2] = reloc_post && !k_i.sae;
   assign wbuf_push_loc[2] = k_i.ins_loc;
   assign wbuf_push_entry[2] = '{valid: 1'b1, epoch: !epoch_i, line: k_i.op.line, fwd: k_i.op.dline};
 
@@ -775,15 +775,18 @@ module cb_tag
   // RELOCATION CHECK
   // The old entry must still hold the line the walk-read saw. The move is
   // deferred while both new sets are nearly full, except on the last pass. With
-  // both new sets full it can only stay where it is, when its old set is also a
-  // new candidate, and otherwise waits for a later pass.
+  // both new sets full it stays where it is when its old set is also a new
+  // candidate. Otherwise it waits for a later pass, and on the last pass it
+  // evicts its own line as an SAE.
   cb_tag_entry_t reloc_old;
   logic reloc_old_uncorr;
   logic reloc_still;
   logic [NumSkews-1:0][WayCountWidth-1:0] new_valid_count;
+  logic reloc_full;
   logic reloc_defer;
   logic reloc_in_place;
   logic reloc_move;
+  logic reloc_sae;
   cb_tag_loc_t reloc_loc;
 
   assign reloc_old = t2_entry_q[GroupOld][t2_q.op.tloc.skew][WayIndexWidth'(t2_q.op.tloc.way)];
@@ -803,12 +806,14 @@ module cb_tag
     end
   end
 
-  assign reloc_defer = !t2_q.op.no_defer &&
-      new_valid_count[0] >= WayCountWidth'(DeferLevel) &&
-      new_valid_count[1] >= WayCountWidth'(DeferLevel);
+  assign reloc_full = sel_sae[GroupNew];
   assign reloc_in_place = t2_set_q[GroupNew][t2_q.op.tloc.skew] == t2_q.op.tloc.set;
-  assign reloc_move = reloc_still && !reloc_defer && (!sel_sae[GroupNew] || reloc_in_place);
-  assign reloc_loc = sel_sae[GroupNew] ? t2_q.op.tloc : '{
+  assign reloc_defer = !t2_q.op.no_defer && ((reloc_full && !reloc_in_place) ||
+      (new_valid_count[0] >= WayCountWidth'(DeferLevel) &&
+       new_valid_count[1] >= WayCountWidth'(DeferLevel)));
+  assign reloc_move = reloc_still && !reloc_defer;
+  assign reloc_sae = reloc_move && reloc_full && !reloc_in_place;
+  assign reloc_loc = reloc_full ? t2_q.op.tloc : '{
           skew: sel_ins_skew[GroupNew],
           set: t2_set_q[GroupNew][sel_ins_skew[GroupNew]],
           way: sel_ins_way[GroupNew]
@@ -855,6 +860,12 @@ module cb_tag
       t3_d.hit_line  = t2_q.op.dline;
       t3_d.ins_valid = reloc_move;
       t3_d.ins_loc   = reloc_loc;
+      if (reloc_sae) begin
+        t3_d.sae       = 1'b1;
+        t3_d.sae_loc   = t2_q.op.tloc;
+        t3_d.sae_line  = t2_q.op.line;
+        t3_d.sae_dline = t2_q.op.dline;
+      end
     end else if (t2_read_q && !t2_walk) begin
       for (int unsigned group = 0; group < Groups; group++) begin
         if (sel_hit[group]) begin
@@ -924,9 +935,19 @@ module cb_tag
   logic t3_advance;
   logic [2:0] corr_owed_q;
   logic [3:0] corr_total;
+  logic install_sae;
+  logic reloc_sae_commit;
+  logic [1:0] sae_owed_q;
+  logic [2:0] sae_total;
 
   assign t3_advance = t3_q.valid && !hold_back_i;
-  assign sae_o = t3_advance && t3_q.sae;
+
+  // An install's SAE counts as it leaves T3, a relocation's only once K has
+  // kept it. When both fall in one cycle the second is signalled a cycle later.
+  assign install_sae = t3_advance && t3_q.sae && t3_q.op.kind == OpInstall;
+  assign reloc_sae_commit = reloc_post && k_i.sae;
+  assign sae_total = 3'(sae_owed_q) + 3'(install_sae) + 3'(reloc_sae_commit);
+  assign sae_o = sae_total != '0;
 
   assign err_o = '{valid: t3_advance && t3_err_q, kind: ErrTag, where: t3_where_q};
 
@@ -936,8 +957,10 @@ module cb_tag
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       corr_owed_q <= '0;
+      sae_owed_q  <= '0;
     end else begin
       corr_owed_q <= (corr_total > 4'd8) ? 3'd7 : 3'(corr_total - 4'(ecc_corr_o));
+      sae_owed_q  <= (sae_total > 3'd4) ? 2'd3 : 2'(sae_total - 3'(sae_o));
     end
   end
 

@@ -141,6 +141,7 @@ module tb_cb_mshr;
       .wb_free_any_o (),
       .wb_free_id_o  (),
       .maint_wb_take_i(1'b0),
+      .reloc_wb_take_i(1'b0),
       .maint_wb_idle_o(),
       .mshr_valid_o  ()
   );

@@ -187,6 +187,8 @@ module tb_cb_tag;
   int unsigned n_reloc_deferred;
   int unsigned n_reloc_stale;
   int unsigned n_reloc_in_place;
+  int unsigned n_reloc_sae;  // relocations that evicted their own line at K
+  int unsigned sae_owed;  // SAE events not yet signalled on sae_o
   int unsigned n_new_hit;  // hits on a next-epoch tag during a rekey
 
   function automatic int unsigned key_of(logic skew, set_t set, int unsigned way);
@@ -244,6 +246,7 @@ module tb_cb_tag;
 
   task automatic model_clear();
     model.delete();
+    sae_owed = 0;
     line_loc.delete();
     in_flight.delete();
     draws.delete();
@@ -435,13 +438,20 @@ module tb_cb_tag;
       else old_slot = slot_at(key_of(pipe.op.tloc.skew, pipe.op.tloc.set, pipe.op.tloc.way));
       still = old_slot.flips < 2 && old_slot.entry.valid && old_slot.entry.epoch == epoch &&
           old_slot.entry.line == pipe.op.line && old_slot.entry.fwd == pipe.op.dline;
-      defer = !pipe.op.no_defer && valid_count[0] >= Ways - 2 && valid_count[1] >= Ways - 2;
       in_place = pipe.nidx[pipe.op.tloc.skew] == pipe.op.tloc.set;
+      defer = !pipe.op.no_defer &&
+          ((full && !in_place) || (valid_count[0] >= Ways - 2 && valid_count[1] >= Ways - 2));
       pipe.hit = still;
       pipe.hit_loc = pipe.op.tloc;
       pipe.hit_line = pipe.op.dline;
-      pipe.ins_valid = still && !defer && (!full || in_place);
+      pipe.ins_valid = still && !defer;
       pipe.ins_loc = full ? pipe.op.tloc : placed;
+      if (still && !defer && full && !in_place) begin
+        pipe.sae = 1'b1;
+        pipe.sae_loc = pipe.op.tloc;
+        pipe.sae_line = pipe.op.line;
+        pipe.sae_dline = pipe.op.dline;
+      end
       if (!still) n_reloc_stale++;
       else if (defer) n_reloc_deferred++;
       else if (full && in_place) n_reloc_in_place++;
@@ -706,11 +716,18 @@ module tb_cb_tag;
       if (kreg_stage.valid && !hold_back) begin
         void'(relocs_ahead.pop_front());
         if (kreg_stage.act == ActReloc) begin
-          n_reloc_moved++;
           model_write(key_of(kreg_stage.op.tloc.skew, kreg_stage.op.tloc.set, kreg_stage.op.tloc.way),
                       '0);
-          model_write(key_of(kreg_stage.ins_loc.skew, kreg_stage.ins_loc.set, kreg_stage.ins_loc.way),
-                      '{valid: 1'b1, epoch: !epoch, line: kreg_stage.op.line, fwd: kreg_stage.op.dline});
+          if (kreg_stage.sae) begin
+            n_reloc_sae++;
+            sae_owed++;
+          end else begin
+            n_reloc_moved++;
+            model_write(key_of(kreg_stage.ins_loc.skew, kreg_stage.ins_loc.set,
+                               kreg_stage.ins_loc.way),
+                        '{valid: 1'b1, epoch: !epoch, line: kreg_stage.op.line,
+                          fwd: kreg_stage.op.dline});
+          end
         end
       end
       if (!hold_back) begin
@@ -757,7 +774,15 @@ module tb_cb_tag;
       end
 
       // T3 output
-      if (sae && !(t3.valid && !hold_back && t3.sae)) fail("sae_o without an SAE leaving T3");
+      // An install's SAE is signalled as it leaves T3 and a relocation's as it
+      // leaves K. One of two in the same cycle follows a cycle later.
+      if (t3.valid && !hold_back && t3.sae && t3.op.kind == OpInstall) sae_owed++;
+      if (sae) begin
+        if (sae_owed == 0) fail("sae_o without an SAE");
+        sae_owed--;
+      end else if (sae_owed != 0) begin
+        fail("SAE not signalled on sae_o");
+      end
       if (err.valid) err_seen.push_back(err.where);
       if (ecc_corr) corr_seen++;
       if (t3.valid && !hold_back) begin
@@ -773,7 +798,6 @@ module tb_cb_tag;
           end
           fail($sformatf("T3 output differs for %s of line %h", t3.op.kind.name(), t3.op.line));
         end
-        if (t3.sae != sae) fail("sae_o does not follow the SAE at T3");
         if (want.uncorr && !(err.valid && err.where == want.where))
           fail("lookup error not reported with its op");
         if (want.corr) corr_wanted++;
@@ -1222,8 +1246,8 @@ module tb_cb_tag;
     $display("invalidations meeting stacked writes: %0d", n_tinv_stacked);
     $display("rekey: walk-reads %0d split reads %0d next-epoch hits %0d", n_walk, n_split,
              n_new_hit);
-    $display("relocations: moved %0d deferred %0d stale %0d in place %0d", n_reloc_moved,
-             n_reloc_deferred, n_reloc_stale, n_reloc_in_place);
+    $display("relocations: moved %0d deferred %0d stale %0d in place %0d SAE %0d", n_reloc_moved,
+             n_reloc_deferred, n_reloc_stale, n_reloc_in_place, n_reloc_sae);
     foreach (n_sae_rsv[rsv]) $display("SAEs at %0d reserve ways: %0d", rsv, n_sae_rsv[rsv]);
 
     if (n_hit == 0 || n_miss == 0 || n_install == 0 || n_tie == 0)
@@ -1241,7 +1265,7 @@ module tb_cb_tag;
     if (n_tinv_stacked == 0) fail("no invalidation met two pending writes to its location");
     if (n_reset_mid == 0) fail("no reset under traffic");
     if (n_walk == 0 || n_split == 0 || n_new_hit == 0 || n_reloc_moved == 0 ||
-        n_reloc_deferred == 0)
+        n_reloc_deferred == 0 || n_reloc_sae == 0)
       fail("rekey case not reached");
     $display("PASS %s", test_name);
     $finish;
