@@ -549,6 +549,99 @@ class cb_tests;
     if (value != 4) fail($sformatf("REKEY_COUNT %0d after one CTRL.REKEY, 4 expected", value));
   endtask
 
+  // Ten dirty lines of slice 0 whose next-key sets are the same two sets, with no
+  // reserve ways. Eight fit, so two relocations find both sets full on the third
+  // pass and evict their own lines. The sets come from the C model's AES.
+  task d_rekey_sae();
+    localparam int unsigned Lines = 10;
+    localparam int unsigned SetBits = $clog2(CbCfgReduced.TagSets);
+    localparam longint RekeyLimit = 400_000;
+    bit [127:0]  next_key = 128'h000102030405060708090a0b0c0d0e0f;
+    bit [127:0]  cipher;
+    bit [41:0]   cursor = 42'h100_0000;
+    bit [41:0]   lines[$];
+    int          target[NumSkews];
+    int          old_use[NumSkews][int];
+    int          usable;
+    logic [31:0] value;
+    logic [31:0] misses;
+    longint      start;
+    cb_burst     b;
+    if (env.cfg.TagSets != CbCfgReduced.TagSets) begin
+      fail("d_rekey_sae is built for the reduced configuration");
+      return;
+    end
+    usable = env.cfg.BaseWays;
+    env.bring_up();
+    env.reg_write(RegCtrl, 32'h0);
+    env.reg_write(RegIrqEnable, 32'h1);
+    env.program_part(0, clusters(0, env.cfg.Clusters));
+
+    // LINE CHOICE
+    // Every old set is shared by at most the usable ways, so no install takes an
+    // SAE, and no old set is a new set of the same skew, so no tag keeps its way.
+    target = '{-1, -1};
+    while (lines.size() < Lines) begin
+      int old_set[NumSkews];
+      int new_set[NumSkews];
+      bit take = 1;
+      void'(env.line_in_slice(0, cursor));
+      cbm_aes128(next_key, {86'd0, cursor}, cipher);
+      for (int s = 0; s < NumSkews; s++) new_set[s] = int'(cipher[12*s+:SetBits]);
+      cbm_aes128('0, {86'd0, cursor}, cipher);
+      for (int s = 0; s < NumSkews; s++) old_set[s] = int'(cipher[12*s+:SetBits]);
+      if (target[0] < 0) target = new_set;
+      for (int s = 0; s < NumSkews; s++) begin
+        if (new_set[s] != target[s] || old_set[s] == target[s]) take = 0;
+        if (old_use[s].exists(old_set[s]) && old_use[s][old_set[s]] >= usable) take = 0;
+      end
+      if (!take) continue;
+      for (int s = 0; s < NumSkews; s++) old_use[s][old_set[s]]++;
+      lines.push_back(cursor);
+    end
+
+    // FILL AND DIRTY
+    foreach (lines[i]) env.line_access(i % NumPorts, lines[i], 0, KindRead, b);
+    foreach (lines[i]) env.line_access(i % NumPorts, lines[i], 0, KindWrite, b);
+    env.read_counter(0, CntRegOcc, value);
+    if (value != Lines) fail($sformatf("OCCUPANCY %0d before the rekey, %0d expected", value, Lines));
+
+    // REKEY
+    env.write_key(RegKeyNext, next_key);
+    env.reg_write(RegCtrl, {20'd0, 4'd0, 8'h01});
+    start = env.now;
+    do begin
+      env.reg_read(RegStatus, value);
+      if (env.now - start > RekeyLimit) begin
+        fail($sformatf("STATUS.REKEY_BUSY still set after %0d cycles", RekeyLimit));
+        return;
+      end
+    end while (value[0]);
+    figure = $sformatf("rekey and queued rekeys done in %0d cycles", env.now - start);
+
+    // OUTCOME
+    read_global(RegSaeCount, value);
+    if (value != Lines - 2 * usable)
+      fail($sformatf("SAE_COUNT %0d, %0d expected", value, Lines - 2 * usable));
+    read_global(RegRekeyCount, value);
+    if (value != 4 + Lines - 2 * usable)
+      fail($sformatf("REKEY_COUNT %0d, %0d expected", value, 4 + Lines - 2 * usable));
+    env.reg_read(RegIrqStatus, value);
+    if (!value[0]) fail("IRQ_STATUS.SAE not set after a relocation SAE");
+    env.read_counter(0, CntRegOcc, value);
+    if (value != 2 * usable) fail($sformatf("OCCUPANCY %0d after the rekey, %0d expected", value,
+                                            2 * usable));
+    env.read_counter(0, CntRegWritebacks, value);
+    if (value != 0) fail($sformatf("WRITEBACKS %0d, SAE victims are not counted", value));
+
+    // Every line reads back its written data, the two evicted ones from memory
+    env.read_counter(0, CntRegMisses, misses);
+    env.read_back(lines, 0);
+    env.read_counter(0, CntRegMisses, value);
+    if (value != misses + Lines - 2 * usable)
+      fail($sformatf("%0d misses on read-back, %0d expected", value - misses, Lines - 2 * usable));
+  endtask
+
   // RANDOM
   task rnd_mixed(int pages, int bursts, int write_pct, bit backpressure, bit errors);
     int        pids[$] = '{0, 1, 2, 3, 5};
@@ -1240,6 +1333,7 @@ class cb_tests;
       "d_regs": d_regs();
       "d_stash_capacity": d_stash_capacity();
       "d_rekey": d_rekey();
+      "d_rekey_sae": d_rekey_sae();
       "d_tokens": d_tokens();
       "s1_sae_forced": s1_sae_forced();
       "rnd_mixed": rnd_mixed(8, 300, 40, 0, 0);
