@@ -37,6 +37,9 @@ module cb_cipher
   localparam int unsigned FifoPtrW = (FifoDepth > 1) ? $clog2(FifoDepth) : 1;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
   localparam int unsigned CounterW = 64;  // never wraps in the life of the part
+  localparam int unsigned CounterLowW = 8;
+  localparam int unsigned CounterMidW = 24;
+  localparam int unsigned CounterHighLsb = CounterLowW + CounterMidW;
   localparam int unsigned StreamFieldW = 8;
   localparam int unsigned SliceFieldW = 8;
   localparam int unsigned BlockPadW = BlockW - StreamFieldW - SliceFieldW - CounterW;
@@ -105,31 +108,21 @@ module cb_cipher
   // STREAM ROTATION
   logic [NumStreams-1:0] stream_enable;
   logic [StreamW-1:0] rotation_q;
-  logic [StreamW-1:0] slot_stream;
+  logic [StreamW-1:0] rotation_next;
+  logic [StreamW-1:0] slot_stream;  // chosen a cycle ahead
+  logic [StreamW-1:0] slot_next;
   logic slot_has_room;
   logic rand_gen_q;
   logic [NumStreams-1:0][CounterW-1:0] counter_q;
+  logic [NumStreams-1:0][1:0] carry_q;  // a counter segment wrapped, the next one counts
   logic [NumStreams-1:0][FifoCountW-1:0] stored_q;
   logic [NumStreams-1:0][FifoCountW-1:0] inflight_q;
 
   assign stream_enable = {1'b1, stream_en_i};
 
-  // First enabled stream at or after the rotation pointer. The system stream is
-  // always enabled and comes last, so the search never has to wrap.
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    slot_stream = SysStream[StreamW-1:0];
-    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      if (!found && StreamW'(stream) >= rotation_q && stream_enable[stream]) begin
-        found = 1'b1;
-        slot_stream = StreamW'(stream);
-      end
-    end
-  end
-
   // A slot whose stream has no room stays idle, so refill timing never depends on demand
-  assign slot_has_room = (32'(stored_q[slot_stream]) + 32'(inflight_q[slot_stream])) < FifoDepth;
+  assign slot_has_room = (32'(stored_q[slot_stream]) + 32'(inflight_q[slot_stream])) < FifoDepth &&
+      carry_q[slot_stream] == '0;
 
   // DATAPATH INPUTS
   stage_t [NumPaths-1:0][Stages:1] stage_q;
@@ -150,6 +143,35 @@ module cb_cipher
   assign rand_issue = rand_slot && slot_has_room && !rand_busy;
   assign rand_issue_path[PathA] = rekey_mode_i && rand_issue;
   assign rand_issue_path[PathB] = !rekey_mode_i && rand_issue;
+
+  // The next slot's stream is the first enabled stream at or after the pointer
+  // that the rotation will hold. It is searched a cycle ahead and registered to
+  // keep the cluster map and the search off the counters, so a stream joins or
+  // leaves the rotation a cycle after its clusters change. The system stream is
+  // always enabled and comes last, so the search never has to wrap.
+  always_comb begin
+    logic found;
+    rotation_next = rotation_q;
+    if (!rand_key_load_i && rand_slot && !rand_busy) begin
+      rotation_next = (32'(slot_stream) == NumStreams - 1) ? '0 : slot_stream + 1'b1;
+    end
+    found = 1'b0;
+    slot_next = SysStream[StreamW-1:0];
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      if (!found && StreamW'(stream) >= rotation_next && stream_enable[stream]) begin
+        found = 1'b1;
+        slot_next = StreamW'(stream);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_stream <= SysStream[StreamW-1:0];
+    end else begin
+      slot_stream <= slot_next;
+    end
+  end
 
   assign rand_block = {
     StreamFieldW'(slot_stream), SliceFieldW'(SliceId), BlockPadW'(0), counter_q[slot_stream]
@@ -291,6 +313,7 @@ module cb_cipher
       rotation_q <= '0;
       rand_gen_q <= 1'b0;
       counter_q <= '0;
+      carry_q <= '0;
       stored_q <= '0;
       inflight_q <= '0;
       blocks_q <= '0;
@@ -301,15 +324,14 @@ module cb_cipher
       // New key: every stream restarts at counter zero and blocks in flight are dropped
       rand_gen_q <= !rand_gen_q;
       counter_q <= '0;
+      carry_q <= '0;
       stored_q <= '0;
       inflight_q <= '0;
       read_ptr_q <= '0;
       write_ptr_q <= '0;
       word_q <= '0;
     end else begin
-      if (rand_slot && !rand_busy) begin
-        rotation_q <= (32'(slot_stream) == NumStreams - 1) ? '0 : slot_stream + 1'b1;
-      end
+      rotation_q <= rotation_next;
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
         logic issue_here;
         logic push_here;
@@ -317,7 +339,23 @@ module cb_cipher
         issue_here = rand_issue && (slot_stream == StreamW'(stream));
         push_here  = push_valid && (push_stream == StreamW'(stream));
         pop_block  = pop[stream] && (word_q[stream] == WordW'(DrawsPerBlock - 1));
-        if (issue_here) counter_q[stream] <= counter_q[stream] + 1'b1;
+        // Each counter segment counts a cycle after the one below it wraps,
+        // which keeps the 64-bit carry out of one cycle. The stream's slots stay
+        // idle while a carry is on its way, so every block gets its own value.
+        if (issue_here) begin
+          counter_q[stream][CounterLowW-1:0] <= counter_q[stream][CounterLowW-1:0] + 1'b1;
+        end
+        if (carry_q[stream][0]) begin
+          counter_q[stream][CounterHighLsb-1:CounterLowW] <=
+              counter_q[stream][CounterHighLsb-1:CounterLowW] + 1'b1;
+        end
+        if (carry_q[stream][1]) begin
+          counter_q[stream][CounterW-1:CounterHighLsb] <=
+              counter_q[stream][CounterW-1:CounterHighLsb] + 1'b1;
+        end
+        carry_q[stream][0] <= issue_here && (&counter_q[stream][CounterLowW-1:0]);
+        carry_q[stream][1] <= carry_q[stream][0] &&
+            (&counter_q[stream][CounterHighLsb-1:CounterLowW]);
         inflight_q[stream] <= inflight_q[stream] + FifoCountW'(issue_here) - FifoCountW'(push_here);
         stored_q[stream] <= stored_q[stream] + FifoCountW'(push_here) - FifoCountW'(pop_block);
         if (push_here) begin
