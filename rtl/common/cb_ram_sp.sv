@@ -105,7 +105,6 @@ module cb_ram_sp #(
     logic [Cols*TileWidth-1:0] row_rdata    [RowSlots];
     logic [ TileAddrWidth-1:0] tile_addr;
     logic [      RowWidth-1:0] addr_row;
-    logic [      RowWidth-1:0] read_row_q;
 
     assign wdata_padded = (Cols * TileWidth)'(wdata_i);
 
@@ -139,14 +138,21 @@ module cb_ram_sp #(
       assign row_rdata[row] = row_rdata[LastRow];
     end
 
-    // The row of the last read picks the output, so rdata_o holds like a single macro.
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        read_row_q <= addr_row;
-      end
-    end
+    // The row of the last read picks the output, so rdata_o holds like a single
+    // macro. One row of tiles needs no choice, and no register on the access.
+    if (Rows > 1) begin : g_read_row
+      logic [RowWidth-1:0] read_row_q;
 
-    assign rdata_o = row_rdata[read_row_q][Width-1:0];
+      always_ff @(posedge clk_i) begin
+        if (req_i && !we_i) begin
+          read_row_q <= addr_row;
+        end
+      end
+
+      assign rdata_o = row_rdata[read_row_q][Width-1:0];
+    end else begin : g_one_row_out
+      assign rdata_o = row_rdata[0][Width-1:0];
+    end
 
   end else begin : g_model
 
