@@ -234,13 +234,35 @@ module cb_tag
   cb_tinv_rsp_t tinv_rsp_q;
   logic tinv_corr_q;
 
-  // Decoder inputs are held at zero while unused, which also keeps unknown RAM
-  // outputs out of simulation before the first read.
+  // The read's bank and way are kept one-hot, so the code is picked without a
+  // decode. Decoder inputs are held at zero while unused, which also keeps
+  // unknown RAM outputs out of simulation before the first read.
+  logic [NumSkews-1:0][Banks-1:0] tinv_bank_q;
+  logic [Ways-1:0] tinv_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tinv_bank_q <= '0;
+      tinv_way_q  <= '0;
+    end else begin
+      tinv_bank_q <= '0;
+      tinv_way_q  <= '0;
+      if (tinv_read) begin
+        tinv_bank_q[tinv_req_i.loc.skew][tinv_req_i.loc.set[BankWidth-1:0]] <= 1'b1;
+        tinv_way_q[WayIndexWidth'(tinv_req_i.loc.way)] <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     tinv_code = '0;
-    for (int unsigned way = 0; way < Ways; way++) begin
-      if (tinv_q.valid && tinv_q.loc.way == WayW'(way)) begin
-        tinv_code = bank_rdata[tinv_q.loc.skew][tinv_q.loc.set[BankWidth-1:0]][way];
+    for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        for (int unsigned way = 0; way < Ways; way++) begin
+          if (tinv_bank_q[skew][bank] && tinv_way_q[way]) begin
+            tinv_code = tinv_code | bank_rdata[skew][bank][way];
+          end
+        end
       end
     end
   end
@@ -310,12 +332,12 @@ module cb_tag
 
   // SYSTEM DRAWS
   // Prefetched draws sit in a shift store with the head in entry 0. A RAND_KEY
-  // load keeps only the draws owed to installs already in T1 and T2, so every
-  // later SAE uses a draw of the new key.
+  // load keeps only the draws owed to the installs that T1 and T2 will hold next,
+  // so every later SAE uses a draw of the new key. An install held in C11 is
+  // counted as if it advanced, which keeps the front stall off the store.
   logic draw_full;
   logic draw_empty;
   logic draw_pop;
-  rand_t draw_head;
   logic [DrawCountWidth-1:0] draw_count;
   rand_t [DrawDepth-1:0] draw_q;
   logic [DrawCountWidth-1:0] draw_keep;
@@ -323,7 +345,6 @@ module cb_tag
 
   assign draw_full  = draw_count == DrawCountWidth'(DrawDepth);
   assign draw_empty = draw_count == '0;
-  assign draw_head  = draw_q[0];
   assign sys_pop_o  = sys_avail_i && !draw_full && !rand_key_load_i;
 
   always_comb begin
@@ -425,6 +446,7 @@ module cb_tag
   logic c11_go;
   logic c11_read;
   logic bank_access;
+  logic bank_try;
 
   typedef struct packed {
     logic                valid;
@@ -482,7 +504,7 @@ module cb_tag
       DrawCountWidth'(t2_q.valid && t2_q.op.kind == OpInstall);
   assign draw_short = c11_install && (draw_count <= installs_ahead);
   assign draw_keep = hold_back_i ? installs_ahead :
-      DrawCountWidth'(t1_q.valid && t1_q.op.kind == OpInstall) + DrawCountWidth'(c11_go && c11_install);
+      DrawCountWidth'(t1_q.valid && t1_q.op.kind == OpInstall) + DrawCountWidth'(c11_install);
 
   assign read_stall = c11_reads && ((|bank_busy) || (|declared) || (|(wbuf_probe_hit & probe_en)) ||
       (|tinv_pending) || draw_short);
@@ -495,6 +517,11 @@ module cb_tag
   assign c11_go = c11_i.valid && !hold_back_i && !front_stall;
   assign c11_read = c11_go && c11_reads;
   assign bank_access = c11_read || early_read;
+
+  // The banks are read for the op in C11 whether or not it advances, which
+  // keeps the stall logic off the RAM address path. A read that is not used is
+  // made again, and only the cycle after an advance takes the data.
+  assign bank_try = c11_reads && !init_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -510,48 +537,57 @@ module cb_tag
   for (genvar skew = 0; skew < NumSkews; skew++) begin : g_skew
     for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
       logic tinv_here;
+      logic head_here;
       logic drain_here;
+      logic read_old;
+      logic read_new;
       logic read_here;
+      logic other_req;
+      logic other_we;
+      logic [Ways-1:0] other_way_en;
+      logic [RowWidth-1:0] other_row;
 
       assign tinv_here = tinv_read && tinv_req_i.loc.skew == 1'(skew) &&
           tinv_req_i.loc.set[BankWidth-1:0] == BankWidth'(bank);
-      assign drain_here = wbuf_pop && wbuf_head_loc.skew == 1'(skew) &&
+      assign head_here = wbuf_head_valid && wbuf_head_loc.skew == 1'(skew) &&
           wbuf_head_loc.set[BankWidth-1:0] == BankWidth'(bank);
-      logic read_old;
-      logic read_new;
+      assign drain_here = head_here && !tinv_here;
 
-      assign read_old = bank_access && probe_read[GroupOld][skew] &&
+      assign read_old = bank_try && probe_read[GroupOld][skew] &&
           bank_of(probe_set[GroupOld][skew]) == BankWidth'(bank);
-      assign read_new = bank_access && probe_read[GroupNew][skew] &&
+      assign read_new = bank_try && probe_read[GroupNew][skew] &&
           bank_of(probe_set[GroupNew][skew]) == BankWidth'(bank);
       assign read_here = read_old || read_new;
 
-      // Priority: init walk, invalidation read, posted write, lookup read
+      // Priority: init walk, invalidation read, posted write, lookup read. The
+      // invalidation, which arrives late in the cycle, is the last select before
+      // the RAM, and the init walk never meets one.
       always_comb begin
-        bank_req[skew][bank]    = 1'b0;
-        bank_we[skew][bank]     = 1'b0;
-        bank_way_en[skew][bank] = '0;
-        bank_row[skew][bank]    = read_old ? row_of(probe_set[GroupOld][skew]) :
+        other_req    = 1'b0;
+        other_we     = 1'b0;
+        other_way_en = '0;
+        other_row    = read_old ? row_of(probe_set[GroupOld][skew]) :
             row_of(probe_set[GroupNew][skew]);
         if (init_busy_q) begin
-          bank_req[skew][bank]    = 1'b1;
-          bank_we[skew][bank]     = 1'b1;
-          bank_way_en[skew][bank] = '1;
-          bank_row[skew][bank]    = init_row_q;
-        end else if (tinv_here) begin
-          bank_req[skew][bank]    = 1'b1;
-          bank_way_en[skew][bank] = Ways'(1) << tinv_req_i.loc.way;
-          bank_row[skew][bank]    = row_of(tinv_req_i.loc.set);
-        end else if (drain_here) begin
-          bank_req[skew][bank]    = 1'b1;
-          bank_we[skew][bank]     = 1'b1;
-          bank_way_en[skew][bank] = Ways'(1) << wbuf_head_loc.way;
-          bank_row[skew][bank]    = row_of(wbuf_head_loc.set);
+          other_req    = 1'b1;
+          other_we     = 1'b1;
+          other_way_en = '1;
+          other_row    = init_row_q;
+        end else if (head_here) begin
+          other_req    = 1'b1;
+          other_we     = 1'b1;
+          other_way_en = Ways'(1) << wbuf_head_loc.way;
+          other_row    = row_of(wbuf_head_loc.set);
         end else if (read_here) begin
-          bank_req[skew][bank]    = 1'b1;
-          bank_way_en[skew][bank] = '1;
+          other_req    = 1'b1;
+          other_way_en = '1;
         end
       end
+
+      assign bank_req[skew][bank] = tinv_here || other_req;
+      assign bank_we[skew][bank] = !tinv_here && other_we;
+      assign bank_way_en[skew][bank] = tinv_here ? Ways'(1) << tinv_req_i.loc.way : other_way_en;
+      assign bank_row[skew][bank] = tinv_here ? row_of(tinv_req_i.loc.set) : other_row;
 
       cb_tag_bank #(
           .Depth    (Rows),
@@ -578,9 +614,13 @@ module cb_tag
           bank_way_en[skew][bank]
       ) || (&bank_way_en[skew][bank]));
 
+      drain_when_popped_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          drain_here == (wbuf_pop && head_here));
+
       one_access_per_bank_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-          {tinv_here, drain_here, read_here}
+          {tinv_here, drain_here, read_here && bank_access}
       ) && !(init_busy_q && (tinv_here || read_here)));
     end
   end
@@ -718,6 +758,51 @@ module cb_tag
   end
 
   // T3: SELECT
+  // The ways in use come from RSV_WAYS, which the register block drives across
+  // the die. They are decoded and registered here, off the free-way counts.
+  logic [WayW:0] usable_d;
+  logic [WayW:0] usable_q;
+  logic [Ways-1:0] usable_mask_q;
+
+  assign usable_d = (WayW + 1)'(Cfg.BaseWays) +
+      ((32'(rsv_ways_i) > Cfg.ReserveWays) ? (WayW + 1)'(Cfg.ReserveWays) : (WayW + 1)'(rsv_ways_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      usable_q      <= (WayW + 1)'(Ways);
+      usable_mask_q <= '1;
+    end else begin
+      usable_q <= usable_d;
+      for (int unsigned way = 0; way < Ways; way++) begin
+        usable_mask_q[way] <= (WayW + 1)'(way) < usable_d;
+      end
+    end
+  end
+
+  // SAE CANDIDATE
+  // Multiply-shift maps the head draw onto the 2W candidates. It is worked out a
+  // cycle ahead for each draw that can be the next head, so the multiply stays
+  // out of T3.
+  localparam int unsigned CandWidth = $clog2(NumSkews * Ways + 1);
+
+  function automatic logic [CandWidth-1:0] candidate(rand_t draw, logic [WayW:0] usable);
+    logic [RandW+CandWidth-1:0] scaled;
+    scaled = (RandW + CandWidth)'(draw) * (RandW + CandWidth)'({usable, 1'b0});
+    return CandWidth'(scaled >> RandW);
+  endfunction
+
+  logic [CandWidth-1:0] head_candidate_q;
+
+  always_ff @(posedge clk_i) begin
+    if (sys_pop_o && draw_base == '0) begin
+      head_candidate_q <= candidate(sys_draw_i, usable_d);
+    end else if (draw_pop) begin
+      head_candidate_q <= candidate(draw_q[1], usable_d);
+    end else begin
+      head_candidate_q <= candidate(draw_q[0], usable_d);
+    end
+  end
+
   // Tags of the current epoch are found only in old-key sets and tags of the next
   // epoch only in next-key sets, so a set read in both roles never matches twice.
   logic [Groups-1:0][NumSkews-1:0][Ways-1:0] sel_match;
@@ -754,9 +839,10 @@ module cb_tag
         .uncorr_i   (t2_uncorr_q[group]),
         .line_i     (t2_q.op.line),
         .epoch_i    (group_epoch[group]),
-        .rsv_ways_i (rsv_ways_i),
+        .usable_i     (usable_q),
+        .usable_mask_i(usable_mask_q),
         .tie_i      ((t2_install || t2_reloc) && t2_q.op.tie),
-        .draw_i     (draw_head),
+        .victim_i     (head_candidate_q),
         .match_o    (sel_match[group]),
         .hit_o      (sel_hit[group]),
         .hit_skew_o (sel_hit_skew[group]),
@@ -998,10 +1084,18 @@ module cb_tag
       !t2_entry_q[place_group][sel_ins_skew[place_group]][WayIndexWidth'(sel_ins_way[place_group])].valid ||
       t2_uncorr_q[place_group][sel_ins_skew[place_group]][WayIndexWidth'(sel_ins_way[place_group])]);
 
+  usable_ways_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(usable_q) >= Cfg.BaseWays && 32'(usable_q) <= Ways &&
+      usable_mask_q == Ways'((32'd1 << usable_q) - 1));
+
+  sae_candidate_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      t2_install && sel_sae[place_group] |-> 32'(head_candidate_q) < 2 * 32'(usable_q));
+
   sae_victim_usable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      t2_install && sel_sae[place_group] |-> 32'(sel_ins_way[place_group]) < Cfg.BaseWays +
-      ((32'(rsv_ways_i) < Cfg.ReserveWays) ? 32'(rsv_ways_i) : Cfg.ReserveWays));
+      t2_install && sel_sae[place_group] |-> 32'(sel_ins_way[place_group]) < 32'(usable_q));
 
   walk_outside_rekey_never_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -13,9 +13,10 @@ module cb_tag_sel
     input  logic          [NumSkews-1:0][Ways-1:0] uncorr_i,
     input  line_addr_t                             line_i,
     input  logic                                   epoch_i,
-    input  logic          [    WayW-1:0]           rsv_ways_i,
+    input  logic          [      WayW:0]           usable_i,       // ways in use for new tags
+    input  logic          [    Ways-1:0]           usable_mask_i,
     input  logic                                   tie_i,
-    input  rand_t                                  draw_i,
+    input  logic          [CandWidth-1:0]          victim_i,       // SAE candidate of the draw
     output logic          [NumSkews-1:0][Ways-1:0] match_o,
     output logic                                   hit_o,
     output logic                                   hit_skew_o,
@@ -56,18 +57,11 @@ module cb_tag_sel
   end
 
   // USABLE WAYS
-  logic [WayW-1:0] rsv_limit;
   logic [  WayW:0] usable;
   logic [Ways-1:0] usable_mask;
 
-  assign rsv_limit = (32'(rsv_ways_i) > ReserveWays) ? WayW'(ReserveWays) : rsv_ways_i;
-  assign usable    = (WayW + 1)'(BaseWays) + (WayW + 1)'(rsv_limit);
-
-  always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      usable_mask[way] = ((WayW + 1)'(way) < usable);
-    end
-  end
+  assign usable      = usable_i;
+  assign usable_mask = usable_mask_i;
 
   // FREE WAYS
   // An uncorrectable entry counts as free, so an install scrubs it.
@@ -102,17 +96,12 @@ module cb_tag_sel
   end
 
   // SAE VICTIM
-  // Multiply-shift maps the draw onto the usable candidates of both skews,
-  // numbered skew 0 first.
-  logic [CandWidth-1:0] cand_count;
-  logic [RandW+CandWidth-1:0] scaled;
+  // The candidates of both skews are numbered skew 0 first.
   logic [CandWidth-1:0] victim;
   logic victim_skew;
   way_t victim_way;
 
-  assign cand_count = CandWidth'(usable) << 1;
-  assign scaled = (RandW + CandWidth)'(draw_i) * (RandW + CandWidth)'(cand_count);
-  assign victim = CandWidth'(scaled >> RandW);
+  assign victim = victim_i;
   assign victim_skew = (victim >= CandWidth'(usable));
   assign victim_way = victim_skew ? WayW'(victim - CandWidth'(usable)) : WayW'(victim);
 
@@ -134,7 +123,6 @@ module cb_tag_sel
 
   // ASSERTIONS
   always_comb begin
-    assert final (32'(usable) <= Ways);
     assert final (sae_o || free[ins_skew_o][WayIndexWidth'(ins_way_o)]);
   end
 
