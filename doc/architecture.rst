@@ -538,7 +538,10 @@ key is loaded and held in registers, and a key select travels with each op.
 
 Refill follows a fixed rotation over the streams of partitions that own a
 cluster in the slice, plus the system stream. A slot whose stream FIFO is full
-is not given to another stream, so refill times never depend on demand.
+is not given to another stream, so refill times never depend on demand. The
+stream of each slot is chosen a cycle ahead. Each block counter counts in
+segments of 8, 24 and 32 bits with a registered carry between them, and a
+stream's slot stays idle while its carry is on its way.
 During a rekey every lookup and install needs datapath B, so randomness is
 made in the walker's reserved slots, whose walk-reads and relocations leave
 datapath A free. That keeps a floor under the supply that no tenant's load

@@ -89,15 +89,26 @@ Targets not measured or not met
        - ``lreq_i`` through the slice hash and the cut-through enqueue into an
          ingress FIFO. The port drives ``lreq_i`` from a flop.
      * - ``cb_cipher``
-       - -202 ps
-       - +65 ps
-       - ``stream_en_i`` through the refill rotation's choice of stream into
-         the counter registers ``counter_q``.
+       - +480 ps
+       - +89 ps
+       - Round-key expansion of the randomness key. The refill stream is now
+         chosen a cycle ahead and the block counters carry between segments
+         of 8, 24 and 32 bits (from -224 ps).
      * - ``cb_tag``
-       - -598 ps
-       - +26 ps
-       - ``tinv_req_i`` through the bank and way select of a tag-invalidation
-         read into the read-row register of the way RAMs.
+       - -1,333 ps
+       - +47 ps
+       - ``tinv_req_i`` through the bank select of a tag-invalidation read
+         onto the address pins of the 28 macro tiles of one bank. The logic
+         before the RAM is four gates, and most of the delay is the
+         unbuffered fan-out of the select (30 loads) and of the address (28
+         loads), which the estimate buffers. From -1,503 ps on the same
+         measurement, whose logic ran through the lookup's stall decision.
+         Inside the unit, timing the synthesized netlist gives -212 ps from
+         the invalidation's read-back into the write buffer, -191 ps from
+         ``rekey_mode_i`` (a flop in ``cb_rekey``) into the scaled SAE
+         candidate, and -82 ps from ``c11_i`` to ``hold_front_o``. The T2
+         decode of all four sets meets with 30 ps and T3 with 415 ps.
+         Figures move by up to 300 ps between runs of nearly equal RTL.
      * - ``cb_mshr``
        - -684 ps
        - -30 ps
@@ -130,9 +141,8 @@ Targets not measured or not met
   slots (4 per port and slice, below the RAM threshold), their read registers
   and the return queues (``make synth SYNTH_TOP=cb_xbar
   SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced``).
-- The timing of the rekey's four-set tag decode and two T3 selections, and of
-  the maintenance walk's free-bitmap word select (one of 2,048 words at full
-  size), has not been synthesized since those were built.
+- The timing of the maintenance walk's free-bitmap word select (one of 2,048
+  words at full size) has not been synthesized since it was built.
 - CI time. ``.ci/run`` on a clean clone with an empty ``HOME`` ended with 168
   passed, 0 failed and 4 known failures. Pinned to two cores it took 44
   minutes, against an aim of ten and a limit of thirty for this stage; a run
@@ -270,6 +280,14 @@ Known weaknesses
   line, so the dozen installs still in the pipeline are never drawn.
 - Mutant M019 is caught only because the ``cb_data`` testbench's tag model
   answers invalidations in one to three cycles. cb_tag always answers in two.
+- A relocation SAE evicts the line being moved, not a drawn candidate of its
+  new sets, so that line's partition loses it to the tags of the new sets.
+  From the third pass on the walker holds a writeback entry for every
+  relocation it offers, and waits while none is free.
+- The tag banks are read for the op in C11 in every cycle it waits, so an op
+  held at the front reads its RAMs again each cycle.
+- The carry into the upper 32 bits of a stream's block counter, after 2^32
+  blocks, is not reached in simulation.
 
 Expected to fail
 ----------------
