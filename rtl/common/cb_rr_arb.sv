@@ -28,20 +28,36 @@ module cb_rr_arb #(
 
   assign upper_req = req_i & upper_mask;
 
-  // The second loop overrides the first whenever a requester sits at or above the pointer.
-  // With no request the index is zero.
-  always_comb begin
-    gnt_idx_o = '0;
-    for (int index = N - 1; index >= 0; index--) begin
-      if (req_i[index]) gnt_idx_o = IdxWidth'(index);
+  // Lowest requester by a balanced tree of two-way picks, so the search is
+  // log-deep. A loop that lets each lower requester override the last was
+  // mapped as a ripple chain through all N requesters.
+  localparam int unsigned Leaves = 2 ** IdxWidth;
+
+  function automatic logic [IdxWidth:0] lowest(logic [N-1:0] bits);
+    logic [Leaves-1:0] node_valid;
+    logic [Leaves-1:0][IdxWidth-1:0] node_idx;
+    node_valid = Leaves'(bits);
+    node_idx   = '0;
+    for (int unsigned level = 0; level < IdxWidth; level++) begin
+      for (int unsigned node = 0; node < (Leaves >> (level + 1)); node++) begin
+        node_idx[node] = node_valid[2*node] ? node_idx[2*node] :
+            (node_idx[2*node+1] | IdxWidth'(1 << level));
+        node_valid[node] = node_valid[2*node] || node_valid[2*node+1];
+      end
     end
-    for (int index = N - 1; index >= 0; index--) begin
-      if (upper_req[index]) gnt_idx_o = IdxWidth'(index);
-    end
-  end
+    return {node_valid[0], node_valid[0] ? node_idx[0] : IdxWidth'(0)};
+  endfunction
+
+  logic [IdxWidth:0] upper_pick;
+  logic [IdxWidth:0] any_pick;
+
+  // With no request the index is zero
+  assign upper_pick = lowest(upper_req);
+  assign any_pick = lowest(req_i);
+  assign gnt_idx_o = upper_pick[IdxWidth] ? upper_pick[IdxWidth-1:0] : any_pick[IdxWidth-1:0];
 
   // GRANT
-  assign valid_o = |req_i;
+  assign valid_o = any_pick[IdxWidth];
 
   always_comb begin
     gnt_o = '0;
