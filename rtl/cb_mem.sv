@@ -51,34 +51,50 @@ module cb_mem
     return (rate == '0) ? '0 : sum[AccW-1:0];
   endfunction
 
-  for (genvar part = 0; part < NumParts; part++) begin : gen_token_ok
-    assign rd_token_ok_o[part] = (part_cfg_i[part].rd_tokens == '0) ||
-        (rd_acc_q[part] >= AccW'(LineUnits));
-    assign wr_token_ok_o[part] = (part_cfg_i[part].wr_tokens == '0) ||
-        (wr_acc_q[part] >= AccW'(LineUnits));
+  logic [NumParts-1:0][AccW-1:0] rd_acc_next;
+  logic [NumParts-1:0][AccW-1:0] wr_acc_next;
+  logic [NumParts-1:0] rd_token_ok_q;
+  logic [NumParts-1:0] wr_token_ok_q;
+
+  always_comb begin
+    for (int unsigned part = 0; part < NumParts; part++) begin
+      rd_acc_next[part] = bucket_next(
+          rd_acc_q[part],
+          part_cfg_i[part].rd_tokens,
+          rd_take && rd_i.regulated && (rd_i.pid == pid_t'(part))
+      );
+      wr_acc_next[part] = bucket_next(
+          wr_acc_q[part],
+          part_cfg_i[part].wr_tokens,
+          wr_take && wr_i.regulated && (wr_i.pid == pid_t'(part))
+      );
+    end
   end
 
-  assign stall_token_o = (rd_wait_i & ~rd_token_ok_o) | (wr_wait_i & ~wr_token_ok_o);
-
+  // The token flags are registered from the next bucket values, so the MSHR
+  // write and read arbiters start from flops. A new rate is therefore seen by
+  // the flags one cycle after it arrives.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_acc_q <= '0;
       wr_acc_q <= '0;
+      rd_token_ok_q <= '0;
+      wr_token_ok_q <= '0;
     end else begin
+      rd_acc_q <= rd_acc_next;
+      wr_acc_q <= wr_acc_next;
       for (int unsigned part = 0; part < NumParts; part++) begin
-        rd_acc_q[part] <= bucket_next(
-            rd_acc_q[part],
-            part_cfg_i[part].rd_tokens,
-            rd_take && rd_i.regulated && (rd_i.pid == pid_t'(part))
-        );
-        wr_acc_q[part] <= bucket_next(
-            wr_acc_q[part],
-            part_cfg_i[part].wr_tokens,
-            wr_take && wr_i.regulated && (wr_i.pid == pid_t'(part))
-        );
+        rd_token_ok_q[part] <= (part_cfg_i[part].rd_tokens == '0) ||
+            (rd_acc_next[part] >= AccW'(LineUnits));
+        wr_token_ok_q[part] <= (part_cfg_i[part].wr_tokens == '0) ||
+            (wr_acc_next[part] >= AccW'(LineUnits));
       end
     end
   end
+
+  assign rd_token_ok_o = rd_token_ok_q;
+  assign wr_token_ok_o = wr_token_ok_q;
+  assign stall_token_o = (rd_wait_i & ~rd_token_ok_o) | (wr_wait_i & ~wr_token_ok_o);
 
   // READ ADDRESS
   cb_mem_ax_t ar_in;
@@ -252,6 +268,15 @@ module cb_mem
       wr_take && wr_i.regulated |-> wr_token_ok_o[wr_i.pid]);
 
   for (genvar part = 0; part < NumParts; part++) begin : gen_bucket_assert
+    token_flags_current_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        $past(rst_ni) && $stable(part_cfg_i[part]) |->
+        rd_token_ok_o[part] == ((part_cfg_i[part].rd_tokens == '0) ||
+                                (rd_acc_q[part] >= AccW'(LineUnits))) &&
+        wr_token_ok_o[part] == ((part_cfg_i[part].wr_tokens == '0) ||
+                                (wr_acc_q[part] >= AccW'(LineUnits))));
+
+
     rd_bucket_cap_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rd_acc_q[part] <= {part_cfg_i[part].rd_tokens, 8'h00} || $changed(
