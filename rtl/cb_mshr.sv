@@ -603,26 +603,31 @@ module cb_mshr
   // MEMORY WRITES
   // An entry sends its victim first and any write of its own line after the
   // victim's B, so one write per entry is in flight and B needs no sorting.
-  // A granted entry reads its line and offers it for exactly one cycle. If
-  // the line is not taken, it is read again later, and the round-robin
-  // pointer has already moved past the entry, so a partition waiting for
-  // tokens or behind the writeback buffer holds up nobody else.
+  // The arbiter picks an entry into a register, which then waits for the
+  // buffer read port. A granted entry reads its line and offers it for
+  // exactly one cycle. If the line is not taken, it is read again later, and
+  // the round-robin pointer has already moved past the entry, so a partition
+  // waiting for tokens or behind the writeback buffer holds up nobody else.
   logic [Entries-1:0] wr_req;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [Entries-1:0] wr_gnt;  // the index is used
-  // verilator lint_on UNUSEDSIGNAL
+  logic [Entries-1:0] wr_gnt;
   logic [IdxW-1:0] wr_idx;
   logic wr_any;
   logic wr_take;
-  logic wr_is_victim;
+  logic wr_pick_load;
+  logic wr_pick_q;
+  logic wr_pick_victim_q;
+  logic [IdxW-1:0] wr_pick_idx_q;
+  logic [Entries-1:0] wr_pick_vec_q;  // one-hot of the pick
+  logic wr_send;
   logic wr_offer_q;
   logic wr_offer_victim_q;
   logic [IdxW-1:0] wr_offer_idx_q;
+  logic [Entries-1:0] wr_offer_vec_q;
 
   for (genvar i = 0; i < Entries; i++) begin : gen_wr_req
     assign wr_req[i] = (vic_q[i] == VicSend ||
                         (wr_need_q[i] && vic_q[i] == VicNone && !wr_wait_q[i] && !line_busy[i])) &&
-        wr_token_ok_i[pid_q[i]] && !(wr_offer_q && wr_offer_idx_q == IdxW'(i));
+        wr_token_ok_i[pid_q[i]] && !wr_offer_vec_q[i] && !wr_pick_vec_q[i];
   end
 
   cb_rr_arb #(
@@ -631,26 +636,41 @@ module cb_mshr
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (wr_req),
-      .take_i   (mw_gnt),
+      .take_i   (wr_pick_load),
       .gnt_o    (wr_gnt),
       .gnt_idx_o(wr_idx),
       .valid_o  (wr_any)
   );
 
-  assign wr_is_victim = vic_q[wr_idx] == VicSend;
+  // A merge may have made a picked line busy since the pick. Such a pick is
+  // dropped and the entry asks again once the D1 write is done.
+  assign wr_send = wr_pick_q && (wr_pick_victim_q || !(|(wr_pick_vec_q & line_busy)));
+  assign wr_pick_load = !wr_send || mw_gnt;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_offer_q <= 1'b0;
+      wr_pick_q      <= 1'b0;
+      wr_pick_vec_q  <= '0;
+      wr_offer_q     <= 1'b0;
+      wr_offer_vec_q <= '0;
     end else begin
-      wr_offer_q <= mw_gnt;
+      if (wr_pick_load) begin
+        wr_pick_q     <= wr_any;
+        wr_pick_vec_q <= wr_gnt;
+      end
+      wr_offer_q     <= mw_gnt;
+      wr_offer_vec_q <= mw_gnt ? wr_pick_vec_q : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (wr_pick_load) begin
+      wr_pick_idx_q    <= wr_idx;
+      wr_pick_victim_q <= vic_q[wr_idx] == VicSend;
+    end
     if (mw_gnt) begin
-      wr_offer_idx_q    <= wr_idx;
-      wr_offer_victim_q <= wr_is_victim;
+      wr_offer_idx_q    <= wr_pick_idx_q;
+      wr_offer_victim_q <= wr_pick_victim_q;
     end
   end
 
@@ -722,9 +742,9 @@ module cb_mshr
       .ans_gnt_o     (ans_gnt),
       .ans_mask_i    (mask_q[ans_stage_idx]),
       .ans_line_o    (ans_line),
-      .mw_req_i      (wr_any),
-      .mw_victim_i   (wr_is_victim),
-      .mw_idx_i      (wr_idx),
+      .mw_req_i      (wr_send),
+      .mw_victim_i   (wr_pick_victim_q),
+      .mw_idx_i      (wr_pick_idx_q),
       .mw_gnt_o      (mw_gnt),
       .mw_line_o     (mw_line)
   );
@@ -1118,6 +1138,11 @@ module cb_mshr
 
   give_back_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_here |-> !give_back_q[r_idx]);
+
+  write_pick_vectors_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_pick_vec_q == (wr_pick_q ? (Entries'(1) << wr_pick_idx_q) : '0) &&
+      wr_offer_vec_q == (wr_offer_q ? (Entries'(1) << wr_offer_idx_q) : '0));
 
   allocation_has_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

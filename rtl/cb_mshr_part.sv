@@ -70,7 +70,11 @@ module cb_mshr_part
   endfunction
 
   // Retirements per partition
+  // The counts are registered and taken off the next cycle, so an entry stays
+  // in its partition's count for one cycle after it retires. The count sum
+  // and the quota flops are then fed by registers only.
   logic [NumParts-1:0][CountW-1:0] retire_count;
+  logic [NumParts-1:0][CountW-1:0] retire_count_q;
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
@@ -82,13 +86,21 @@ module cb_mshr_part
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_count_q <= '0;
+    end else begin
+      retire_count_q <= retire_count;
+    end
+  end
+
   // Counts after this cycle, without and with its allocation
   logic [NumParts-1:0][CountW-1:0] used_kept;
   logic [NumParts-1:0][CountW-1:0] used_grown;
 
   always_comb begin
     for (int p = 0; p < NumParts; p++) begin
-      used_kept[p]  = used_q[p] - retire_count[p];
+      used_kept[p]  = used_q[p] - retire_count_q[p];
       used_grown[p] = used_kept[p] + CountW'(alloc_pid_i == pid_t'(p));
     end
   end

@@ -89,6 +89,7 @@ module cb_mshr_rsp
   logic                             ans_valid_q;
   logic                             ans_fresh_q;  // the line is on the RAM output
   logic  [   IdxW-1:0]              ans_idx_q;
+  logic  [Entries-1:0]              ans_vec_q;  // one-hot of ans_idx_q while valid
   logic  [   TgtW-1:0]              ans_tgt_q;
   line_t                            ans_hold_q;
   line_t                            ans_line;
@@ -98,14 +99,13 @@ module cb_mshr_rsp
       assign rd_due[i][t] = due_i[i][t] && !target_i[i][t].write;
       assign wr_due[i][t] = due_i[i][t] && target_i[i][t].write;
     end
-    assign rd_due_any[i] = (|rd_due[i]) && line_ready_i[i] &&
-                           !(ans_valid_q && ans_idx_q == IdxW'(i));
+    assign rd_due_any[i] = (|rd_due[i]) && line_ready_i[i] && !ans_vec_q[i];
     assign wr_due_any[i] = |wr_due[i];
   end
 
+  logic [Entries-1:0] rd_gnt;
   // verilator lint_off UNUSEDSIGNAL
-  logic [Entries-1:0] rd_gnt;  // the index is used
-  logic [Entries-1:0] wr_gnt;
+  logic [Entries-1:0] wr_gnt;  // the index is used
   // verilator lint_on UNUSEDSIGNAL
   logic [IdxW-1:0] rd_idx;
   logic [IdxW-1:0] wr_idx;
@@ -162,10 +162,16 @@ module cb_mshr_rsp
     if (!rst_ni) begin
       ans_valid_q <= 1'b0;
       ans_fresh_q <= 1'b0;
+      ans_vec_q   <= '0;
     end else begin
       ans_fresh_q <= ans_gnt_i;
-      if (ans_gnt_i) ans_valid_q <= 1'b1;
-      else if (mshr_rd_take) ans_valid_q <= 1'b0;
+      if (ans_gnt_i) begin
+        ans_valid_q <= 1'b1;
+        ans_vec_q   <= rd_gnt;
+      end else if (mshr_rd_take) begin
+        ans_valid_q <= 1'b0;
+        ans_vec_q   <= '0;
+      end
     end
   end
 
@@ -246,6 +252,10 @@ module cb_mshr_rsp
 
   ack_not_lost_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_push_i |-> !ack_full);
+
+  answer_vector_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ans_vec_q == (ans_valid_q ? (Entries'(1) << ans_idx_q) : '0));
 
   answer_still_due_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
