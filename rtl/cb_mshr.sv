@@ -82,52 +82,33 @@ module cb_mshr
   localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int unsigned TgtW = (Targets > 1) ? $clog2(Targets) : 1;
 
-  typedef enum logic [1:0] {
-    KindInstall = 2'd0,  // read or stash miss that installs
-    KindAround  = 2'd1,  // write-around, acknowledged with memory's B
-    KindThru    = 2'd2   // read-through for a partition with no cluster here
-  } kind_e;
-
-  typedef enum logic [1:0] {
-    InstWait   = 2'd0,
-    InstIssued = 2'd1,
-    InstDone   = 2'd2
-  } inst_e;
-
-  typedef enum logic [1:0] {
-    VicNone  = 2'd0,
-    VicWait  = 2'd1,  // data and address come from the data unit
-    VicSend  = 2'd2,
-    VicWaitB = 2'd3
-  } vic_e;
-
   // ENTRY STATE
+  // The entries keep their register names here, where the MSHR checkers bind.
   logic [Entries-1:0] valid_q;
   pid_t [Entries-1:0] pid_q;
   line_addr_t [Entries-1:0] line_q;
-  kind_e [Entries-1:0] kind_q;
+  mshr_kind_e [Entries-1:0] kind_q;
   logic [Entries-1:0] active_q;  // lookups of line_q meet this entry
   logic [Entries-1:0] taken_q;  // a later miss took the reserved line
   logic [Entries-1:0] fetch_need_q;
-  logic [Entries-1:0] fetch_wait_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [Entries-1:0] fetch_wait_q;  // read by the formal harness
+  // verilator lint_on UNUSEDSIGNAL
   logic [Entries-1:0] filled_q;
   logic [Entries-1:0][1:0] resp_q;  // answer code of read targets
-  inst_e [Entries-1:0] inst_q;
+  mshr_inst_e [Entries-1:0] inst_q;
   strb_t [Entries-1:0] mask_q;
   line_idx_t [Entries-1:0] dline_q;
-  logic [Entries-1:0] tie_q;
   logic [Entries-1:0] wr_need_q;
   logic [Entries-1:0] wr_wait_q;
   logic [Entries-1:0][1:0] wr_resp_q;  // answer code of write targets
-  vic_e [Entries-1:0] vic_q;
+  mshr_vic_e [Entries-1:0] vic_q;
   line_addr_t [Entries-1:0] vic_line_q;
   logic [Entries-1:0] vic_poison_q;
-  logic [Entries-1:0] give_back_q;  // a failed fill still holds its data line
   logic [Entries-1:0][Targets-1:0] tgt_valid_q;
   cb_mshr_target_t [Entries-1:0][Targets-1:0] tgt_q;
   logic [Entries-1:0][Targets-1:0] tgt_due_q;
-
-  // PARTITION STATE
+  logic [Entries-1:0] retire;
 
   // WRITEBACK BUFFER
   logic wb_free_any;
@@ -212,7 +193,7 @@ module cb_mshr
   logic retry_wait_wb;
   logic [IdxW-1:0] retry_wait_idx;
   logic alloc_new;
-  kind_e alloc_kind;
+  mshr_kind_e alloc_kind;
   logic merge_read;
   logic merge_write;
   logic inst_drop;
@@ -509,45 +490,7 @@ module cb_mshr
     end
   end
 
-  // INSTALL OFFERS
-  logic [NumParts-1:0][IdxW-1:0] offer_idx;
-  logic [NumParts-1:0] offer_any;
-
-  always_comb begin
-    offer_any = '0;
-    offer_idx = '0;
-    for (int p = 0; p < NumParts; p++) begin
-      for (int i = Entries - 1; i >= 0; i--) begin
-        if (valid_q[i] && pid_q[i] == pid_t'(p) && kind_q[i] == KindInstall && filled_q[i] &&
-            resp_q[i] == RespOkay && inst_q[i] == InstWait) begin
-          offer_any[p] = 1'b1;
-          offer_idx[p] = IdxW'(i);
-        end
-      end
-      inst_offer_o[p] = '0;
-      inst_offer_o[p].valid = offer_any[p] && wb_free_any;
-      inst_offer_o[p].line = line_q[offer_idx[p]];
-      inst_offer_o[p].mshr = mshr_id_t'(offer_idx[p]);
-      inst_offer_o[p].dline = dline_q[offer_idx[p]];
-      inst_offer_o[p].tie = tie_q[offer_idx[p]];
-      inst_offer_o[p].dirty = |mask_q[offer_idx[p]];
-      inst_offer_o[p].wb = wb_free_id;
-    end
-  end
-
   logic take_any;
-  pid_t take_pid;
-
-  always_comb begin
-    take_any = 1'b0;
-    take_pid = '0;
-    for (int p = NumParts - 1; p >= 0; p--) begin
-      if (inst_take_i[p]) begin
-        take_any = 1'b1;
-        take_pid = pid_t'(p);
-      end
-    end
-  end
 
   assign wb_reserve = take_any || maint_wb_take_i;
   assign wb_reserve_id = wb_free_id;
@@ -561,140 +504,60 @@ module cb_mshr
 
   assign wb_maint_release = commit_k1 && is_maint && op.wb_valid && act != ActMaint;
 
-  // MEMORY READS
-  logic [Entries-1:0] rd_req;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [Entries-1:0] rd_gnt;  // the index is used
-  // verilator lint_on UNUSEDSIGNAL
-  logic [IdxW-1:0] rd_idx;
-  logic rd_any;
+  // MEMORY READS AND WRITES
   logic rd_take;
-
-  for (genvar i = 0; i < Entries; i++) begin : gen_rd_req
-    assign rd_req[i] = fetch_need_q[i] && rd_token_ok_i[pid_q[i]];
-  end
-
-  cb_rr_arb #(
-      .N(Entries)
-  ) u_rd_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rd_req),
-      .take_i   (rd_take),
-      .gnt_o    (rd_gnt),
-      .gnt_idx_o(rd_idx),
-      .valid_o  (rd_any)
-  );
-
-  always_comb begin
-    mem_rd_o = '0;
-    mem_rd_o.valid = rd_any;
-    mem_rd_o.id = MemIdW'(rd_idx);
-    mem_rd_o.line = line_q[rd_idx];
-    mem_rd_o.pid = pid_q[rd_idx];
-    mem_rd_o.regulated = 1'b1;
-    rd_wait_o = '0;
-    for (int i = 0; i < Entries; i++) begin
-      if (fetch_need_q[i]) rd_wait_o[pid_q[i]] = 1'b1;
-    end
-  end
-  assign rd_take = rd_any && mem_rd_ready_i;
-
-  // MEMORY WRITES
-  // An entry sends its victim first and any write of its own line after the
-  // victim's B, so one write per entry is in flight and B needs no sorting.
-  // The arbiter picks an entry into a register, which then waits for the
-  // buffer read port. A granted entry reads its line and offers it for
-  // exactly one cycle. If the line is not taken, it is read again later, and
-  // the round-robin pointer has already moved past the entry, so a partition
-  // waiting for tokens or behind the writeback buffer holds up nobody else.
-  logic [Entries-1:0] wr_req;
-  logic [Entries-1:0] wr_gnt;
-  logic [IdxW-1:0] wr_idx;
-  logic wr_any;
+  logic [IdxW-1:0] rd_idx;
   logic wr_take;
-  logic wr_pick_load;
-  logic wr_pick_q;
-  logic wr_pick_victim_q;
-  logic [IdxW-1:0] wr_pick_idx_q;
-  logic [Entries-1:0] wr_pick_vec_q;  // one-hot of the pick
-  logic wr_send;
-  logic wr_offer_q;
-  logic wr_offer_victim_q;
-  logic [IdxW-1:0] wr_offer_idx_q;
-  logic [Entries-1:0] wr_offer_vec_q;
+  logic wr_offer_victim;
+  logic [IdxW-1:0] wr_offer_idx;
+  logic mw_req;
+  logic mw_victim;
+  logic [IdxW-1:0] mw_idx;
+  logic [Entries-1:0] vic_send;
+  logic [Entries-1:0] vic_none;
 
-  for (genvar i = 0; i < Entries; i++) begin : gen_wr_req
-    assign wr_req[i] = (vic_q[i] == VicSend ||
-                        (wr_need_q[i] && vic_q[i] == VicNone && !wr_wait_q[i] && !line_busy[i])) &&
-        wr_token_ok_i[pid_q[i]] && !wr_offer_vec_q[i] && !wr_pick_vec_q[i];
+  for (genvar i = 0; i < Entries; i++) begin : gen_vic_flags
+    assign vic_send[i] = vic_q[i] == VicSend;
+    assign vic_none[i] = vic_q[i] == VicNone;
   end
 
-  cb_rr_arb #(
-      .N(Entries)
-  ) u_wr_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (wr_req),
-      .take_i   (wr_pick_load),
-      .gnt_o    (wr_gnt),
-      .gnt_idx_o(wr_idx),
-      .valid_o  (wr_any)
+  cb_mshr_mem #(
+      .Cfg(Cfg)
+  ) u_mem (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pid_i         (pid_q),
+      .line_i        (line_q),
+      .mask_i        (mask_q),
+      .vic_line_i    (vic_line_q),
+      .fetch_need_i  (fetch_need_q),
+      .wr_need_i     (wr_need_q),
+      .wr_wait_i     (wr_wait_q),
+      .vic_send_i    (vic_send),
+      .vic_none_i    (vic_none),
+      .line_busy_i   (line_busy),
+      .mw_req_o      (mw_req),
+      .mw_victim_o   (mw_victim),
+      .mw_idx_o      (mw_idx),
+      .mw_gnt_i      (mw_gnt),
+      .mw_line_i     (mw_line),
+      .wb_wr_valid_i (wb_wr_valid),
+      .wb_wr_i       (wb_wr),
+      .wb_wr_take_o  (wb_wr_take),
+      .mem_rd_o      (mem_rd_o),
+      .mem_rd_ready_i(mem_rd_ready_i),
+      .mem_wr_o      (mem_wr_o),
+      .mem_wr_ready_i(mem_wr_ready_i),
+      .rd_token_ok_i (rd_token_ok_i),
+      .wr_token_ok_i (wr_token_ok_i),
+      .rd_wait_o     (rd_wait_o),
+      .wr_wait_o     (wr_wait_o),
+      .rd_take_o     (rd_take),
+      .rd_idx_o      (rd_idx),
+      .wr_take_o     (wr_take),
+      .offer_victim_o(wr_offer_victim),
+      .offer_idx_o   (wr_offer_idx)
   );
-
-  // A merge may have made a picked line busy since the pick. Such a pick is
-  // dropped and the entry asks again once the D1 write is done.
-  assign wr_send = wr_pick_q && (wr_pick_victim_q || !(|(wr_pick_vec_q & line_busy)));
-  assign wr_pick_load = !wr_send || mw_gnt;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_pick_q      <= 1'b0;
-      wr_pick_vec_q  <= '0;
-      wr_offer_q     <= 1'b0;
-      wr_offer_vec_q <= '0;
-    end else begin
-      if (wr_pick_load) begin
-        wr_pick_q     <= wr_any;
-        wr_pick_vec_q <= wr_gnt;
-      end
-      wr_offer_q     <= mw_gnt;
-      wr_offer_vec_q <= mw_gnt ? wr_pick_vec_q : '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wr_pick_load) begin
-      wr_pick_idx_q    <= wr_idx;
-      wr_pick_victim_q <= vic_q[wr_idx] == VicSend;
-    end
-    if (mw_gnt) begin
-      wr_offer_idx_q    <= wr_pick_idx_q;
-      wr_offer_victim_q <= wr_pick_victim_q;
-    end
-  end
-
-  // The writeback buffer is unregulated and goes first
-  always_comb begin
-    mem_wr_o = '0;
-    if (wb_wr_valid) begin
-      mem_wr_o = wb_wr;
-    end else if (wr_offer_q) begin
-      mem_wr_o.valid = 1'b1;
-      mem_wr_o.id = MemIdW'(wr_offer_idx_q);
-      mem_wr_o.line = wr_offer_victim_q ? vic_line_q[wr_offer_idx_q] : line_q[wr_offer_idx_q];
-      mem_wr_o.pid = pid_q[wr_offer_idx_q];
-      mem_wr_o.regulated = 1'b1;
-      mem_wr_o.data = mw_line;
-      mem_wr_o.strb = wr_offer_victim_q ? '1 : mask_q[wr_offer_idx_q];
-    end
-    wr_wait_o = '0;
-    for (int i = 0; i < Entries; i++) begin
-      if (vic_q[i] == VicSend || (wr_need_q[i] && !wr_wait_q[i])) wr_wait_o[pid_q[i]] = 1'b1;
-    end
-  end
-  assign wb_wr_take = wb_wr_valid && mem_wr_ready_i;
-  assign wr_take = !wb_wr_valid && wr_offer_q && mem_wr_ready_i;
 
   // MEMORY RETURNS
   logic r_here;
@@ -742,9 +605,9 @@ module cb_mshr
       .ans_gnt_o     (ans_gnt),
       .ans_mask_i    (mask_q[ans_stage_idx]),
       .ans_line_o    (ans_line),
-      .mw_req_i      (wr_send),
-      .mw_victim_i   (wr_pick_victim_q),
-      .mw_idx_i      (wr_pick_idx_q),
+      .mw_req_i      (mw_req),
+      .mw_victim_i   (mw_victim),
+      .mw_idx_i      (mw_idx),
       .mw_gnt_o      (mw_gnt),
       .mw_line_o     (mw_line)
   );
@@ -801,215 +664,80 @@ module cb_mshr
       .wr_clear_tgt_o (wr_clear_tgt)
   );
 
-  // FAILED FILLS
-  // The line goes back only after the miss's own D3, which a victim
-  // allocation marks by its victim report, so no op in flight still evicts it.
-  logic [Entries-1:0] give_back_ready;
-  logic give_back_any;
-  logic [IdxW-1:0] give_back_idx;
-
-  always_comb begin
-    give_back_any = 1'b0;
-    give_back_idx = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      give_back_ready[i] = give_back_q[i] && vic_q[i] != VicWait;
-      if (give_back_ready[i]) begin
-        give_back_any = 1'b1;
-        give_back_idx = IdxW'(i);
-      end
-    end
-  end
-
-  assign fill_fail_o = give_back_any;
-  assign fill_fail_mshr_o = mshr_id_t'(give_back_idx);
-
-  // ENTRY UPDATE
-  logic [Entries-1:0] retire;
-
-  for (genvar i = 0; i < Entries; i++) begin : gen_retire
-    always_comb begin
-      retire[i] = valid_q[i] && !(|tgt_due_q[i]) && !wr_need_q[i] && !wr_wait_q[i] &&
-          vic_q[i] == VicNone && !fetch_need_q[i] && !fetch_wait_q[i] && !give_back_q[i] &&
-          !line_busy[i];
-      unique case (kind_q[i])
-        KindInstall:
-        retire[i] = retire[i] && (inst_q[i] == InstDone || (filled_q[i] && resp_q[i] != RespOkay));
-        KindThru: retire[i] = retire[i] && filled_q[i];
-        default: ;
-      endcase
-    end
-  end
-
-  // Taking a reserved line: the op now in D1 allocated a line that an older miss reserved
-  logic [Entries-1:0] take_over;
-
-  for (genvar i = 0; i < Entries; i++) begin : gen_take_over
-    assign take_over[i] = valid_q[i] && kind_q[i] == KindInstall && inst_q[i] != InstDone &&
-        k_o.valid && k_o.act == ActAlloc && k_o.aline == dline_q[i] &&
-        mshr_id_t'(i) != k_o.kmshr;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      active_q <= '0;
-      taken_q <= '0;
-      fetch_need_q <= '0;
-      fetch_wait_q <= '0;
-      filled_q <= '0;
-      wr_need_q <= '0;
-      wr_wait_q <= '0;
-      tgt_valid_q <= '0;
-      tgt_due_q <= '0;
-      give_back_q <= '0;
-      for (int i = 0; i < Entries; i++) begin
-        inst_q[i] <= InstWait;
-        vic_q[i]  <= VicNone;
-      end
-    end else begin
-      taken_q <= taken_q | take_over;
-
-      // retirement
-      for (int i = 0; i < Entries; i++) begin
-        if (retire[i]) begin
-          valid_q[i] <= 1'b0;
-          active_q[i] <= 1'b0;
-          taken_q[i] <= 1'b0;
-          tgt_valid_q[i] <= '0;
-        end
-      end
-
-      if (give_back_any) give_back_q[give_back_idx] <= 1'b0;
-
-      // fills
-      if (r_here) begin
-        if (mem_rret_i.resp != RespOkay && kind_q[r_idx] == KindInstall) begin
-          give_back_q[r_idx] <= 1'b1;
-        end
-        fetch_wait_q[r_idx] <= 1'b0;
-        filled_q[r_idx] <= 1'b1;
-        for (int t = 0; t < Targets; t++) begin
-          // read targets are answered now; write targets too when the fill failed
-          if (tgt_valid_q[r_idx][t] &&
-              (!tgt_q[r_idx][t].write || mem_rret_i.resp != RespOkay)) begin
-            tgt_due_q[r_idx][t] <= 1'b1;
-          end
-        end
-      end
-
-      // writes to memory
-      if (rd_take) begin
-        fetch_need_q[rd_idx] <= 1'b0;
-        fetch_wait_q[rd_idx] <= 1'b1;
-      end
-      if (wr_take) begin
-        if (wr_offer_victim_q) vic_q[wr_offer_idx_q] <= VicWaitB;
-        else begin
-          wr_need_q[wr_offer_idx_q] <= 1'b0;
-          wr_wait_q[wr_offer_idx_q] <= 1'b1;
-        end
-      end
-      if (b_here) begin
-        if (vic_q[b_idx] == VicWaitB) begin
-          vic_q[b_idx] <= VicNone;
-        end else begin
-          wr_wait_q[b_idx] <= 1'b0;
-          for (int t = 0; t < Targets; t++) begin
-            if (tgt_valid_q[b_idx][t] && tgt_q[b_idx][t].write) tgt_due_q[b_idx][t] <= 1'b1;
-          end
-        end
-      end
-
-      // victims of allocating misses
-      if (victim_i.valid && victim_i.kind == VictimMiss) begin
-        vic_q[IdxW'(victim_i.mshr)] <= victim_i.dirty ? VicSend : VicNone;
-      end
-
-      // installs taken by the issue arbiter
-      if (take_any) inst_q[offer_idx[take_pid]] <= InstIssued;
-
-      // answers sent
-      if (rd_clear) tgt_due_q[rd_clear_idx][rd_clear_tgt] <= 1'b0;
-      if (wr_clear) tgt_due_q[wr_clear_idx][wr_clear_tgt] <= 1'b0;
-
-      // commit at K1
-      if (commit_k1) begin
-        if (op.kind == OpInstall) begin
-          inst_q[inst_idx] <= InstDone;
-          if (act == ActInstall) begin
-            active_q[inst_idx] <= 1'b0;
-            for (int t = 0; t < Targets; t++) begin
-              if (tgt_valid_q[inst_idx][t] && tgt_q[inst_idx][t].write) begin
-                tgt_due_q[inst_idx][t] <= 1'b1;
-              end
-            end
-          end else if (|mask_q[inst_idx]) begin
-            wr_need_q[inst_idx] <= 1'b1;
-          end
-        end
-        if (act == ActMerge && !alloc_new) begin
-          tgt_valid_q[match_idx][next_target] <= 1'b1;
-          // A merge in the cycle its fill arrives counts as filled, since the
-          // fill's own pass over the targets does not see the new one.
-          if ((merge_read && (filled_q[match_idx] || (r_here && r_idx == match_idx))) ||
-              (merge_write && r_here && r_idx == match_idx && mem_rret_i.resp != RespOkay)) begin
-            tgt_due_q[match_idx][next_target] <= 1'b1;
-          end
-        end
-        if (alloc_new) begin
-          valid_q[new_idx] <= 1'b1;
-          active_q[new_idx] <= 1'b1;
-          taken_q[new_idx] <= 1'b0;
-          inst_q[new_idx] <= InstWait;
-          vic_q[new_idx] <= (alloc_kind == KindInstall && alloc_rsp_i.victim) ? VicWait : VicNone;
-          tgt_valid_q[new_idx] <= Targets'(1);
-          tgt_due_q[new_idx] <= '0;
-          unique case (alloc_kind)
-            KindAround: begin
-              fetch_need_q[new_idx] <= 1'b0;
-              fetch_wait_q[new_idx] <= 1'b0;
-              filled_q[new_idx] <= 1'b0;
-              wr_need_q[new_idx] <= 1'b1;
-            end
-            default: begin
-              // A full-line stash has all its bytes and skips the memory read
-              fetch_need_q[new_idx] <= !(op.kind == OpStash && full_line);
-              fetch_wait_q[new_idx] <= 1'b0;
-              filled_q[new_idx] <= op.kind == OpStash && full_line;
-              wr_need_q[new_idx] <= 1'b0;
-            end
-          endcase
-          wr_wait_q[new_idx] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Entry payloads
-  always_ff @(posedge clk_i) begin
-    if (r_here) resp_q[r_idx] <= mem_rret_i.resp;
-    if (b_here && vic_q[b_idx] != VicWaitB) wr_resp_q[b_idx] <= mem_bret_i.resp;
-    if (r_here && mem_rret_i.resp != RespOkay) wr_resp_q[r_idx] <= RespSlvErr;
-    if (victim_i.valid && victim_i.kind == VictimMiss) begin
-      vic_line_q[IdxW'(victim_i.mshr)]   <= victim_i.line;
-      vic_poison_q[IdxW'(victim_i.mshr)] <= victim_i.uncorr;
-    end
-    if (commit_k1 && act == ActMerge && !alloc_new) begin
-      tgt_q[match_idx][next_target] <= '{write: merge_write, port: op.port, tag: op.tag};
-      if (merge_write) mask_q[match_idx] <= mask_q[match_idx] | op.mask;
-    end
-    if (commit_k1 && alloc_new) begin
-      pid_q[new_idx] <= op.pid;
-      line_q[new_idx] <= op.line;
-      kind_q[new_idx] <= alloc_kind;
-      dline_q[new_idx] <= alloc_rsp_i.line;
-      tie_q[new_idx] <= rand_head_i[$clog2(NumStreams)'(op.pid)][DrawTieBit];
-      resp_q[new_idx] <= RespOkay;
-      wr_resp_q[new_idx] <= RespOkay;
-      tgt_q[new_idx][0] <= '{write: op.kind != OpRead, port: op.port, tag: op.tag};
-      mask_q[new_idx] <= (op.kind == OpRead) ? '0 : op.mask;
-    end
-  end
+  // ENTRIES
+  cb_mshr_entry #(
+      .Cfg(Cfg)
+  ) u_entry (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .commit_i        (commit_k1),
+      .act_i           (act),
+      .op_i            (op),
+      .alloc_i         (alloc_new),
+      .alloc_kind_i    (alloc_kind),
+      .new_idx_i       (new_idx),
+      .alloc_line_i    (alloc_rsp_i.line),
+      .alloc_victim_i  (alloc_rsp_i.victim),
+      .alloc_tie_i     (rand_head_i[$clog2(NumStreams)'(op.pid)][DrawTieBit]),
+      .merge_read_i    (merge_read),
+      .merge_write_i   (merge_write),
+      .match_idx_i     (match_idx),
+      .next_target_i   (next_target),
+      .inst_idx_i      (inst_idx),
+      .ahead_alloc_i   (k_o.valid && k_o.act == ActAlloc),
+      .ahead_line_i    (k_o.aline),
+      .ahead_mshr_i    (k_o.kmshr),
+      .r_here_i        (r_here),
+      .r_idx_i         (r_idx),
+      .r_resp_i        (mem_rret_i.resp),
+      .b_here_i        (b_here),
+      .b_idx_i         (b_idx),
+      .b_resp_i        (mem_bret_i.resp),
+      .rd_take_i       (rd_take),
+      .rd_idx_i        (rd_idx),
+      .wr_take_i       (wr_take),
+      .wr_take_bad_i   (1'b0),
+      .wr_victim_i     (wr_offer_victim),
+      .wr_idx_i        (wr_offer_idx),
+      .victim_i        (victim_i),
+      .line_busy_i     (line_busy),
+      .fill_fail_o     (fill_fail_o),
+      .fill_fail_mshr_o(fill_fail_mshr_o),
+      .wb_free_any_i   (wb_free_any),
+      .wb_free_id_i    (wb_free_id),
+      .inst_offer_o    (inst_offer_o),
+      .inst_take_i     (inst_take_i),
+      .take_any_o      (take_any),
+      .rd_clear_i      (rd_clear),
+      .rd_clear_idx_i  (rd_clear_idx),
+      .rd_clear_tgt_i  (rd_clear_tgt),
+      .wr_clear_i      (wr_clear),
+      .wr_clear_idx_i  (wr_clear_idx),
+      .wr_clear_tgt_i  (wr_clear_tgt),
+      .valid_o         (valid_q),
+      .pid_o           (pid_q),
+      .line_o          (line_q),
+      .kind_o          (kind_q),
+      .active_o        (active_q),
+      .taken_o         (taken_q),
+      .fetch_need_o    (fetch_need_q),
+      .fetch_wait_o    (fetch_wait_q),
+      .filled_o        (filled_q),
+      .resp_o          (resp_q),
+      .inst_o          (inst_q),
+      .mask_o          (mask_q),
+      .dline_o         (dline_q),
+      .wr_need_o       (wr_need_q),
+      .wr_wait_o       (wr_wait_q),
+      .wr_resp_o       (wr_resp_q),
+      .vic_o           (vic_q),
+      .vic_line_o      (vic_line_q),
+      .vic_poison_o    (vic_poison_q),
+      .tgt_valid_o     (tgt_valid_q),
+      .tgt_o           (tgt_q),
+      .tgt_due_o       (tgt_due_q),
+      .retire_o        (retire)
+  );
 
   // PARTITION QUOTAS, BLOCKING AND WAKE-UP
   cb_mshr_part #(
@@ -1084,8 +812,8 @@ module cb_mshr
     hit_pid_o = op.pid;
     miss_o = commit_k1 && is_request && !stale && (alloc_new || act == ActTagErr);
     miss_pid_o = op.pid;
-    wback_o = (wr_take && wr_offer_victim_q) || (wb_wr_take && wb_wr_maint);
-    wback_pid_o = wb_wr_take ? wb_wr.pid : pid_q[wr_offer_idx_q];
+    wback_o = (wr_take && wr_offer_victim) || (wb_wr_take && wb_wr_maint);
+    wback_pid_o = wb_wr_take ? wb_wr.pid : pid_q[wr_offer_idx];
     mem_err_o = (mem_rret_i.valid && mem_rret_i.resp != RespOkay) ||
         (mem_bret_i.valid && mem_bret_i.resp != RespOkay);
     err_o = '0;
@@ -1095,8 +823,8 @@ module cb_mshr
       err_o = '{valid: 1'b1, kind: ErrMemWrite, where: b_line[31:0]};
     end else if (wb_poison) begin
       err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: wb_poison_line[31:0]};
-    end else if (wr_take && wr_offer_victim_q && vic_poison_q[wr_offer_idx_q]) begin
-      err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: vic_line_q[wr_offer_idx_q][31:0]};
+    end else if (wr_take && wr_offer_victim && vic_poison_q[wr_offer_idx]) begin
+      err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: vic_line_q[wr_offer_idx][31:0]};
     end
   end
 
@@ -1113,39 +841,8 @@ module cb_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_k1 && op.kind == OpInstall |-> valid_q[inst_idx] && inst_q[inst_idx] == InstIssued);
 
-  fill_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r_here |-> valid_q[r_idx] && fetch_wait_q[r_idx]);
-
-  b_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_here |-> valid_q[b_idx] && (vic_q[b_idx] == VicWaitB || wr_wait_q[b_idx]));
-
-  victim_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_i.valid && victim_i.kind == VictimMiss |-> vic_q[victim_i.mshr] == VicWait);
-
-  one_take_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(inst_take_i));
-
   maint_take_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       maint_wb_take_i |-> !take_any && wb_free_any);
-
-  take_offered_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take_any |-> inst_offer_o[take_pid].valid);
-
-  give_back_once_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_here |-> !give_back_q[r_idx]);
-
-  write_pick_vectors_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_pick_vec_q == (wr_pick_q ? (Entries'(1) << wr_pick_idx_q) : '0) &&
-      wr_offer_vec_q == (wr_offer_q ? (Entries'(1) << wr_offer_idx_q) : '0));
-
-  allocation_has_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_k1 && alloc_new |-> !valid_q[new_idx]);
 
 endmodule

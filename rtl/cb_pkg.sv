@@ -460,6 +460,26 @@ package cb_pkg;
     line_t               wdata;       // write data, or install data
   } cb_pipe_t;
 
+  // MSHR ENTRIES
+  typedef enum logic [1:0] {
+    KindInstall = 2'd0,  // read or stash miss that installs
+    KindAround  = 2'd1,  // write-around, acknowledged with memory's B
+    KindThru    = 2'd2   // read-through for a partition with no cluster here
+  } mshr_kind_e;
+
+  typedef enum logic [1:0] {
+    InstWait   = 2'd0,
+    InstIssued = 2'd1,
+    InstDone   = 2'd2
+  } mshr_inst_e;
+
+  typedef enum logic [1:0] {
+    VicNone  = 2'd0,
+    VicWait  = 2'd1,  // data and address come from the data unit
+    VicSend  = 2'd2,
+    VicWaitB = 2'd3
+  } mshr_vic_e;
+
   // A request waiting in an MSHR for its answer
   typedef struct packed {
     logic     write;
