@@ -176,226 +176,89 @@ module cb_mshr
   logic stale;
   logic full_line;
   line_t wdata;
-  logic [Entries-1:0] fill_match;
-  logic [Entries-1:0] vic_match;
   logic any_fill_match;
   logic [IdxW-1:0] match_idx;
-  logic wb_match_now;
-  logic decl_now;
   logic [NumParts-1:0] quota_ok;
-  logic free_entry_any;
-  logic [IdxW-1:0] free_idx;
   logic [TgtW-1:0] next_target;
   logic targets_full;
-
   k_act_e act;
   retry_e retry_cause;
   logic retry_wait_wb;
   logic [IdxW-1:0] retry_wait_idx;
   logic alloc_new;
   mshr_kind_e alloc_kind;
+  logic [IdxW-1:0] new_idx;
   logic merge_read;
   logic merge_write;
-  logic inst_drop;
   logic [IdxW-1:0] inst_idx;
   logic ack_now;
   logic is_maint;
-  line_idx_t ahead_maint_line;
 
   assign op = k1_q.op;
   assign k1_valid = k1_valid_q;
-  assign is_request = op.kind == OpRead || op.kind == OpWrite || op.kind == OpStash;
-  assign stale = is_request && (op.gen != part_gen_i[op.pid]);
   assign full_line = &op.mask;
   assign wdata = k1_fresh_q ? wd_rd_data_i : k1_wdata_q;
   assign inst_idx = IdxW'(op.mshr);
   assign is_maint = op.kind == OpMaintAddr || op.kind == OpMaintLine;
-  assign ahead_maint_line = (k_o.op.kind == OpMaintAddr) ? k_o.hit_line : k_o.op.dline;
 
-  always_comb begin
-    fill_match = k1_fill_match_q & valid_q & active_q;
-    if (prev_alloc_q && k1_same_line_q) fill_match[prev_idx_q] = 1'b1;
-    vic_match = k1_vic_match_q & valid_q;
-    for (int i = 0; i < Entries; i++) begin
-      if (vic_q[i] == VicNone || vic_q[i] == VicWait) vic_match[i] = 1'b0;
-    end
-    any_fill_match = |fill_match;
-    match_idx = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (fill_match[i]) match_idx = IdxW'(i);
-    end
-    wb_match_now = (k1_wb_match_q && wb_busy[k1_wb_match_id_q]) ||
-        (prev_sae_q && prev_sae_line_q == op.line);
-
-    // The op ahead may have declared the line this op hit, taken a reserved line,
-    // or be moving the line's tag
-    decl_now = k1_decl_q || (k_o.valid && k_o.act == ActAlloc && k_o.avictim &&
-                             k_o.aline == k1_q.hit_line) ||
-        (k_o.valid && k_o.act == ActReloc && k_o.op.dline == k1_q.hit_line) ||
-        (k_o.valid && k_o.act == ActMaint && ahead_maint_line == k1_q.hit_line);
-  end
-
-  // A write does not merge while a read's answer waits to leave, so every
-  // answer is the line as it was when the fill arrived or the read merged.
-  logic [Entries-1:0] read_open;
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      read_open[i] = 1'b0;
-      for (int t = 0; t < Targets; t++) begin
-        if (tgt_due_q[i][t] && !tgt_q[i][t].write) read_open[i] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    free_entry_any = 1'b0;
-    free_idx = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
-        free_entry_any = 1'b1;
-        free_idx = IdxW'(i);
-      end
-    end
-    next_target  = '0;
-    targets_full = 1'b1;
-    for (int t = Targets - 1; t >= 0; t--) begin
-      if (!tgt_valid_q[match_idx][t]) begin
-        next_target  = TgtW'(t);
-        targets_full = 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    act = ActNone;
-    retry_cause = RetryNone;
-    retry_wait_wb = 1'b0;
-    retry_wait_idx = '0;
-    alloc_new = 1'b0;
-    alloc_kind = KindInstall;
-    merge_read = 1'b0;
-    merge_write = 1'b0;
-    inst_drop = 1'b0;
-    ack_now = 1'b0;
-    alloc_req_o = '0;
-    alloc_req_o.pid = op.pid;
-    alloc_req_o.draw = rand_head_i[$clog2(NumStreams)'(op.pid)];
-
-    if (!k1_valid) begin
-      act = ActNone;
-    end else if (op.kind == OpInstall) begin
-      // Installs never retry; a line that is gone makes the install a drop
-      inst_drop = !k1_line_ok_q || taken_q[inst_idx] ||
-          (k_o.valid && k_o.act == ActAlloc && k_o.aline == dline_q[inst_idx] &&
-           k_o.kmshr != mshr_id_t'(inst_idx));
-      act = inst_drop ? ActDrop : ActInstall;
-    end else if (op.kind == OpReloc) begin
-      // A relocation whose line is declared read a stale tag and wrote nothing
-      act = (k1_q.hit && k1_q.ins_valid && !decl_now) ? ActReloc : ActDrop;
-    end else if (op.kind == OpMaintLine) begin
-      // The line is read at D1 after every older write, so nothing here can delay it
-      act = ActMaint;
-    end else if (op.kind == OpMaintAddr) begin
-      // A line with an MSHR or writeback in flight is handled after that entry
-      // retires, so the engine sends the op again.
-      if (k1_q.hit) begin
-        act = decl_now ? ActRetry : ActMaint;
-      end else if (wb_match_now || (|vic_match) || any_fill_match) begin
-        act = ActRetry;
-      end else begin
-        act = ActDrop;
-      end
-    end else if (!is_request) begin
-      // Walk-reads end here
-      act = ActDrop;
-    end else if (stale) begin
-      act = ActNone;
-    end else if (k1_q.hit) begin
-      if (decl_now) begin
-        act = ActRetry;
-        retry_cause = RetryHazard;
-      end else if (op.kind != OpRead && wb_match_now) begin
-        // A write to a resident line whose copy is on its way to memory (a CLEAN)
-        // waits for that B, so two writes of the line are never in flight together.
-        act = ActRetry;
-        retry_cause = RetryLine;
-        retry_wait_wb = 1'b1;
-        retry_wait_idx = IdxW'(k1_wb_match_id_q);
-      end else if (op.kind == OpRead) begin
-        act = ActReadHit;
-      end else begin
-        act = ActWriteHit;
-        ack_now = full_line;
-      end
-    end else if (k1_q.tag_uncorr) begin
-      // The broken entry may hold this line, dirty, so memory's copy is not answered
-      act = ActTagErr;
-    end else if (wb_match_now) begin
-      act = ActRetry;
-      retry_cause = RetryLine;
-      retry_wait_wb = 1'b1;
-      retry_wait_idx = IdxW'(k1_wb_match_id_q);
-    end else if (|vic_match) begin
-      act = ActRetry;
-      retry_cause = RetryLine;
-      for (int i = Entries - 1; i >= 0; i--) begin
-        if (vic_match[i]) retry_wait_idx = IdxW'(i);
-      end
-    end else if (any_fill_match) begin
-      if (kind_q[match_idx] != KindInstall || taken_q[match_idx] ||
-          (op.kind != OpRead && read_open[match_idx]) ||
-          (resp_q[match_idx] != RespOkay && filled_q[match_idx]) ||
-          (k_o.valid && k_o.act == ActAlloc && k_o.aline == dline_q[match_idx] &&
-           k_o.kmshr != mshr_id_t'(match_idx))) begin
-        act = ActRetry;
-        retry_cause = RetryLine;
-        retry_wait_idx = match_idx;
-      end else if (targets_full) begin
-        act = ActRetry;
-        retry_cause = RetryTargets;
-        retry_wait_idx = match_idx;
-      end else begin
-        act = ActMerge;
-        merge_read = op.kind == OpRead;
-        merge_write = op.kind != OpRead;
-      end
-    end else if (!quota_ok[op.pid] || !free_entry_any) begin
-      act = ActRetry;
-      retry_cause = RetryQuota;
-    end else if (op.kind == OpWrite) begin
-      act = ActMerge;
-      alloc_new = 1'b1;
-      alloc_kind = KindAround;
-    end else begin
-      // The line request goes out before the answer is known; a partition with no
-      // cluster here gets ok low, so nothing is claimed.
-      alloc_req_o.valid = rand_avail_i[$clog2(NumStreams)'(op.pid)];
-      if (alloc_rsp_i.no_cluster) begin
-        // No cluster here: reads pass through, stash writes go around
-        act = ActReadThru;
-        alloc_new = 1'b1;
-        alloc_kind = (op.kind == OpRead) ? KindThru : KindAround;
-      end else if (!rand_avail_i[$clog2(NumStreams)'(op.pid)]) begin
-        act = ActRetry;
-        retry_cause = RetryRand;
-      end else if (!alloc_rsp_i.ok) begin
-        act = ActRetry;
-        retry_cause = RetryHazard;
-      end else begin
-        act = ActAlloc;
-        alloc_new = 1'b1;
-        alloc_kind = KindInstall;
-      end
-    end
-  end
+  cb_mshr_decide #(
+      .Cfg(Cfg)
+  ) u_decide (
+      .k1_valid_i      (k1_valid),
+      .k1_i            (k1_q),
+      .part_gen_i      (part_gen_i),
+      .fill_match_i    (k1_fill_match_q),
+      .vic_match_i     (k1_vic_match_q),
+      .wb_match_i      (k1_wb_match_q),
+      .wb_match_id_i   (k1_wb_match_id_q),
+      .decl_i          (k1_decl_q),
+      .line_ok_i       (k1_line_ok_q),
+      .same_line_i     (k1_same_line_q),
+      .prev_alloc_i    (prev_alloc_q),
+      .prev_idx_i      (prev_idx_q),
+      .prev_sae_i      (prev_sae_q),
+      .prev_sae_line_i (prev_sae_line_q),
+      .ahead_i         (k_o),
+      .valid_i         (valid_q),
+      .active_i        (active_q),
+      .kind_i          (kind_q),
+      .taken_i         (taken_q),
+      .filled_i        (filled_q),
+      .resp_i          (resp_q),
+      .dline_i         (dline_q),
+      .vic_i           (vic_q),
+      .tgt_valid_i     (tgt_valid_q),
+      .tgt_due_i       (tgt_due_q),
+      .tgt_i           (tgt_q),
+      .wb_busy_i       (wb_busy),
+      .quota_ok_i      (quota_ok),
+      .rand_avail_i    (rand_avail_i),
+      .rand_head_i     (rand_head_i),
+      .alloc_req_o     (alloc_req_o),
+      .alloc_ok_i      (alloc_rsp_i.ok),
+      .no_cluster_i    (alloc_rsp_i.no_cluster),
+      .is_request_o    (is_request),
+      .stale_o         (stale),
+      .act_o           (act),
+      .retry_cause_o   (retry_cause),
+      .retry_wait_wb_o (retry_wait_wb),
+      .retry_wait_idx_o(retry_wait_idx),
+      .alloc_new_o     (alloc_new),
+      .alloc_kind_o    (alloc_kind),
+      .new_idx_o       (new_idx),
+      .merge_read_o    (merge_read),
+      .merge_write_o   (merge_write),
+      .any_fill_match_o(any_fill_match),
+      .match_idx_o     (match_idx),
+      .next_target_o   (next_target),
+      .targets_full_o  (targets_full),
+      .ack_now_o       (ack_now)
+  );
 
   // K1 COMMIT
   logic commit_k1;  // K1 leaves this cycle with a decision that changes state
-  logic [IdxW-1:0] new_idx;
 
   assign commit_k1 = advance && k1_valid;
-  assign new_idx   = free_idx;
 
   always_comb begin
     commit_o = '0;

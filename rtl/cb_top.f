@@ -39,6 +39,7 @@ rtl/cb_mshr_rsp.sv
 rtl/cb_mshr_part.sv
 rtl/cb_mshr_entry.sv
 rtl/cb_mshr_mem.sv
+rtl/cb_mshr_decide.sv
 rtl/cb_mshr.sv
 rtl/cb_regs.sv
 rtl/cb_maint.sv
