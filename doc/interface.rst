@@ -1414,8 +1414,9 @@ Where requests meet
 Errors
 ------
 
-Tags, reverse pointers and data words (64 bits each) carry SECDED. A
-correctable error is corrected for the op that reads it and counted in
+Tags, reverse pointers and data words (64 bits each) carry SECDED, and so
+does every 64-bit word of the line buffers of the MSHRs (fill, write and
+victim). A correctable error is corrected for the op that reads it and counted in
 ``ECC_CORR_COUNT``. The RAM is not scrubbed, so every later op that reads the
 word counts it again. Every uncorrectable error is reported to the request that
 meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
@@ -1454,6 +1455,19 @@ meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
      - The line is written to memory (the bad words' contents are
        undefined) and the event is logged as POISON_WB with
        ``IRQ_STATUS.UNCORR``.
+   * - Uncorrectable word in an MSHR line buffer
+     - Handled as uncorrectable data where the line leaves the buffer. Only
+       the words that the line's use takes from the buffer are checked. A
+       read answered from the MSHR gets SLVERR on its R beats. An install
+       stores the word with the poison check pattern, so every later read of
+       the line gets SLVERR, and the writes merged into the MSHR keep their
+       answer. Both are logged as DATA with the data line that the MSHR
+       reserved (0 for a read-through). A victim, a write-around, or the
+       written bytes of a dropped install go to memory with the word
+       undefined and are logged as POISON_WB. The B of the writes among them
+       carries SLVERR unless memory answered worse. A write
+       that merges into the MSHR over such a word keeps it poisoned unless it
+       writes every byte that the MSHR held in it.
    * - Memory error on a fill (RRESP SLVERR or DECERR)
      - Every read target gets that response, write targets get SLVERR on B,
        and the line is not installed. A request that meets the failed MSHR
@@ -1499,6 +1513,10 @@ such task. Paths are below the ``cb_top`` instance, for slice s.
      - ``g_slice[s].u_slice.u_tag.g_skew[k].g_bank[b].u_bank.g_way[w].u_ram.g_model``
      - Bank ``b`` is ``set % TagBanks`` and the address is ``set / TagBanks``.
        One 68-bit codeword
+   * - MSHR line buffers
+     - ``g_slice[s].u_slice.u_mshr.u_buf.u_fill_ram.g_model``, and
+       ``u_wbuf_ram`` and ``u_victim_ram`` in place of ``u_fill_ram``
+     - Address: MSHR index. The words are laid out as in a data line
 
 One flipped bit in a codeword is a correctable error and two are an
 uncorrectable one. The data and reverse-pointer banks hold the last write in a
