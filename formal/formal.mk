@@ -9,7 +9,7 @@ FORMAL_RTL := rtl/cb_pkg.sv rtl/common/cb_fifo.sv rtl/common/cb_rr_arb.sv \
     rtl/cb_issue_arb.sv rtl/cb_part_queue.sv \
     rtl/cb_mshr.sv rtl/cb_mshr_part.sv rtl/cb_mshr_rsp.sv rtl/cb_mshr_wb.sv \
     rtl/cb_mshr_entry.sv rtl/cb_mshr_mem.sv rtl/cb_mshr_decide.sv \
-    rtl/common/cb_ram_1r1w.sv rtl/cb_mshr_buf.sv rtl/cb_port_order.sv rtl/cb_port_rob.sv rtl/cb_port_wtrack.sv \
+    rtl/common/cb_ram_1r1w.sv rtl/common/cb_secded_enc.sv rtl/common/cb_secded_dec.sv rtl/cb_mshr_buf.sv rtl/cb_port_order.sv rtl/cb_port_rob.sv rtl/cb_port_wtrack.sv \
     rtl/cb_port.sv rtl/cb_xbar_ret.sv rtl/cb_xbar_wbuf.sv rtl/cb_xbar_slice.sv
 FORMAL_PROOFS ?= issue_arb_grants:issue_arb_bound:grants \
     issue_arb_slots:issue_arb_bound:slots \

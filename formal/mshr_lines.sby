@@ -7,7 +7,7 @@ timeout 1100
 abc bmc3
 
 [script]
-read_slang --allow-use-before-declare cb_pkg.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_mshr_buf.sv cb_mshr_part.sv cb_mshr_rsp.sv cb_mshr_wb.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr.sv mshr_lines_check.sv mshr_lines.sv --top mshr_lines
+read_slang --allow-use-before-declare cb_pkg.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_secded_enc.sv cb_secded_dec.sv cb_mshr_buf.sv cb_mshr_part.sv cb_mshr_rsp.sv cb_mshr_wb.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr.sv mshr_lines_check.sv mshr_lines.sv --top mshr_lines
 prep -top mshr_lines
 async2sync
 
@@ -16,6 +16,8 @@ rtl/cb_pkg.sv
 rtl/cb_fifo.sv
 rtl/cb_rr_arb.sv
 rtl/cb_ram_1r1w.sv
+rtl/cb_secded_enc.sv
+rtl/cb_secded_dec.sv
 rtl/cb_mshr_buf.sv
 rtl/cb_mshr_part.sv
 rtl/cb_mshr_rsp.sv

@@ -8,7 +8,7 @@ module cb_data_merge
     localparam int unsigned RptrW     = $bits(cb_rptr_t),
     localparam int unsigned RptrCodeW = RptrW + secded_check_width(RptrW)
 ) (
-    // Only the mask, write data, tag locations and dirty bit of the op are used.
+    // Only the mask, write data, poison flags, tag locations and dirty bit of the op are used.
     // verilator lint_off UNUSEDSIGNAL
     input  cb_pipe_t                    op_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -65,7 +65,7 @@ module cb_data_merge
   // A bad word that the write does not cover entirely is written with the
   // poison pattern, so that its error stays visible to later reads.
   assign merge_bad_o = bad_i & word_touched & ~word_full;
-  assign poison_o    = write_hit_i ? (bad_i & ~word_full) : '0;
+  assign poison_o    = write_hit_i ? (bad_i & ~word_full) : (install_i ? op_i.poison : '0);
 
   // WRITES
   always_comb begin
@@ -122,7 +122,7 @@ module cb_data_merge
   // ASSERTIONS
   always_comb begin
     assert final (!(write_data_o && !(write_hit_i || install_i)));
-    assert final (!(|poison_o) || write_hit_i);
+    assert final (!(|poison_o) || write_hit_i || install_i);
     assert final ($onehot0({write_hit_i, reloc_i, install_i, evicts_i, maint_i}));
   end
 

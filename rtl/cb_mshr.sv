@@ -74,6 +74,8 @@ module cb_mshr
     output logic           [  NumParts-1:0] stall_hazard_o,
     output logic           [  NumParts-1:0] stall_rand_o,
     output logic                            mem_err_o,
+    output logic                            ecc_corr_o,
+    output logic                            ecc_uncorr_o,
     output cb_err_evt_t                     err_o
 );
 
@@ -276,6 +278,9 @@ module cb_mshr
   k_act_e k_act_q;
   cb_pipe_t k_payload_q;
   line_t d1_line;  // an install's line, read from the buffers at K1
+  line_words_t d1_bad;
+  logic d1_first;
+  logic d1_corr;
   logic k1_wbuf_read;
   logic k1_write;
   logic [IdxW-1:0] k1_buf_idx;
@@ -285,8 +290,12 @@ module cb_mshr
   logic ans_gnt;
   logic [IdxW-1:0] ans_stage_idx;
   line_t ans_line;
+  logic ans_bad;
+  logic ans_corr;
   logic mw_gnt;
   line_t mw_line;
+  logic mw_bad;
+  logic mw_corr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,7 +325,11 @@ module cb_mshr
     k_o = k_payload_q;
     k_o.valid = k_valid_q;
     k_o.act = k_act_q;
-    if (k_payload_q.op.kind == OpInstall) k_o.wdata = d1_line;
+    k_o.poison = '0;
+    if (k_payload_q.op.kind == OpInstall) begin
+      k_o.wdata  = d1_line;
+      k_o.poison = d1_bad;
+    end
   end
 
   // K0 -> K1 REGISTERS
@@ -453,9 +466,13 @@ module cb_mshr
       .k1_merge_i    (!alloc_new),
       .k1_write_idx_i(alloc_new ? new_idx : match_idx),
       .k1_mask_i     (op.mask),
+      .k1_held_mask_i(mask_q[match_idx]),
       .k1_inst_mask_i(mask_q[inst_idx]),
       .d1_wdata_i    (k_payload_q.wdata),
       .d1_line_o     (d1_line),
+      .d1_bad_o      (d1_bad),
+      .d1_first_o    (d1_first),
+      .d1_corr_o     (d1_corr),
       .busy_o        (line_busy),
       .fill_we_i     (r_here),
       .fill_idx_i    (r_idx),
@@ -468,11 +485,16 @@ module cb_mshr
       .ans_gnt_o     (ans_gnt),
       .ans_mask_i    (mask_q[ans_stage_idx]),
       .ans_line_o    (ans_line),
+      .ans_bad_o     (ans_bad),
+      .ans_corr_o    (ans_corr),
       .mw_req_i      (mw_req),
       .mw_victim_i   (mw_victim),
       .mw_idx_i      (mw_idx),
       .mw_gnt_o      (mw_gnt),
-      .mw_line_o     (mw_line)
+      .mw_mask_i     (mask_q[wr_offer_idx]),
+      .mw_line_o     (mw_line),
+      .mw_bad_o      (mw_bad),
+      .mw_corr_o     (mw_corr)
   );
 
   // RESPONSES
@@ -503,6 +525,7 @@ module cb_mshr
       .ans_gnt_i      (ans_gnt),
       .ans_stage_idx_o(ans_stage_idx),
       .ans_line_i     (ans_line),
+      .ans_bad_i      (ans_bad),
       .ack_push_i     (ack_push),
       .ack_i          ('{port: op.port, tag: op.tag, resp: RespOkay}),
       .ack_need_i     (ack_need),
@@ -559,7 +582,7 @@ module cb_mshr
       .rd_take_i       (rd_take),
       .rd_idx_i        (rd_idx),
       .wr_take_i       (wr_take),
-      .wr_take_bad_i   (1'b0),
+      .wr_take_bad_i   (mw_bad),
       .wr_victim_i     (wr_offer_victim),
       .wr_idx_i        (wr_offer_idx),
       .victim_i        (victim_i),
@@ -669,6 +692,17 @@ module cb_mshr
   assign b_line = !b_here ? wb_b_line :
       (vic_q[b_idx] == VicWaitB ? vic_line_q[b_idx] : line_q[b_idx]);
 
+  // Line buffer check bits, counted where a line leaves the buffers
+  logic install_new;
+  logic install_bad;
+  logic sent_bad;
+
+  assign install_new = k_valid_q && k_act_q == ActInstall && d1_first;
+  assign install_bad = install_new && (|d1_bad);
+  assign sent_bad = wr_take && ((wr_offer_victim && vic_poison_q[wr_offer_idx]) || mw_bad);
+  assign ecc_corr_o = (install_new && d1_corr) || ans_corr || (wr_take && mw_corr);
+  assign ecc_uncorr_o = install_bad || ans_bad || (wr_take && mw_bad);
+
   always_comb begin
     hit_o = commit_k1 && is_request && !stale && (act == ActReadHit || act == ActWriteHit ||
                                                  (act == ActMerge && !alloc_new));
@@ -686,8 +720,20 @@ module cb_mshr
       err_o = '{valid: 1'b1, kind: ErrMemWrite, where: b_line[31:0]};
     end else if (wb_poison) begin
       err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: wb_poison_line[31:0]};
-    end else if (wr_take && wr_offer_victim && vic_poison_q[wr_offer_idx]) begin
-      err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: vic_line_q[wr_offer_idx][31:0]};
+    end else if (sent_bad) begin
+      err_o = '{
+          valid: 1'b1,
+          kind: ErrPoisonWb,
+          where: wr_offer_victim ? vic_line_q[wr_offer_idx][31:0] : line_q[wr_offer_idx][31:0]
+      };
+    end else if (install_bad) begin
+      err_o = '{valid: 1'b1, kind: ErrData, where: 32'(k_payload_q.op.dline)};
+    end else if (ans_bad) begin
+      err_o = '{
+          valid: 1'b1,
+          kind: ErrData,
+          where: (kind_q[ans_stage_idx] == KindThru) ? '0 : 32'(dline_q[ans_stage_idx])
+      };
     end
   end
 

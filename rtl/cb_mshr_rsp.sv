@@ -22,6 +22,7 @@ module cb_mshr_rsp
     input logic ans_gnt_i,
     output logic [IdxW-1:0] ans_stage_idx_o,
     input line_t ans_line_i,
+    input logic ans_bad_i,  // the line holds an uncorrectable word
     // full-line write hits acknowledged at K
     input logic ack_push_i,
     input cb_slc_wrack_t ack_i,
@@ -92,7 +93,9 @@ module cb_mshr_rsp
   logic  [Entries-1:0]              ans_vec_q;  // one-hot of ans_idx_q while valid
   logic  [   TgtW-1:0]              ans_tgt_q;
   line_t                            ans_hold_q;
+  logic                             ans_bad_hold_q;
   line_t                            ans_line;
+  logic                             ans_bad;
 
   for (genvar i = 0; i < Entries; i++) begin : gen_due
     for (genvar t = 0; t < Targets; t++) begin : gen_target
@@ -157,6 +160,7 @@ module cb_mshr_rsp
   assign ans_stage_idx_o = ans_idx_q;
   assign mshr_rd_any = ans_valid_q;
   assign ans_line = ans_fresh_q ? ans_line_i : ans_hold_q;
+  assign ans_bad = ans_fresh_q ? ans_bad_i : ans_bad_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,7 +184,10 @@ module cb_mshr_rsp
       ans_idx_q <= rd_idx;
       ans_tgt_q <= rd_tgt;
     end
-    if (ans_fresh_q) ans_hold_q <= ans_line_i;
+    if (ans_fresh_q) begin
+      ans_hold_q     <= ans_line_i;
+      ans_bad_hold_q <= ans_bad_i;
+    end
   end
 
   // MERGE
@@ -204,7 +211,8 @@ module cb_mshr_rsp
     if (!d_rd_valid_i) begin
       rsp_rd_o.port = target_i[ans_idx_q][ans_tgt_q].port;
       rsp_rd_o.tag  = target_i[ans_idx_q][ans_tgt_q].tag;
-      rsp_rd_o.resp = rd_resp_i[ans_idx_q];
+      rsp_rd_o.resp = (ans_bad && rd_resp_i[ans_idx_q] == RespOkay) ? RespSlvErr :
+          rd_resp_i[ans_idx_q];
       rsp_rd_o.data = ans_line;
     end
     rsp_wr_valid_o = d_wr_valid_i || other_wr_any;

@@ -144,6 +144,7 @@ package cb_pkg;
   typedef logic [LineAddrW-1:0] line_addr_t;
   typedef logic [DataW-1:0] line_t;
   typedef logic [StrbW-1:0] strb_t;
+  typedef logic [WordsPerLine-1:0] line_words_t;  // one flag per SECDED word
   typedef logic [PidW-1:0] pid_t;
   typedef logic [PortW-1:0] port_id_t;
   typedef logic [SliceW-1:0] slice_id_t;
@@ -458,6 +459,7 @@ package cb_pkg;
     logic                avictim;     // aline must be evicted first
     logic                ack_at_k;    // write hit already acknowledged at K
     line_t               wdata;       // write data, or install data
+    line_words_t         poison;      // install words to store with the poison pattern
   } cb_pipe_t;
 
   // MSHR ENTRIES

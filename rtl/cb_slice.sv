@@ -280,6 +280,8 @@ module cb_slice
   logic          [NumParts-1:0] stall_rand;
   logic                         mem_err;
   cb_err_evt_t                  mshr_err;
+  logic                         mshr_ecc_corr;
+  logic                         mshr_ecc_uncorr;
 
   cb_mshr #(
       .Cfg(Cfg)
@@ -341,6 +343,8 @@ module cb_slice
       .stall_hazard_o  (stall_hazard),
       .stall_rand_o    (stall_rand),
       .mem_err_o       (mem_err),
+      .ecc_corr_o      (mshr_ecc_corr),
+      .ecc_uncorr_o    (mshr_ecc_uncorr),
       .err_o           (mshr_err),
       .wb_free_any_o  (wb_free_any),
       .wb_free_id_o   (wb_free_id),
@@ -464,8 +468,8 @@ module cb_slice
     evt_o.stall_rand   = stall_rand;
     evt_o.sae          = tag_sae;
     evt_o.rekey_done   = rekey_done;
-    evt_o.ecc_corr     = tag_ecc_corr || data_ecc_corr;
-    evt_o.ecc_uncorr   = tag_err.valid || data_ecc_uncorr;
+    evt_o.ecc_corr     = tag_ecc_corr || data_ecc_corr || mshr_ecc_corr;
+    evt_o.ecc_uncorr   = tag_err.valid || data_ecc_uncorr || mshr_ecc_uncorr;
     evt_o.mem_err      = mem_err;
     evt_o.err          = tag_err.valid ? tag_err : (data_err.valid ? data_err : mshr_err);
   end

@@ -65,9 +65,11 @@ module cb_secded_dec #(
   assign uncorrectable_o = (|syndrome) && !corrected_o;
 
   // ASSERTIONS
+  // A RAM word that was never written reads as unknown in simulation, and the
+  // user of the decoder discards it.
   always_comb begin
-    assert final (!(corrected_o && uncorrectable_o));
-    assert final ($countones(flip) <= 1);
+    assert final ((^code_i) === 1'bx || !(corrected_o && uncorrectable_o));
+    assert final ((^code_i) === 1'bx || $countones(flip) <= 1);
   end
 
 endmodule

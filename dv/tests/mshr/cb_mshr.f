@@ -3,6 +3,8 @@ rtl/common/cb_fifo.sv
 rtl/common/cb_rr_arb.sv
 rtl/cb_mshr_wb.sv
 rtl/common/cb_ram_1r1w.sv
+rtl/common/cb_secded_enc.sv
+rtl/common/cb_secded_dec.sv
 rtl/cb_mshr_buf.sv
 rtl/cb_mshr_rsp.sv
 rtl/cb_mshr_part.sv

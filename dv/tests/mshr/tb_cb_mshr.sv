@@ -75,6 +75,8 @@ module tb_cb_mshr;
   logic [NumParts-1:0] stall_hazard;
   logic [NumParts-1:0] stall_rand;
   logic mem_err;
+  logic ecc_corr;
+  logic ecc_uncorr;
   cb_err_evt_t err;
 
   cb_mshr #(
@@ -137,6 +139,8 @@ module tb_cb_mshr;
       .stall_hazard_o  (stall_hazard),
       .stall_rand_o    (stall_rand),
       .mem_err_o       (mem_err),
+      .ecc_corr_o      (ecc_corr),
+      .ecc_uncorr_o    (ecc_uncorr),
       .err_o           (err),
       .wb_free_any_o (),
       .wb_free_id_o  (),
@@ -227,7 +231,8 @@ module tb_cb_mshr;
   logic [3:0] noise;
   always @(posedge clk) noise <= 4'($urandom());
   assign mem_rd_ready = !random_mode || noise[0] || noise[1];
-  assign mem_wr_ready = !random_mode || noise[1] || noise[2];
+  logic wr_block;  // holds memory writes while a test damages a buffered line
+  assign mem_wr_ready = (!random_mode || noise[1] || noise[2]) && !wr_block;
   logic [NumParts-1:0] token_block;
   assign rd_token_ok = ~token_block;
   assign wr_token_ok = '1;
@@ -347,6 +352,7 @@ module tb_cb_mshr;
     line_idx_t aline;
     logic avictim;
     line_t wdata;
+    line_words_t poison;
   } k_result_t;
 
   k_result_t k_results[int];  // by request key, installs by 1000 + MSHR
@@ -376,7 +382,7 @@ module tb_cb_mshr;
     end else if (!hold_back) begin
       if (k_q.valid) begin
         k_results[key_of(k_q.op)] = '{k_q.act, k_q.retry, k_q.kmshr, k_q.aline, k_q.avictim,
-                                      k_q.wdata};
+                                      k_q.wdata, k_q.poison};
       end
       d_stage[0] <= k_q;
       for (int i = 1; i < DLatency; i++) d_stage[i] <= d_stage[i-1];
@@ -545,13 +551,19 @@ module tb_cb_mshr;
     end
   end
 
-  // Wake-ups and memory errors seen since the last clear
+  // Wake-ups, memory errors and check-bit events seen since the last clear
   logic [NumParts-1:0] woken;
   int unsigned mem_errs;
+  int unsigned ecc_corrs;
+  int unsigned ecc_uncorrs;
+  cb_err_evt_t errs[$];
   always @(posedge clk) begin
     if (rst_n) begin
       woken <= woken | wake;
       if (mem_err) mem_errs++;
+      if (ecc_corr) ecc_corrs++;
+      if (ecc_uncorr) ecc_uncorrs++;
+      if (err.valid) errs.push_back(err);
     end
   end
 
@@ -624,7 +636,7 @@ module tb_cb_mshr;
     while (!k_results.exists(key) && cycle - start < WaitLimit) @(negedge clk);
     if (!k_results.exists(key)) begin
       fail($sformatf("op %0d never left K", key));
-      result = '{ActNone, RetryNone, '0, '0, 1'b0, '0};
+      result = '{ActNone, RetryNone, '0, '0, 1'b0, '0, '0};
     end else begin
       result = k_results[key];
       k_results.delete(key);
@@ -744,6 +756,7 @@ module tb_cb_mshr;
   `include "tb_cb_mshr_random.svh"
   `include "tb_cb_mshr_tests.svh"
   `include "tb_cb_mshr_wb_tests.svh"
+  `include "tb_cb_mshr_ecc_tests.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -763,6 +776,7 @@ module tb_cb_mshr;
     next_tag = 0;
     slot_busy = '0;
     token_block = '0;
+    wr_block = 1'b0;
     sae_next = 1'b0;
     sae_dirty = 1'b0;
     for (int n = 0; n < int'(NumPorts); n++) port_tag[n] = '0;

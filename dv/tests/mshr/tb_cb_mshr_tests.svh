@@ -719,5 +719,8 @@ task automatic run_tests();
   test_sae_pair();
   test_reset();
   test_wake_race();
+  test_ecc_fill();
+  test_ecc_merge();
+  test_ecc_memory();
   test_random();
 endtask
