@@ -115,9 +115,11 @@ module cb_mshr_decide
       if (vic_i[i] == VicNone || vic_i[i] == VicWait) vic_match[i] = 1'b0;
     end
     any_fill_match = |fill_match;
+    // A line has one MSHR in its miss phase, so the match is one-hot and its
+    // index is an OR of the matching indices rather than a priority search.
     match_idx = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (fill_match[i]) match_idx = IdxW'(i);
+    for (int i = 0; i < Entries; i++) begin
+      match_idx = match_idx | (fill_match[i] ? IdxW'(i) : '0);
     end
     wb_match_now = (wb_match_i && wb_busy_i[wb_match_id_i]) ||
         (prev_sae_i && prev_sae_line_i == op.line);
@@ -304,5 +306,10 @@ module cb_mshr_decide
   assign next_target_o = next_target;
   assign targets_full_o = targets_full;
   assign ack_now_o = ack_now;
+
+  // ASSERTIONS
+  always_comb begin
+    assert final (!k1_valid_i || (fill_match & (fill_match - 1'b1)) == '0);
+  end
 
 endmodule
