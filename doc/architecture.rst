@@ -431,9 +431,11 @@ K:
 
 The quota is not summed at K1. Each cycle ``cb_mshr_part`` computes the next
 cycle's quota bits twice, once as if the op now at K1 allocates and once as if
-it does not, from the counts less this cycle's retirements. The next K1 picks
-one set by whether that op allocated, so its decision is exact and reads one
-flop. A new ``MSHR_MIN`` or ``MSHR_MAX`` reaches the quota one cycle after it
+it does not, from the counts less the retirements of the cycle before. The
+next K1 picks one set by whether that op allocated, so it reads one flop. The
+retirements are counted into a register first, so a retired MSHR stays in its
+partition's count for one more cycle and the quota errs on the side of a
+retry. A new ``MSHR_MIN`` or ``MSHR_MAX`` reaches the quota one cycle after it
 arrives at the slice.
 
 An install reads its MSHR's line buffer at K1 rather than at issue, because a
@@ -444,9 +446,9 @@ ID, its victim's writeback first.
 Line and victim buffers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The buffers are RAMs behind ``cb_ram_1r1w`` (64 x 512 bits each, eight
-64 x 64 register-file macros). The macros have no write mask, so the line
-buffer is split in two and a fill never merges:
+The buffers are RAMs behind ``cb_ram_1r1w`` (64 x 576 bits each, eight
+64-bit words with their SECDED check bits). The macros have no write mask, so
+the line buffer is split in two and a fill never merges:
 
 - the fill buffer holds the memory's line and is written whole by the R
   beat
@@ -467,9 +469,10 @@ so the pipeline still takes one op per cycle:
   from, in every cycle that it holds the op, so the read of the cycle in
   which the op leaves K1 arrives in its first D1 cycle. K1 has the read
   port first, and only one op is in K1.
-- D1 forms the new line. For a merge it is the op's bytes over the old line,
-  and for an allocation it is the op's data alone. D1 writes it in the cycle
-  the op leaves D1.
+- D1 forms the new line. For a merge it is the op's bytes over the bytes
+  that the MSHR held, and for an allocation it is the op's bytes alone. The
+  other bytes are written as zero, so every stored word is encoded over known
+  data. D1 writes it in the cycle the op leaves D1.
 - The op ahead writes in the cycle that the op behind it reads, and the
   macro does not define that read. When the two name the same MSHR, D1 takes
   the old line from the write register of the op ahead instead. An op two
@@ -500,8 +503,12 @@ are:
 - victim writebacks, which alone read the victim buffer.
 
 The answer and memory-write readers alternate when both want the write
-buffer. A memory write is requested only while its partition holds tokens,
-and its output register offers the line for one cycle. If the line is not
+buffer. A memory write is requested only while its partition holds tokens.
+The write arbiter picks an MSHR into a register, which asks for the read
+port in the next cycle, so the 64-way arbitration and the port grant are in
+different cycles. An own write whose line has become busy since the pick is
+dropped and picked again later. The output register offers the line for one
+cycle. If the line is not
 taken then (the writeback buffer has the channel or cb_mem is full), it is
 dropped and read again later, and the round-robin pointer has already moved
 past that MSHR, so a blocked MSHR never holds up another partition's
@@ -510,8 +517,15 @@ takes it, because that channel is shared by every partition in any case (see
 the return path). An answer from the line buffer leaves one cycle later than
 with flops, and hits are not affected.
 
-The buffers have no check bits, as the flops they replace had none, so a
-soft error in a waiting line is not detected.
+Every word is encoded where a buffer is written and decoded where it is
+read, with the SECDED coder of the data banks. Each reader checks only the
+words it takes, by the written mask, and corrects a single error. A merge
+over a damaged word that keeps a byte the MSHR held writes it back with the
+poison pattern. Where the line leaves the buffers, a damaged word answers the
+read with SLVERR, reaches ``cb_data`` as a poison flag of the install in
+``poison``, or goes to memory as it is with POISON_WB logged, as the
+specification rules under Errors. The events are counted once per line that
+leaves, in the slice's ECC counts.
 
 The 16-entry writeback buffer takes the writebacks that belong to no miss: SAE
 victims, maintenance and CLEAN. A memory read or write of a line that already
@@ -521,7 +535,8 @@ writes with different IDs.
 ``cb_mem`` is the AXI4 master of its slice. ARID and AWID name the MSHR (0 to 63)
 or the writeback entry (64 to 79), and every transaction is one beat. It keeps
 a token bucket per partition and direction, as an accumulator in 1/256 line
-capped at one window of ``RD_TOKENS`` or ``WR_TOKENS`` lines. A partition out
+capped at one window of ``RD_TOKENS`` or ``WR_TOKENS`` lines. The token flags
+that the MSHR arbiters read are registered from the next bucket values. A partition out
 of tokens waits without blocking others. Writeback-buffer traffic is not
 regulated.
 

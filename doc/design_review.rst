@@ -284,9 +284,11 @@ choice) and tried to break them.
      - The buffers hold lines without check bits, so a flipped bit in a
        waiting victim goes to memory unreported.
      - Low
-     - Not fixed. The flops that the RAMs replace had no check bits either.
-       Listed in the known issues.
-     - None
+     - The fill, write and victim buffers hold SECDED words. A single error
+       is corrected, and a damaged word answers SLVERR, is installed poisoned
+       or goes to memory with POISON_WB, as for uncorrectable data. The
+       writeback buffer is still flops without check bits (known issues).
+     - ``cb_mshr`` unit tests ``ecc_fill``, ``ecc_merge`` and ``ecc_memory``
    * - P7
      - A failed fill frees its line at a time set by memory latency, so in a
        run with memory errors the partition's next miss can take the freed

@@ -103,15 +103,16 @@ Targets not measured or not met
        - ``tinv_req_i`` through the bank and way select of a tag-invalidation
          read into the read-row register of the way RAMs.
      * - ``cb_mshr``
-       - -684 ps
-       - -30 ps
-       - ``wr_token_ok_i`` through the memory write arbiter into the victim
-         flag ``mw_victim_q`` of ``cb_mshr_buf``, a path from a port. The
-         quota path, from the entry state through the per-partition
-         retirement counts and the pool sum into the quota flops of
-         ``cb_mshr_part``, is at -63 ps. It was at -15,836 ps when the
-         retirements were counted by a chain over all 64 entries into
-         ``used_q``.
+       - +2.6 ps
+       - +70 ps
+       - ``mem_rret_i`` through the fill's MSHR index into ``err_o``, from
+         port to port. The worst path between flops is at +121 ps, from
+         ``prev_idx_q`` through the K1 merge decision into the target flags
+         of ``cb_mshr_entry``. It was at -684 ps from ``wr_token_ok_i``
+         through the memory write arbiter into ``mw_victim_q``. That flag
+         now comes from a register of cb_mem, the arbiter finds its grant
+         by a tree and picks into a register, and the retirement counts of
+         the quota are registered (the quota path was at -63 ps).
      * - ``cb_data``
        - -1,936 ps
        - +17 ps
@@ -120,9 +121,10 @@ Targets not measured or not met
          delay is the unbuffered fan-out of that net (38 and 36 loads), which
          the estimate buffers.
      * - ``cb_mem``
-       - +186 ps
-       - +356 ps
-       - ``part_cfg_i`` into the write token accumulator.
+       - +154 ps
+       - +315 ps
+       - ``part_cfg_i`` into the registered write token flag
+         ``wr_token_ok_q``.
      * - ``cb_evict``
        - +46 ps
        - +14 ps
@@ -235,9 +237,15 @@ Known weaknesses
   also passed on the earlier rule, whose queues did not run dry in its
   traffic; the ``cb_data`` unit test checks every free-line claim against the
   rule.
-- The MSHR fill, write and victim buffers have no check bits, so a soft error
-  in a waiting line reaches the requester or memory unreported (review
-  finding P6). The 16-entry writeback buffer is still flops.
+- The 16-entry writeback buffer holds its SAE and maintenance victims in
+  flops without check bits, so a soft error in a waiting victim reaches
+  memory unreported (the rest of review finding P6, whose MSHR buffers now
+  carry SECDED). Its 9,216 bits with check bits would go to a 1R1W RAM
+  behind the wrapper. The buffer sends a line in the cycle its arbiter picks
+  it, so the RAM read needs a pick register ahead of the memory port, as the
+  MSHR memory writes have, plus an encoder at the victim port and a decoder
+  at the send port. Kept in flops, it would need 1,024 check-bit flops and
+  one decoder on the send multiplexer.
 - An uncorrectable partition-queue word is counted and raises the interrupt,
   but its request still issues with the damaged fields. Ending it at K with
   SLVERR needs a kill input at K that the slice does not have.
@@ -261,7 +269,10 @@ Known weaknesses
   it is in reset. Without that, some random start states fired the range
   check of the partition-queue RAMs at the first clock edge, because a reset
   synchronizer that starts low gives the logic behind it no reset edge.
-- ``cb_mshr.sv`` is about 1,100 lines, past the split guide of about 600.
+- ``cb_mshr.sv`` keeps the K0 match, the K registers and the error
+  reporting of the commit stage, and is 671 lines of logic after the decision,
+  the entry file and the memory traffic moved to files of their own. That is
+  a little past the split guide of about 600.
 - Which free data line a miss takes is not known to the testbench, so the
   error-injection tests flip the same bits in every line of the cluster.
 - ``rnd_stress_sae`` reaches the writeback-buffer limit through SAEs of lines
