@@ -225,6 +225,7 @@ module cb_mshr
       .active_i        (active_q),
       .kind_i          (kind_q),
       .taken_i         (taken_q),
+      .inst_i          (inst_q),
       .filled_i        (filled_q),
       .resp_i          (resp_q),
       .dline_i         (dline_q),

@@ -36,6 +36,7 @@ module cb_mshr_decide
     input  logic            [      Entries-1:0]          active_i,
     input  mshr_kind_e      [      Entries-1:0]          kind_i,
     input  logic            [      Entries-1:0]          taken_i,
+    input  mshr_inst_e      [      Entries-1:0]          inst_i,
     input  logic            [      Entries-1:0]          filled_i,
     input  logic            [      Entries-1:0][    1:0] resp_i,
     input  line_idx_t       [      Entries-1:0]          dline_i,
@@ -242,7 +243,10 @@ module cb_mshr_decide
         if (vic_match[i]) retry_wait_idx = IdxW'(i);
       end
     end else if (any_fill_match) begin
+      // An install that was dropped leaves its MSHR active until its own write
+      // is done, and a write merged after that write had left would be lost.
       if (kind_i[match_idx] != KindInstall || taken_i[match_idx] ||
+          inst_i[match_idx] == InstDone ||
           (op.kind != OpRead && read_open[match_idx]) ||
           (resp_i[match_idx] != RespOkay && filled_i[match_idx]) ||
           (ahead_i.valid && ahead_i.act == ActAlloc && ahead_i.aline == dline_i[match_idx] &&

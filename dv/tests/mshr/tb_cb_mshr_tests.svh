@@ -418,6 +418,55 @@ task automatic test_no_line();
   settle();
 endtask
 
+// A WRITE THAT MEETS A DROPPED INSTALL
+// That MSHR will not install, so the write waits for it to retire and then
+// writes around. Merged into the MSHR after its own write had left, its bytes
+// would be acknowledged without reaching memory.
+task automatic test_no_line_late_write();
+  int w1;
+  int w2;
+  int unsigned at;
+  k_result_t result;
+  k_result_t inst;
+  k_result_t late;
+  cb_pipe_t op;
+  line_addr_t line;
+  line_t expected;
+  test_name = "no_line_late_write";
+  $display("TEST %0d %s", cycle, test_name);
+  line = 42'hc40;
+  auto_install = 1'b0;
+  send_write(OpStash, 4'd8, line, LowWord, data_of(5), w1);
+  expect_act(w1, ActAlloc, result);
+  repeat (MemLatency + 4) @(negedge clk);
+  held_b_lines.push_back(line);
+  line_ok_force = 1'b0;
+  auto_install  = 1'b1;
+  wait_install(result.mshr, inst);
+  line_ok_force = 1'b1;
+  if (inst.act != ActDrop) fail($sformatf("install without a line: act %s", inst.act.name()));
+  repeat (MemLatency / 2) @(negedge clk);
+  op = request(OpWrite, 4'd8, line, 64'hff00, 1'b0, w2);
+  wdata_slot[int'({op.op.port, op.op.wslot})] = data_of(6);
+  woken = '0;
+  send(op);
+  wait_k(w2, late);
+  if (late.act != ActRetry) fail("a write merged into an MSHR whose install was dropped");
+  held_b_lines.delete();
+  expect_write(w1, RespOkay, at);
+  if (late.act == ActRetry) begin
+    while (!woken[8] && cycle - at < WaitLimit) @(negedge clk);
+    @(negedge clk);
+    op.op.gen = part_gen[8];
+    send(op);
+    expect_act(w2, ActMerge, late);
+  end
+  expect_write(w2, RespOkay, at);
+  expected = merge(merge(pattern(line), data_of(5), LowWord), data_of(6), 64'hff00);
+  if (mem_value(line) != expected) fail("memory holds the bytes of both writes");
+  settle();
+endtask
+
 // UNCORRECTABLE TAGS
 // A miss beside an uncorrectable entry is refused without allocating, and a
 // hit beside one is served.
@@ -708,6 +757,7 @@ task automatic run_tests();
   test_victim();
   test_fill_error();
   test_no_line();
+  test_no_line_late_write();
   test_hits();
   test_answer_first();
   test_tag_uncorr();
