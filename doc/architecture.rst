@@ -485,7 +485,9 @@ An install reads both line buffers at K1 and D1 hands the line to
 cannot reach an MSHR after its install has committed. The install clears the
 MSHR's active bit as it leaves K1, and the K1 decision of the op behind it
 masks its K0 address match with the active bits of that cycle, so that op
-does not merge.
+does not merge. A dropped install leaves its MSHR active until the written
+bytes have gone to memory, and a request that meets it retries until it
+retires.
 
 Each MSHR has a written bit for its write buffer line. It is cleared when an
 op that writes the line commits at K1 and set by that op's D1 write. The

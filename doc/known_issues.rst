@@ -270,7 +270,7 @@ Known weaknesses
   check of the partition-queue RAMs at the first clock edge, because a reset
   synchronizer that starts low gives the logic behind it no reset edge.
 - ``cb_mshr.sv`` keeps the K0 match, the K registers and the error
-  reporting of the commit stage, and is 671 lines of logic after the decision,
+  reporting of the commit stage, and is 672 lines of logic after the decision,
   the entry file and the memory traffic moved to files of their own. That is
   a little past the split guide of about 600.
 - Which free data line a miss takes is not known to the testbench, so the
