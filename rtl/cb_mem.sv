@@ -59,14 +59,14 @@ module cb_mem
   always_comb begin
     for (int unsigned part = 0; part < NumParts; part++) begin
       rd_acc_next[part] = bucket_next(
-          rd_acc_q[part],
-          part_cfg_i[part].rd_tokens,
-          rd_take && rd_i.regulated && (rd_i.pid == pid_t'(part))
+        rd_acc_q[part],
+        part_cfg_i[part].rd_tokens,
+        rd_take && rd_i.regulated && (rd_i.pid == pid_t'(part))
       );
       wr_acc_next[part] = bucket_next(
-          wr_acc_q[part],
-          part_cfg_i[part].wr_tokens,
-          wr_take && wr_i.regulated && (wr_i.pid == pid_t'(part))
+        wr_acc_q[part],
+        part_cfg_i[part].wr_tokens,
+        wr_take && wr_i.regulated && (wr_i.pid == pid_t'(part))
       );
     end
   end
@@ -269,12 +269,13 @@ module cb_mem
 
   for (genvar part = 0; part < NumParts; part++) begin : gen_bucket_assert
     token_flags_current_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        $past(rst_ni) && $stable(part_cfg_i[part]) |->
-        rd_token_ok_o[part] == ((part_cfg_i[part].rd_tokens == '0) ||
-                                (rd_acc_q[part] >= AccW'(LineUnits))) &&
-        wr_token_ok_o[part] == ((part_cfg_i[part].wr_tokens == '0) ||
-                                (wr_acc_q[part] >= AccW'(LineUnits))));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        rst_ni
+    ) && $stable(
+        part_cfg_i[part]
+    ) |-> rd_token_ok_o[part] == ((part_cfg_i[part].rd_tokens == '0) ||
+                                  (rd_acc_q[part] >= AccW'(LineUnits))) && wr_token_ok_o[part] ==
+        ((part_cfg_i[part].wr_tokens == '0) || (wr_acc_q[part] >= AccW'(LineUnits))));
 
 
     rd_bucket_cap_a :

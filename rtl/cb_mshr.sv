@@ -22,7 +22,7 @@ module cb_mshr
     // maintenance
     output logic                            wb_free_any_o,
     output wb_id_t                          wb_free_id_o,
-    input  logic                            maint_wb_take_i,  // a maintenance op took wb_free_id_o
+    input  logic                            maint_wb_take_i,   // a maintenance op took wb_free_id_o
     output logic                            maint_wb_idle_o,
     output logic           [   MaxMshr-1:0] mshr_valid_o,
     input  line_t                           wd_rd_data_i,

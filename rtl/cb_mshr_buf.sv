@@ -6,49 +6,49 @@ module cb_mshr_buf
     localparam int unsigned Entries = Cfg.NumMshr,
     localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic                advance_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic advance_i,
     // K1 reads and the write they lead to at D1
-    input  logic                k1_wbuf_read_i,
-    input  logic                k1_fill_read_i,
-    input  logic  [   IdxW-1:0] k1_idx_i,
-    input  logic                k1_write_i,      // the op commits a write into the write buffer
-    input  logic                k1_merge_i,      // its bytes go over the old line
-    input  logic  [   IdxW-1:0] k1_write_idx_i,
-    input  strb_t               k1_mask_i,
-    input  strb_t               k1_held_mask_i,  // bytes the MSHR held before this write
-    input  strb_t               k1_inst_mask_i,  // written bytes of an installing MSHR
-    input  line_t               d1_wdata_i,      // the op's own bytes, held in the K register
-    output line_t               d1_line_o,       // line of the install in D1
-    output line_words_t         d1_bad_o,
-    output logic                d1_first_o,      // the install entered D1 at the last edge
-    output logic                d1_corr_o,       // valid in the first D1 cycle
-    output logic  [Entries-1:0] busy_o,          // a D1 write into the line is pending
+    input logic k1_wbuf_read_i,
+    input logic k1_fill_read_i,
+    input logic [IdxW-1:0] k1_idx_i,
+    input logic k1_write_i,  // the op commits a write into the write buffer
+    input logic k1_merge_i,  // its bytes go over the old line
+    input logic [IdxW-1:0] k1_write_idx_i,
+    input strb_t k1_mask_i,
+    input strb_t k1_held_mask_i,  // bytes the MSHR held before this write
+    input strb_t k1_inst_mask_i,  // written bytes of an installing MSHR
+    input line_t d1_wdata_i,  // the op's own bytes, held in the K register
+    output line_t d1_line_o,  // line of the install in D1
+    output line_words_t d1_bad_o,
+    output logic d1_first_o,  // the install entered D1 at the last edge
+    output logic d1_corr_o,  // valid in the first D1 cycle
+    output logic [Entries-1:0] busy_o,  // a D1 write into the line is pending
     // fills and victims
-    input  logic                fill_we_i,
-    input  logic  [   IdxW-1:0] fill_idx_i,
-    input  line_t               fill_data_i,
-    input  logic                victim_we_i,
-    input  logic  [   IdxW-1:0] victim_idx_i,
-    input  line_t               victim_data_i,
+    input logic fill_we_i,
+    input logic [IdxW-1:0] fill_idx_i,
+    input line_t fill_data_i,
+    input logic victim_we_i,
+    input logic [IdxW-1:0] victim_idx_i,
+    input line_t victim_data_i,
     // answers to merged reads, one cycle after the grant
-    input  logic                ans_req_i,
-    input  logic  [   IdxW-1:0] ans_idx_i,
-    output logic                ans_gnt_o,
-    input  strb_t               ans_mask_i,
-    output line_t               ans_line_o,
-    output logic                ans_bad_o,
-    output logic                ans_corr_o,
+    input logic ans_req_i,
+    input logic [IdxW-1:0] ans_idx_i,
+    output logic ans_gnt_o,
+    input strb_t ans_mask_i,
+    output line_t ans_line_o,
+    output logic ans_bad_o,
+    output logic ans_corr_o,
     // memory writes, one cycle after the grant
-    input  logic                mw_req_i,
-    input  logic                mw_victim_i,
-    input  logic  [   IdxW-1:0] mw_idx_i,
-    output logic                mw_gnt_o,
-    input  strb_t               mw_mask_i,       // bytes the offered line carries
-    output line_t               mw_line_o,
-    output logic                mw_bad_o,
-    output logic                mw_corr_o
+    input logic mw_req_i,
+    input logic mw_victim_i,
+    input logic [IdxW-1:0] mw_idx_i,
+    output logic mw_gnt_o,
+    input strb_t mw_mask_i,  // bytes the offered line carries
+    output line_t mw_line_o,
+    output logic mw_bad_o,
+    output logic mw_corr_o
 );
 
   localparam int unsigned WordW = DataW / WordsPerLine;
@@ -138,33 +138,33 @@ module cb_mshr_buf
   // D1 READ-MODIFY-WRITE
   // The op ahead writes the write buffer in the cycle that K1 reads it, so a
   // read of the same line is taken from that write's register instead.
-  logic                d1_write_q;
-  logic                d1_merge_q;
-  logic  [   IdxW-1:0] d1_idx_q;
-  strb_t               d1_mask_q;
-  strb_t               d1_held_mask_q;
-  strb_t               d1_inst_mask_q;
-  logic                d1_first_q;  // the op entered D1 at the last edge
-  logic                fwd_valid_q;
-  logic                fwd_hit;
-  logic  [   IdxW-1:0] fwd_idx_q;
-  line_t               fwd_data_q;
-  line_words_t         fwd_bad_q;
-  line_t               old_hold_q;
-  line_t               fill_hold_q;
-  line_words_t         old_bad_hold_q;
-  line_words_t         fill_bad_hold_q;
-  line_t               old_live;
-  line_words_t         old_live_bad;
-  line_t               old_line;
-  line_words_t         old_bad;
-  line_t               fill_line;
-  line_words_t         fill_line_bad;
-  line_t               old_held;
-  line_t               wbuf_wdata;
-  line_words_t         wbuf_poison;
-  logic                wbuf_we;
-  logic  [Entries-1:0] busy_q;
+  logic                      d1_write_q;
+  logic                      d1_merge_q;
+  logic        [   IdxW-1:0] d1_idx_q;
+  strb_t                     d1_mask_q;
+  strb_t                     d1_held_mask_q;
+  strb_t                     d1_inst_mask_q;
+  logic                      d1_first_q;  // the op entered D1 at the last edge
+  logic                      fwd_valid_q;
+  logic                      fwd_hit;
+  logic        [   IdxW-1:0] fwd_idx_q;
+  line_t                     fwd_data_q;
+  line_words_t               fwd_bad_q;
+  line_t                     old_hold_q;
+  line_t                     fill_hold_q;
+  line_words_t               old_bad_hold_q;
+  line_words_t               fill_bad_hold_q;
+  line_t                     old_live;
+  line_words_t               old_live_bad;
+  line_t                     old_line;
+  line_words_t               old_bad;
+  line_t                     fill_line;
+  line_words_t               fill_line_bad;
+  line_t                     old_held;
+  line_t                     wbuf_wdata;
+  line_words_t               wbuf_poison;
+  logic                      wbuf_we;
+  logic        [Entries-1:0] busy_q;
 
   assign fwd_hit       = fwd_valid_q && fwd_idx_q == d1_idx_q;
   assign old_live      = fwd_hit ? fwd_data_q : wbuf_rdata;

@@ -8,88 +8,88 @@ module cb_mshr_entry
     localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1,
     localparam int unsigned TgtW = (Targets > 1) ? $clog2(Targets) : 1
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // commit at K1
-    input  logic                                         commit_i,
-    input  k_act_e                                       act_i,
+    input logic commit_i,
+    input k_act_e act_i,
     // Only the kind, partition, line, mask and requester of the op are used.
     // verilator lint_off UNUSEDSIGNAL
-    input  cb_op_t                                       op_i,
+    input cb_op_t op_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                         alloc_i,
-    input  mshr_kind_e                                   alloc_kind_i,
-    input  logic            [        IdxW-1:0]           new_idx_i,
-    input  line_idx_t                                    alloc_line_i,
-    input  logic                                         alloc_victim_i,
-    input  logic                                         alloc_tie_i,
-    input  logic                                         merge_read_i,
-    input  logic                                         merge_write_i,
-    input  logic            [        IdxW-1:0]           match_idx_i,
-    input  logic            [        TgtW-1:0]           next_target_i,
-    input  logic            [        IdxW-1:0]           inst_idx_i,
+    input logic alloc_i,
+    input mshr_kind_e alloc_kind_i,
+    input logic [IdxW-1:0] new_idx_i,
+    input line_idx_t alloc_line_i,
+    input logic alloc_victim_i,
+    input logic alloc_tie_i,
+    input logic merge_read_i,
+    input logic merge_write_i,
+    input logic [IdxW-1:0] match_idx_i,
+    input logic [TgtW-1:0] next_target_i,
+    input logic [IdxW-1:0] inst_idx_i,
     // the op in D1, which may take a line that an older miss reserved
-    input  logic                                         ahead_alloc_i,
-    input  line_idx_t                                    ahead_line_i,
-    input  mshr_id_t                                     ahead_mshr_i,
+    input logic ahead_alloc_i,
+    input line_idx_t ahead_line_i,
+    input mshr_id_t ahead_mshr_i,
     // memory
-    input  logic                                         r_here_i,
-    input  logic            [        IdxW-1:0]           r_idx_i,
-    input  logic            [             1:0]           r_resp_i,
-    input  logic                                         b_here_i,
-    input  logic            [        IdxW-1:0]           b_idx_i,
-    input  logic            [             1:0]           b_resp_i,
-    input  logic                                         rd_take_i,
-    input  logic            [        IdxW-1:0]           rd_idx_i,
-    input  logic                                         wr_take_i,
-    input  logic                                         wr_take_bad_i,   // the line held an uncorrectable word
-    input  logic                                         wr_victim_i,
-    input  logic            [        IdxW-1:0]           wr_idx_i,
+    input logic r_here_i,
+    input logic [IdxW-1:0] r_idx_i,
+    input logic [1:0] r_resp_i,
+    input logic b_here_i,
+    input logic [IdxW-1:0] b_idx_i,
+    input logic [1:0] b_resp_i,
+    input logic rd_take_i,
+    input logic [IdxW-1:0] rd_idx_i,
+    input logic wr_take_i,
+    input logic wr_take_bad_i,  // the line held an uncorrectable word
+    input logic wr_victim_i,
+    input logic [IdxW-1:0] wr_idx_i,
     // data unit
     // The victim's data goes to the line buffers.
     // verilator lint_off UNUSEDSIGNAL
-    input  cb_victim_t                                   victim_i,
+    input cb_victim_t victim_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic            [     Entries-1:0]           line_busy_i,
-    output logic                                         fill_fail_o,
-    output mshr_id_t                                     fill_fail_mshr_o,
+    input logic [Entries-1:0] line_busy_i,
+    output logic fill_fail_o,
+    output mshr_id_t fill_fail_mshr_o,
     // installs
-    input  logic                                         wb_free_any_i,
-    input  wb_id_t                                       wb_free_id_i,
-    output cb_inst_offer_t  [    NumParts-1:0]           inst_offer_o,
-    input  logic            [    NumParts-1:0]           inst_take_i,
-    output logic                                         take_any_o,
+    input logic wb_free_any_i,
+    input wb_id_t wb_free_id_i,
+    output cb_inst_offer_t [NumParts-1:0] inst_offer_o,
+    input logic [NumParts-1:0] inst_take_i,
+    output logic take_any_o,
     // answers sent
-    input  logic                                         rd_clear_i,
-    input  logic            [        IdxW-1:0]           rd_clear_idx_i,
-    input  logic            [        TgtW-1:0]           rd_clear_tgt_i,
-    input  logic                                         wr_clear_i,
-    input  logic            [        IdxW-1:0]           wr_clear_idx_i,
-    input  logic            [        TgtW-1:0]           wr_clear_tgt_i,
+    input logic rd_clear_i,
+    input logic [IdxW-1:0] rd_clear_idx_i,
+    input logic [TgtW-1:0] rd_clear_tgt_i,
+    input logic wr_clear_i,
+    input logic [IdxW-1:0] wr_clear_idx_i,
+    input logic [TgtW-1:0] wr_clear_tgt_i,
     // state
-    output logic            [     Entries-1:0]           valid_o,
-    output pid_t            [     Entries-1:0]           pid_o,
-    output line_addr_t      [     Entries-1:0]           line_o,
-    output mshr_kind_e      [     Entries-1:0]           kind_o,
-    output logic            [     Entries-1:0]           active_o,
-    output logic            [     Entries-1:0]           taken_o,
-    output logic            [     Entries-1:0]           fetch_need_o,
-    output logic            [     Entries-1:0]           fetch_wait_o,
-    output logic            [     Entries-1:0]           filled_o,
-    output logic            [     Entries-1:0][     1:0] resp_o,
-    output mshr_inst_e      [     Entries-1:0]           inst_o,
-    output strb_t           [     Entries-1:0]           mask_o,
-    output line_idx_t       [     Entries-1:0]           dline_o,
-    output logic            [     Entries-1:0]           wr_need_o,
-    output logic            [     Entries-1:0]           wr_wait_o,
-    output logic            [     Entries-1:0][     1:0] wr_resp_o,
-    output mshr_vic_e       [     Entries-1:0]           vic_o,
-    output line_addr_t      [     Entries-1:0]           vic_line_o,
-    output logic            [     Entries-1:0]           vic_poison_o,
-    output logic            [     Entries-1:0][Targets-1:0] tgt_valid_o,
-    output cb_mshr_target_t [     Entries-1:0][Targets-1:0] tgt_o,
-    output logic            [     Entries-1:0][Targets-1:0] tgt_due_o,
-    output logic            [     Entries-1:0]           retire_o
+    output logic [Entries-1:0] valid_o,
+    output pid_t [Entries-1:0] pid_o,
+    output line_addr_t [Entries-1:0] line_o,
+    output mshr_kind_e [Entries-1:0] kind_o,
+    output logic [Entries-1:0] active_o,
+    output logic [Entries-1:0] taken_o,
+    output logic [Entries-1:0] fetch_need_o,
+    output logic [Entries-1:0] fetch_wait_o,
+    output logic [Entries-1:0] filled_o,
+    output logic [Entries-1:0][1:0] resp_o,
+    output mshr_inst_e [Entries-1:0] inst_o,
+    output strb_t [Entries-1:0] mask_o,
+    output line_idx_t [Entries-1:0] dline_o,
+    output logic [Entries-1:0] wr_need_o,
+    output logic [Entries-1:0] wr_wait_o,
+    output logic [Entries-1:0][1:0] wr_resp_o,
+    output mshr_vic_e [Entries-1:0] vic_o,
+    output line_addr_t [Entries-1:0] vic_line_o,
+    output logic [Entries-1:0] vic_poison_o,
+    output logic [Entries-1:0][Targets-1:0] tgt_valid_o,
+    output cb_mshr_target_t [Entries-1:0][Targets-1:0] tgt_o,
+    output logic [Entries-1:0][Targets-1:0] tgt_due_o,
+    output logic [Entries-1:0] retire_o
 );
 
   // STATE
@@ -361,7 +361,11 @@ module cb_mshr_entry
       vic_poison_q[IdxW'(victim_i.mshr)] <= victim_i.uncorr;
     end
     if (commit_i && act_i == ActMerge && !alloc_i) begin
-      tgt_q[match_idx_i][next_target_i] <= '{write: merge_write_i, port: op_i.port, tag: op_i.tag};
+      tgt_q[match_idx_i][next_target_i] <= '{
+          write: merge_write_i,
+          port: op_i.port,
+          tag: op_i.tag
+      };
       if (merge_write_i) mask_q[match_idx_i] <= mask_q[match_idx_i] | op_i.mask;
     end
     if (commit_i && alloc_i) begin

@@ -6,44 +6,44 @@ module cb_mshr_mem
     localparam int unsigned Entries = Cfg.NumMshr,
     localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
     // entry state
-    input  pid_t          [     Entries-1:0] pid_i,
-    input  line_addr_t    [     Entries-1:0] line_i,
-    input  strb_t         [     Entries-1:0] mask_i,
-    input  line_addr_t    [     Entries-1:0] vic_line_i,
-    input  logic          [     Entries-1:0] fetch_need_i,
-    input  logic          [     Entries-1:0] wr_need_i,
-    input  logic          [     Entries-1:0] wr_wait_i,
-    input  logic          [     Entries-1:0] vic_send_i,    // victim data is in the buffer
-    input  logic          [     Entries-1:0] vic_none_i,
-    input  logic          [     Entries-1:0] line_busy_i,
+    input  pid_t       [ Entries-1:0] pid_i,
+    input  line_addr_t [ Entries-1:0] line_i,
+    input  strb_t      [ Entries-1:0] mask_i,
+    input  line_addr_t [ Entries-1:0] vic_line_i,
+    input  logic       [ Entries-1:0] fetch_need_i,
+    input  logic       [ Entries-1:0] wr_need_i,
+    input  logic       [ Entries-1:0] wr_wait_i,
+    input  logic       [ Entries-1:0] vic_send_i,      // victim data is in the buffer
+    input  logic       [ Entries-1:0] vic_none_i,
+    input  logic       [ Entries-1:0] line_busy_i,
     // line buffer read, one cycle after the grant
-    output logic                             mw_req_o,
-    output logic                             mw_victim_o,
-    output logic          [        IdxW-1:0] mw_idx_o,
-    input  logic                             mw_gnt_i,
-    input  line_t                            mw_line_i,
+    output logic                      mw_req_o,
+    output logic                      mw_victim_o,
+    output logic       [    IdxW-1:0] mw_idx_o,
+    input  logic                      mw_gnt_i,
+    input  line_t                     mw_line_i,
     // writeback buffer, which goes first
-    input  logic                             wb_wr_valid_i,
-    input  cb_mem_wr_t                       wb_wr_i,
-    output logic                             wb_wr_take_o,
+    input  logic                      wb_wr_valid_i,
+    input  cb_mem_wr_t                wb_wr_i,
+    output logic                      wb_wr_take_o,
     // memory
-    output cb_mem_rd_t                       mem_rd_o,
-    input  logic                             mem_rd_ready_i,
-    output cb_mem_wr_t                       mem_wr_o,
-    input  logic                             mem_wr_ready_i,
-    input  logic          [    NumParts-1:0] rd_token_ok_i,
-    input  logic          [    NumParts-1:0] wr_token_ok_i,
-    output logic          [    NumParts-1:0] rd_wait_o,
-    output logic          [    NumParts-1:0] wr_wait_o,
+    output cb_mem_rd_t                mem_rd_o,
+    input  logic                      mem_rd_ready_i,
+    output cb_mem_wr_t                mem_wr_o,
+    input  logic                      mem_wr_ready_i,
+    input  logic       [NumParts-1:0] rd_token_ok_i,
+    input  logic       [NumParts-1:0] wr_token_ok_i,
+    output logic       [NumParts-1:0] rd_wait_o,
+    output logic       [NumParts-1:0] wr_wait_o,
     // transfers taken this cycle
-    output logic                             rd_take_o,
-    output logic          [        IdxW-1:0] rd_idx_o,
-    output logic                             wr_take_o,
-    output logic                             offer_victim_o,
-    output logic          [        IdxW-1:0] offer_idx_o
+    output logic                      rd_take_o,
+    output logic       [    IdxW-1:0] rd_idx_o,
+    output logic                      wr_take_o,
+    output logic                      offer_victim_o,
+    output logic       [    IdxW-1:0] offer_idx_o
 );
 
   // READS
@@ -84,9 +84,9 @@ module cb_mshr_mem
     end
   end
 
-  assign rd_take = rd_any && mem_rd_ready_i;
+  assign rd_take   = rd_any && mem_rd_ready_i;
   assign rd_take_o = rd_take;
-  assign rd_idx_o = rd_idx;
+  assign rd_idx_o  = rd_idx;
 
   // WRITES
   // An entry sends its victim first and any write of its own line after the

@@ -210,7 +210,7 @@ module cb_mshr_rsp
     rsp_rd_o = d_rd_i;
     if (!d_rd_valid_i) begin
       rsp_rd_o.port = target_i[ans_idx_q][ans_tgt_q].port;
-      rsp_rd_o.tag  = target_i[ans_idx_q][ans_tgt_q].tag;
+      rsp_rd_o.tag = target_i[ans_idx_q][ans_tgt_q].tag;
       rsp_rd_o.resp = (ans_bad && rd_resp_i[ans_idx_q] == RespOkay) ? RespSlvErr :
           rd_resp_i[ans_idx_q];
       rsp_rd_o.data = ans_line;
