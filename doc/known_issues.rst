@@ -103,12 +103,16 @@ Targets not measured or not met
        - ``tinv_req_i`` through the bank and way select of a tag-invalidation
          read into the read-row register of the way RAMs.
      * - ``cb_mshr``
-       - +2.6 ps
-       - +70 ps
-       - ``mem_rret_i`` through the fill's MSHR index into ``err_o``, from
-         port to port. The worst path between flops is at +121 ps, from
-         ``prev_idx_q`` through the K1 merge decision into the target flags
-         of ``cb_mshr_entry``. It was at -684 ps from ``wr_token_ok_i``
+       - -27 ps
+       - +52 ps
+       - ``mem_bret_i`` through the B's MSHR index and line select into
+         ``err_o``, from port to port. That output reaches the event
+         register of cb_regs through two multiplexers of the slice, so the
+         output delay of a fifth of the period overstates it. The run before
+         the last RTL change gave +2.6 ps on the same kind of path from
+         ``mem_rret_i``. The worst path between flops is at +124 ps, from
+         ``k1_q`` into the quota flops of ``cb_mshr_part``. It was at
+         -684 ps from ``wr_token_ok_i``
          through the memory write arbiter into ``mw_victim_q``. That flag
          now comes from a register of cb_mem, the arbiter finds its grant
          by a tree and picks into a register, and the retirement counts of
