@@ -22,8 +22,8 @@ module cb_mshr
     // maintenance
     output logic                            wb_free_any_o,
     output wb_id_t                          wb_free_id_o,
-    input  logic                            maint_wb_take_i,  // a maintenance op took wb_free_id_o
-    input  logic                            reloc_wb_take_i,  // a relocation took wb_free_id_o
+    input  logic                            maint_wb_take_i,   // a maintenance op took wb_free_id_o
+    input  logic                            reloc_wb_take_i,   // a relocation took wb_free_id_o
     output logic                            maint_wb_idle_o,
     output logic           [   MaxMshr-1:0] mshr_valid_o,
     input  line_t                           wd_rd_data_i,
@@ -75,6 +75,8 @@ module cb_mshr
     output logic           [  NumParts-1:0] stall_hazard_o,
     output logic           [  NumParts-1:0] stall_rand_o,
     output logic                            mem_err_o,
+    output logic                            ecc_corr_o,
+    output logic                            ecc_uncorr_o,
     output cb_err_evt_t                     err_o
 );
 
@@ -83,52 +85,33 @@ module cb_mshr
   localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int unsigned TgtW = (Targets > 1) ? $clog2(Targets) : 1;
 
-  typedef enum logic [1:0] {
-    KindInstall = 2'd0,  // read or stash miss that installs
-    KindAround  = 2'd1,  // write-around, acknowledged with memory's B
-    KindThru    = 2'd2   // read-through for a partition with no cluster here
-  } kind_e;
-
-  typedef enum logic [1:0] {
-    InstWait   = 2'd0,
-    InstIssued = 2'd1,
-    InstDone   = 2'd2
-  } inst_e;
-
-  typedef enum logic [1:0] {
-    VicNone  = 2'd0,
-    VicWait  = 2'd1,  // data and address come from the data unit
-    VicSend  = 2'd2,
-    VicWaitB = 2'd3
-  } vic_e;
-
   // ENTRY STATE
+  // The entries keep their register names here, where the MSHR checkers bind.
   logic [Entries-1:0] valid_q;
   pid_t [Entries-1:0] pid_q;
   line_addr_t [Entries-1:0] line_q;
-  kind_e [Entries-1:0] kind_q;
+  mshr_kind_e [Entries-1:0] kind_q;
   logic [Entries-1:0] active_q;  // lookups of line_q meet this entry
   logic [Entries-1:0] taken_q;  // a later miss took the reserved line
   logic [Entries-1:0] fetch_need_q;
-  logic [Entries-1:0] fetch_wait_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [Entries-1:0] fetch_wait_q;  // read by the formal harness
+  // verilator lint_on UNUSEDSIGNAL
   logic [Entries-1:0] filled_q;
   logic [Entries-1:0][1:0] resp_q;  // answer code of read targets
-  inst_e [Entries-1:0] inst_q;
+  mshr_inst_e [Entries-1:0] inst_q;
   strb_t [Entries-1:0] mask_q;
   line_idx_t [Entries-1:0] dline_q;
-  logic [Entries-1:0] tie_q;
   logic [Entries-1:0] wr_need_q;
   logic [Entries-1:0] wr_wait_q;
   logic [Entries-1:0][1:0] wr_resp_q;  // answer code of write targets
-  vic_e [Entries-1:0] vic_q;
+  mshr_vic_e [Entries-1:0] vic_q;
   line_addr_t [Entries-1:0] vic_line_q;
   logic [Entries-1:0] vic_poison_q;
-  logic [Entries-1:0] give_back_q;  // a failed fill still holds its data line
   logic [Entries-1:0][Targets-1:0] tgt_valid_q;
   cb_mshr_target_t [Entries-1:0][Targets-1:0] tgt_q;
   logic [Entries-1:0][Targets-1:0] tgt_due_q;
-
-  // PARTITION STATE
+  logic [Entries-1:0] retire;
 
   // WRITEBACK BUFFER
   logic wb_free_any;
@@ -197,226 +180,90 @@ module cb_mshr
   logic stale;
   logic full_line;
   line_t wdata;
-  logic [Entries-1:0] fill_match;
-  logic [Entries-1:0] vic_match;
   logic any_fill_match;
   logic [IdxW-1:0] match_idx;
-  logic wb_match_now;
-  logic decl_now;
   logic [NumParts-1:0] quota_ok;
-  logic free_entry_any;
-  logic [IdxW-1:0] free_idx;
   logic [TgtW-1:0] next_target;
   logic targets_full;
-
   k_act_e act;
   retry_e retry_cause;
   logic retry_wait_wb;
   logic [IdxW-1:0] retry_wait_idx;
   logic alloc_new;
-  kind_e alloc_kind;
+  mshr_kind_e alloc_kind;
+  logic [IdxW-1:0] new_idx;
   logic merge_read;
   logic merge_write;
-  logic inst_drop;
   logic [IdxW-1:0] inst_idx;
   logic ack_now;
   logic is_maint;
-  line_idx_t ahead_maint_line;
 
   assign op = k1_q.op;
   assign k1_valid = k1_valid_q;
-  assign is_request = op.kind == OpRead || op.kind == OpWrite || op.kind == OpStash;
-  assign stale = is_request && (op.gen != part_gen_i[op.pid]);
   assign full_line = &op.mask;
   assign wdata = k1_fresh_q ? wd_rd_data_i : k1_wdata_q;
   assign inst_idx = IdxW'(op.mshr);
   assign is_maint = op.kind == OpMaintAddr || op.kind == OpMaintLine;
-  assign ahead_maint_line = (k_o.op.kind == OpMaintAddr) ? k_o.hit_line : k_o.op.dline;
 
-  always_comb begin
-    fill_match = k1_fill_match_q & valid_q & active_q;
-    if (prev_alloc_q && k1_same_line_q) fill_match[prev_idx_q] = 1'b1;
-    vic_match = k1_vic_match_q & valid_q;
-    for (int i = 0; i < Entries; i++) begin
-      if (vic_q[i] == VicNone || vic_q[i] == VicWait) vic_match[i] = 1'b0;
-    end
-    any_fill_match = |fill_match;
-    match_idx = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (fill_match[i]) match_idx = IdxW'(i);
-    end
-    wb_match_now = (k1_wb_match_q && wb_busy[k1_wb_match_id_q]) ||
-        (prev_sae_q && prev_sae_line_q == op.line);
-
-    // The op ahead may have declared the line this op hit, taken a reserved line,
-    // or be moving the line's tag
-    decl_now = k1_decl_q || (k_o.valid && k_o.act == ActAlloc && k_o.avictim &&
-                             k_o.aline == k1_q.hit_line) ||
-        (k_o.valid && k_o.act == ActReloc && k_o.op.dline == k1_q.hit_line) ||
-        (k_o.valid && k_o.act == ActMaint && ahead_maint_line == k1_q.hit_line);
-  end
-
-  // A write does not merge while a read's answer waits to leave, so every
-  // answer is the line as it was when the fill arrived or the read merged.
-  logic [Entries-1:0] read_open;
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      read_open[i] = 1'b0;
-      for (int t = 0; t < Targets; t++) begin
-        if (tgt_due_q[i][t] && !tgt_q[i][t].write) read_open[i] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    free_entry_any = 1'b0;
-    free_idx = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
-        free_entry_any = 1'b1;
-        free_idx = IdxW'(i);
-      end
-    end
-    next_target  = '0;
-    targets_full = 1'b1;
-    for (int t = Targets - 1; t >= 0; t--) begin
-      if (!tgt_valid_q[match_idx][t]) begin
-        next_target  = TgtW'(t);
-        targets_full = 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    act = ActNone;
-    retry_cause = RetryNone;
-    retry_wait_wb = 1'b0;
-    retry_wait_idx = '0;
-    alloc_new = 1'b0;
-    alloc_kind = KindInstall;
-    merge_read = 1'b0;
-    merge_write = 1'b0;
-    inst_drop = 1'b0;
-    ack_now = 1'b0;
-    alloc_req_o = '0;
-    alloc_req_o.pid = op.pid;
-    alloc_req_o.draw = rand_head_i[$clog2(NumStreams)'(op.pid)];
-
-    if (!k1_valid) begin
-      act = ActNone;
-    end else if (op.kind == OpInstall) begin
-      // Installs never retry; a line that is gone makes the install a drop
-      inst_drop = !k1_line_ok_q || taken_q[inst_idx] ||
-          (k_o.valid && k_o.act == ActAlloc && k_o.aline == dline_q[inst_idx] &&
-           k_o.kmshr != mshr_id_t'(inst_idx));
-      act = inst_drop ? ActDrop : ActInstall;
-    end else if (op.kind == OpReloc) begin
-      // A relocation whose line is declared read a stale tag and wrote nothing
-      act = (k1_q.hit && k1_q.ins_valid && !decl_now) ? ActReloc : ActDrop;
-    end else if (op.kind == OpMaintLine) begin
-      // The line is read at D1 after every older write, so nothing here can delay it
-      act = ActMaint;
-    end else if (op.kind == OpMaintAddr) begin
-      // A line with an MSHR or writeback in flight is handled after that entry
-      // retires, so the engine sends the op again.
-      if (k1_q.hit) begin
-        act = decl_now ? ActRetry : ActMaint;
-      end else if (wb_match_now || (|vic_match) || any_fill_match) begin
-        act = ActRetry;
-      end else begin
-        act = ActDrop;
-      end
-    end else if (!is_request) begin
-      // Walk-reads end here
-      act = ActDrop;
-    end else if (stale) begin
-      act = ActNone;
-    end else if (k1_q.hit) begin
-      if (decl_now) begin
-        act = ActRetry;
-        retry_cause = RetryHazard;
-      end else if (op.kind != OpRead && wb_match_now) begin
-        // A write to a resident line whose copy is on its way to memory (a CLEAN)
-        // waits for that B, so two writes of the line are never in flight together.
-        act = ActRetry;
-        retry_cause = RetryLine;
-        retry_wait_wb = 1'b1;
-        retry_wait_idx = IdxW'(k1_wb_match_id_q);
-      end else if (op.kind == OpRead) begin
-        act = ActReadHit;
-      end else begin
-        act = ActWriteHit;
-        ack_now = full_line;
-      end
-    end else if (k1_q.tag_uncorr) begin
-      // The broken entry may hold this line, dirty, so memory's copy is not answered
-      act = ActTagErr;
-    end else if (wb_match_now) begin
-      act = ActRetry;
-      retry_cause = RetryLine;
-      retry_wait_wb = 1'b1;
-      retry_wait_idx = IdxW'(k1_wb_match_id_q);
-    end else if (|vic_match) begin
-      act = ActRetry;
-      retry_cause = RetryLine;
-      for (int i = Entries - 1; i >= 0; i--) begin
-        if (vic_match[i]) retry_wait_idx = IdxW'(i);
-      end
-    end else if (any_fill_match) begin
-      if (kind_q[match_idx] != KindInstall || taken_q[match_idx] ||
-          (op.kind != OpRead && read_open[match_idx]) ||
-          (resp_q[match_idx] != RespOkay && filled_q[match_idx]) ||
-          (k_o.valid && k_o.act == ActAlloc && k_o.aline == dline_q[match_idx] &&
-           k_o.kmshr != mshr_id_t'(match_idx))) begin
-        act = ActRetry;
-        retry_cause = RetryLine;
-        retry_wait_idx = match_idx;
-      end else if (targets_full) begin
-        act = ActRetry;
-        retry_cause = RetryTargets;
-        retry_wait_idx = match_idx;
-      end else begin
-        act = ActMerge;
-        merge_read = op.kind == OpRead;
-        merge_write = op.kind != OpRead;
-      end
-    end else if (!quota_ok[op.pid] || !free_entry_any) begin
-      act = ActRetry;
-      retry_cause = RetryQuota;
-    end else if (op.kind == OpWrite) begin
-      act = ActMerge;
-      alloc_new = 1'b1;
-      alloc_kind = KindAround;
-    end else begin
-      // The line request goes out before the answer is known; a partition with no
-      // cluster here gets ok low, so nothing is claimed.
-      alloc_req_o.valid = rand_avail_i[$clog2(NumStreams)'(op.pid)];
-      if (alloc_rsp_i.no_cluster) begin
-        // No cluster here: reads pass through, stash writes go around
-        act = ActReadThru;
-        alloc_new = 1'b1;
-        alloc_kind = (op.kind == OpRead) ? KindThru : KindAround;
-      end else if (!rand_avail_i[$clog2(NumStreams)'(op.pid)]) begin
-        act = ActRetry;
-        retry_cause = RetryRand;
-      end else if (!alloc_rsp_i.ok) begin
-        act = ActRetry;
-        retry_cause = RetryHazard;
-      end else begin
-        act = ActAlloc;
-        alloc_new = 1'b1;
-        alloc_kind = KindInstall;
-      end
-    end
-  end
+  cb_mshr_decide #(
+      .Cfg(Cfg)
+  ) u_decide (
+      .k1_valid_i      (k1_valid),
+      .k1_i            (k1_q),
+      .part_gen_i      (part_gen_i),
+      .fill_match_i    (k1_fill_match_q),
+      .vic_match_i     (k1_vic_match_q),
+      .wb_match_i      (k1_wb_match_q),
+      .wb_match_id_i   (k1_wb_match_id_q),
+      .decl_i          (k1_decl_q),
+      .line_ok_i       (k1_line_ok_q),
+      .same_line_i     (k1_same_line_q),
+      .prev_alloc_i    (prev_alloc_q),
+      .prev_idx_i      (prev_idx_q),
+      .prev_sae_i      (prev_sae_q),
+      .prev_sae_line_i (prev_sae_line_q),
+      .ahead_i         (k_o),
+      .valid_i         (valid_q),
+      .active_i        (active_q),
+      .kind_i          (kind_q),
+      .taken_i         (taken_q),
+      .inst_i          (inst_q),
+      .filled_i        (filled_q),
+      .resp_i          (resp_q),
+      .dline_i         (dline_q),
+      .vic_i           (vic_q),
+      .tgt_valid_i     (tgt_valid_q),
+      .tgt_due_i       (tgt_due_q),
+      .tgt_i           (tgt_q),
+      .wb_busy_i       (wb_busy),
+      .quota_ok_i      (quota_ok),
+      .rand_avail_i    (rand_avail_i),
+      .rand_head_i     (rand_head_i),
+      .alloc_req_o     (alloc_req_o),
+      .alloc_ok_i      (alloc_rsp_i.ok),
+      .no_cluster_i    (alloc_rsp_i.no_cluster),
+      .is_request_o    (is_request),
+      .stale_o         (stale),
+      .act_o           (act),
+      .retry_cause_o   (retry_cause),
+      .retry_wait_wb_o (retry_wait_wb),
+      .retry_wait_idx_o(retry_wait_idx),
+      .alloc_new_o     (alloc_new),
+      .alloc_kind_o    (alloc_kind),
+      .new_idx_o       (new_idx),
+      .merge_read_o    (merge_read),
+      .merge_write_o   (merge_write),
+      .any_fill_match_o(any_fill_match),
+      .match_idx_o     (match_idx),
+      .next_target_o   (next_target),
+      .targets_full_o  (targets_full),
+      .ack_now_o       (ack_now)
+  );
 
   // K1 COMMIT
   logic commit_k1;  // K1 leaves this cycle with a decision that changes state
-  logic [IdxW-1:0] new_idx;
 
   assign commit_k1 = advance && k1_valid;
-  assign new_idx   = free_idx;
 
   always_comb begin
     commit_o = '0;
@@ -434,6 +281,9 @@ module cb_mshr
   k_act_e k_act_q;
   cb_pipe_t k_payload_q;
   line_t d1_line;  // an install's line, read from the buffers at K1
+  line_words_t d1_bad;
+  logic d1_first;
+  logic d1_corr;
   logic k1_wbuf_read;
   logic k1_write;
   logic [IdxW-1:0] k1_buf_idx;
@@ -443,8 +293,12 @@ module cb_mshr
   logic ans_gnt;
   logic [IdxW-1:0] ans_stage_idx;
   line_t ans_line;
+  logic ans_bad;
+  logic ans_corr;
   logic mw_gnt;
   line_t mw_line;
+  logic mw_bad;
+  logic mw_corr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -474,7 +328,11 @@ module cb_mshr
     k_o = k_payload_q;
     k_o.valid = k_valid_q;
     k_o.act = k_act_q;
-    if (k_payload_q.op.kind == OpInstall) k_o.wdata = d1_line;
+    k_o.poison = '0;
+    if (k_payload_q.op.kind == OpInstall) begin
+      k_o.wdata  = d1_line;
+      k_o.poison = d1_bad;
+    end
   end
 
   // K0 -> K1 REGISTERS
@@ -511,45 +369,7 @@ module cb_mshr
     end
   end
 
-  // INSTALL OFFERS
-  logic [NumParts-1:0][IdxW-1:0] offer_idx;
-  logic [NumParts-1:0] offer_any;
-
-  always_comb begin
-    offer_any = '0;
-    offer_idx = '0;
-    for (int p = 0; p < NumParts; p++) begin
-      for (int i = Entries - 1; i >= 0; i--) begin
-        if (valid_q[i] && pid_q[i] == pid_t'(p) && kind_q[i] == KindInstall && filled_q[i] &&
-            resp_q[i] == RespOkay && inst_q[i] == InstWait) begin
-          offer_any[p] = 1'b1;
-          offer_idx[p] = IdxW'(i);
-        end
-      end
-      inst_offer_o[p] = '0;
-      inst_offer_o[p].valid = offer_any[p] && wb_free_any;
-      inst_offer_o[p].line = line_q[offer_idx[p]];
-      inst_offer_o[p].mshr = mshr_id_t'(offer_idx[p]);
-      inst_offer_o[p].dline = dline_q[offer_idx[p]];
-      inst_offer_o[p].tie = tie_q[offer_idx[p]];
-      inst_offer_o[p].dirty = |mask_q[offer_idx[p]];
-      inst_offer_o[p].wb = wb_free_id;
-    end
-  end
-
   logic take_any;
-  pid_t take_pid;
-
-  always_comb begin
-    take_any = 1'b0;
-    take_pid = '0;
-    for (int p = NumParts - 1; p >= 0; p--) begin
-      if (inst_take_i[p]) begin
-        take_any = 1'b1;
-        take_pid = pid_t'(p);
-      end
-    end
-  end
 
   assign wb_reserve = take_any || maint_wb_take_i || reloc_wb_take_i;
   assign wb_reserve_id = wb_free_id;
@@ -567,120 +387,60 @@ module cb_mshr
 
   assign wb_maint_release = commit_k1 && is_maint && op.wb_valid && act != ActMaint;
 
-  // MEMORY READS
-  logic [Entries-1:0] rd_req;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [Entries-1:0] rd_gnt;  // the index is used
-  // verilator lint_on UNUSEDSIGNAL
-  logic [IdxW-1:0] rd_idx;
-  logic rd_any;
+  // MEMORY READS AND WRITES
   logic rd_take;
-
-  for (genvar i = 0; i < Entries; i++) begin : gen_rd_req
-    assign rd_req[i] = fetch_need_q[i] && rd_token_ok_i[pid_q[i]];
-  end
-
-  cb_rr_arb #(
-      .N(Entries)
-  ) u_rd_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rd_req),
-      .take_i   (rd_take),
-      .gnt_o    (rd_gnt),
-      .gnt_idx_o(rd_idx),
-      .valid_o  (rd_any)
-  );
-
-  always_comb begin
-    mem_rd_o = '0;
-    mem_rd_o.valid = rd_any;
-    mem_rd_o.id = MemIdW'(rd_idx);
-    mem_rd_o.line = line_q[rd_idx];
-    mem_rd_o.pid = pid_q[rd_idx];
-    mem_rd_o.regulated = 1'b1;
-    rd_wait_o = '0;
-    for (int i = 0; i < Entries; i++) begin
-      if (fetch_need_q[i]) rd_wait_o[pid_q[i]] = 1'b1;
-    end
-  end
-  assign rd_take = rd_any && mem_rd_ready_i;
-
-  // MEMORY WRITES
-  // An entry sends its victim first and any write of its own line after the
-  // victim's B, so one write per entry is in flight and B needs no sorting.
-  // A granted entry reads its line and offers it for exactly one cycle. If
-  // the line is not taken, it is read again later, and the round-robin
-  // pointer has already moved past the entry, so a partition waiting for
-  // tokens or behind the writeback buffer holds up nobody else.
-  logic [Entries-1:0] wr_req;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [Entries-1:0] wr_gnt;  // the index is used
-  // verilator lint_on UNUSEDSIGNAL
-  logic [IdxW-1:0] wr_idx;
-  logic wr_any;
+  logic [IdxW-1:0] rd_idx;
   logic wr_take;
-  logic wr_is_victim;
-  logic wr_offer_q;
-  logic wr_offer_victim_q;
-  logic [IdxW-1:0] wr_offer_idx_q;
+  logic wr_offer_victim;
+  logic [IdxW-1:0] wr_offer_idx;
+  logic mw_req;
+  logic mw_victim;
+  logic [IdxW-1:0] mw_idx;
+  logic [Entries-1:0] vic_send;
+  logic [Entries-1:0] vic_none;
 
-  for (genvar i = 0; i < Entries; i++) begin : gen_wr_req
-    assign wr_req[i] = (vic_q[i] == VicSend ||
-                        (wr_need_q[i] && vic_q[i] == VicNone && !wr_wait_q[i] && !line_busy[i])) &&
-        wr_token_ok_i[pid_q[i]] && !(wr_offer_q && wr_offer_idx_q == IdxW'(i));
+  for (genvar i = 0; i < Entries; i++) begin : gen_vic_flags
+    assign vic_send[i] = vic_q[i] == VicSend;
+    assign vic_none[i] = vic_q[i] == VicNone;
   end
 
-  cb_rr_arb #(
-      .N(Entries)
-  ) u_wr_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (wr_req),
-      .take_i   (mw_gnt),
-      .gnt_o    (wr_gnt),
-      .gnt_idx_o(wr_idx),
-      .valid_o  (wr_any)
+  cb_mshr_mem #(
+      .Cfg(Cfg)
+  ) u_mem (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pid_i         (pid_q),
+      .line_i        (line_q),
+      .mask_i        (mask_q),
+      .vic_line_i    (vic_line_q),
+      .fetch_need_i  (fetch_need_q),
+      .wr_need_i     (wr_need_q),
+      .wr_wait_i     (wr_wait_q),
+      .vic_send_i    (vic_send),
+      .vic_none_i    (vic_none),
+      .line_busy_i   (line_busy),
+      .mw_req_o      (mw_req),
+      .mw_victim_o   (mw_victim),
+      .mw_idx_o      (mw_idx),
+      .mw_gnt_i      (mw_gnt),
+      .mw_line_i     (mw_line),
+      .wb_wr_valid_i (wb_wr_valid),
+      .wb_wr_i       (wb_wr),
+      .wb_wr_take_o  (wb_wr_take),
+      .mem_rd_o      (mem_rd_o),
+      .mem_rd_ready_i(mem_rd_ready_i),
+      .mem_wr_o      (mem_wr_o),
+      .mem_wr_ready_i(mem_wr_ready_i),
+      .rd_token_ok_i (rd_token_ok_i),
+      .wr_token_ok_i (wr_token_ok_i),
+      .rd_wait_o     (rd_wait_o),
+      .wr_wait_o     (wr_wait_o),
+      .rd_take_o     (rd_take),
+      .rd_idx_o      (rd_idx),
+      .wr_take_o     (wr_take),
+      .offer_victim_o(wr_offer_victim),
+      .offer_idx_o   (wr_offer_idx)
   );
-
-  assign wr_is_victim = vic_q[wr_idx] == VicSend;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_offer_q <= 1'b0;
-    end else begin
-      wr_offer_q <= mw_gnt;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mw_gnt) begin
-      wr_offer_idx_q    <= wr_idx;
-      wr_offer_victim_q <= wr_is_victim;
-    end
-  end
-
-  // The writeback buffer is unregulated and goes first
-  always_comb begin
-    mem_wr_o = '0;
-    if (wb_wr_valid) begin
-      mem_wr_o = wb_wr;
-    end else if (wr_offer_q) begin
-      mem_wr_o.valid = 1'b1;
-      mem_wr_o.id = MemIdW'(wr_offer_idx_q);
-      mem_wr_o.line = wr_offer_victim_q ? vic_line_q[wr_offer_idx_q] : line_q[wr_offer_idx_q];
-      mem_wr_o.pid = pid_q[wr_offer_idx_q];
-      mem_wr_o.regulated = 1'b1;
-      mem_wr_o.data = mw_line;
-      mem_wr_o.strb = wr_offer_victim_q ? '1 : mask_q[wr_offer_idx_q];
-    end
-    wr_wait_o = '0;
-    for (int i = 0; i < Entries; i++) begin
-      if (vic_q[i] == VicSend || (wr_need_q[i] && !wr_wait_q[i])) wr_wait_o[pid_q[i]] = 1'b1;
-    end
-  end
-  assign wb_wr_take = wb_wr_valid && mem_wr_ready_i;
-  assign wr_take = !wb_wr_valid && wr_offer_q && mem_wr_ready_i;
 
   // MEMORY RETURNS
   logic r_here;
@@ -713,9 +473,13 @@ module cb_mshr
       .k1_merge_i    (!alloc_new),
       .k1_write_idx_i(alloc_new ? new_idx : match_idx),
       .k1_mask_i     (op.mask),
+      .k1_held_mask_i(mask_q[match_idx]),
       .k1_inst_mask_i(mask_q[inst_idx]),
       .d1_wdata_i    (k_payload_q.wdata),
       .d1_line_o     (d1_line),
+      .d1_bad_o      (d1_bad),
+      .d1_first_o    (d1_first),
+      .d1_corr_o     (d1_corr),
       .busy_o        (line_busy),
       .fill_we_i     (r_here),
       .fill_idx_i    (r_idx),
@@ -728,11 +492,16 @@ module cb_mshr
       .ans_gnt_o     (ans_gnt),
       .ans_mask_i    (mask_q[ans_stage_idx]),
       .ans_line_o    (ans_line),
-      .mw_req_i      (wr_any),
-      .mw_victim_i   (wr_is_victim),
-      .mw_idx_i      (wr_idx),
+      .ans_bad_o     (ans_bad),
+      .ans_corr_o    (ans_corr),
+      .mw_req_i      (mw_req),
+      .mw_victim_i   (mw_victim),
+      .mw_idx_i      (mw_idx),
       .mw_gnt_o      (mw_gnt),
-      .mw_line_o     (mw_line)
+      .mw_mask_i     (mask_q[wr_offer_idx]),
+      .mw_line_o     (mw_line),
+      .mw_bad_o      (mw_bad),
+      .mw_corr_o     (mw_corr)
   );
 
   // RESPONSES
@@ -763,6 +532,7 @@ module cb_mshr
       .ans_gnt_i      (ans_gnt),
       .ans_stage_idx_o(ans_stage_idx),
       .ans_line_i     (ans_line),
+      .ans_bad_i      (ans_bad),
       .ack_push_i     (ack_push),
       .ack_i          ('{port: op.port, tag: op.tag, resp: RespOkay}),
       .ack_need_i     (ack_need),
@@ -787,215 +557,80 @@ module cb_mshr
       .wr_clear_tgt_o (wr_clear_tgt)
   );
 
-  // FAILED FILLS
-  // The line goes back only after the miss's own D3, which a victim
-  // allocation marks by its victim report, so no op in flight still evicts it.
-  logic [Entries-1:0] give_back_ready;
-  logic give_back_any;
-  logic [IdxW-1:0] give_back_idx;
-
-  always_comb begin
-    give_back_any = 1'b0;
-    give_back_idx = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      give_back_ready[i] = give_back_q[i] && vic_q[i] != VicWait;
-      if (give_back_ready[i]) begin
-        give_back_any = 1'b1;
-        give_back_idx = IdxW'(i);
-      end
-    end
-  end
-
-  assign fill_fail_o = give_back_any;
-  assign fill_fail_mshr_o = mshr_id_t'(give_back_idx);
-
-  // ENTRY UPDATE
-  logic [Entries-1:0] retire;
-
-  for (genvar i = 0; i < Entries; i++) begin : gen_retire
-    always_comb begin
-      retire[i] = valid_q[i] && !(|tgt_due_q[i]) && !wr_need_q[i] && !wr_wait_q[i] &&
-          vic_q[i] == VicNone && !fetch_need_q[i] && !fetch_wait_q[i] && !give_back_q[i] &&
-          !line_busy[i];
-      unique case (kind_q[i])
-        KindInstall:
-        retire[i] = retire[i] && (inst_q[i] == InstDone || (filled_q[i] && resp_q[i] != RespOkay));
-        KindThru: retire[i] = retire[i] && filled_q[i];
-        default: ;
-      endcase
-    end
-  end
-
-  // Taking a reserved line: the op now in D1 allocated a line that an older miss reserved
-  logic [Entries-1:0] take_over;
-
-  for (genvar i = 0; i < Entries; i++) begin : gen_take_over
-    assign take_over[i] = valid_q[i] && kind_q[i] == KindInstall && inst_q[i] != InstDone &&
-        k_o.valid && k_o.act == ActAlloc && k_o.aline == dline_q[i] &&
-        mshr_id_t'(i) != k_o.kmshr;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      active_q <= '0;
-      taken_q <= '0;
-      fetch_need_q <= '0;
-      fetch_wait_q <= '0;
-      filled_q <= '0;
-      wr_need_q <= '0;
-      wr_wait_q <= '0;
-      tgt_valid_q <= '0;
-      tgt_due_q <= '0;
-      give_back_q <= '0;
-      for (int i = 0; i < Entries; i++) begin
-        inst_q[i] <= InstWait;
-        vic_q[i]  <= VicNone;
-      end
-    end else begin
-      taken_q <= taken_q | take_over;
-
-      // retirement
-      for (int i = 0; i < Entries; i++) begin
-        if (retire[i]) begin
-          valid_q[i] <= 1'b0;
-          active_q[i] <= 1'b0;
-          taken_q[i] <= 1'b0;
-          tgt_valid_q[i] <= '0;
-        end
-      end
-
-      if (give_back_any) give_back_q[give_back_idx] <= 1'b0;
-
-      // fills
-      if (r_here) begin
-        if (mem_rret_i.resp != RespOkay && kind_q[r_idx] == KindInstall) begin
-          give_back_q[r_idx] <= 1'b1;
-        end
-        fetch_wait_q[r_idx] <= 1'b0;
-        filled_q[r_idx] <= 1'b1;
-        for (int t = 0; t < Targets; t++) begin
-          // read targets are answered now; write targets too when the fill failed
-          if (tgt_valid_q[r_idx][t] &&
-              (!tgt_q[r_idx][t].write || mem_rret_i.resp != RespOkay)) begin
-            tgt_due_q[r_idx][t] <= 1'b1;
-          end
-        end
-      end
-
-      // writes to memory
-      if (rd_take) begin
-        fetch_need_q[rd_idx] <= 1'b0;
-        fetch_wait_q[rd_idx] <= 1'b1;
-      end
-      if (wr_take) begin
-        if (wr_offer_victim_q) vic_q[wr_offer_idx_q] <= VicWaitB;
-        else begin
-          wr_need_q[wr_offer_idx_q] <= 1'b0;
-          wr_wait_q[wr_offer_idx_q] <= 1'b1;
-        end
-      end
-      if (b_here) begin
-        if (vic_q[b_idx] == VicWaitB) begin
-          vic_q[b_idx] <= VicNone;
-        end else begin
-          wr_wait_q[b_idx] <= 1'b0;
-          for (int t = 0; t < Targets; t++) begin
-            if (tgt_valid_q[b_idx][t] && tgt_q[b_idx][t].write) tgt_due_q[b_idx][t] <= 1'b1;
-          end
-        end
-      end
-
-      // victims of allocating misses
-      if (victim_i.valid && victim_i.kind == VictimMiss) begin
-        vic_q[IdxW'(victim_i.mshr)] <= victim_i.dirty ? VicSend : VicNone;
-      end
-
-      // installs taken by the issue arbiter
-      if (take_any) inst_q[offer_idx[take_pid]] <= InstIssued;
-
-      // answers sent
-      if (rd_clear) tgt_due_q[rd_clear_idx][rd_clear_tgt] <= 1'b0;
-      if (wr_clear) tgt_due_q[wr_clear_idx][wr_clear_tgt] <= 1'b0;
-
-      // commit at K1
-      if (commit_k1) begin
-        if (op.kind == OpInstall) begin
-          inst_q[inst_idx] <= InstDone;
-          if (act == ActInstall) begin
-            active_q[inst_idx] <= 1'b0;
-            for (int t = 0; t < Targets; t++) begin
-              if (tgt_valid_q[inst_idx][t] && tgt_q[inst_idx][t].write) begin
-                tgt_due_q[inst_idx][t] <= 1'b1;
-              end
-            end
-          end else if (|mask_q[inst_idx]) begin
-            wr_need_q[inst_idx] <= 1'b1;
-          end
-        end
-        if (act == ActMerge && !alloc_new) begin
-          tgt_valid_q[match_idx][next_target] <= 1'b1;
-          // A merge in the cycle its fill arrives counts as filled, since the
-          // fill's own pass over the targets does not see the new one.
-          if ((merge_read && (filled_q[match_idx] || (r_here && r_idx == match_idx))) ||
-              (merge_write && r_here && r_idx == match_idx && mem_rret_i.resp != RespOkay)) begin
-            tgt_due_q[match_idx][next_target] <= 1'b1;
-          end
-        end
-        if (alloc_new) begin
-          valid_q[new_idx] <= 1'b1;
-          active_q[new_idx] <= 1'b1;
-          taken_q[new_idx] <= 1'b0;
-          inst_q[new_idx] <= InstWait;
-          vic_q[new_idx] <= (alloc_kind == KindInstall && alloc_rsp_i.victim) ? VicWait : VicNone;
-          tgt_valid_q[new_idx] <= Targets'(1);
-          tgt_due_q[new_idx] <= '0;
-          unique case (alloc_kind)
-            KindAround: begin
-              fetch_need_q[new_idx] <= 1'b0;
-              fetch_wait_q[new_idx] <= 1'b0;
-              filled_q[new_idx] <= 1'b0;
-              wr_need_q[new_idx] <= 1'b1;
-            end
-            default: begin
-              // A full-line stash has all its bytes and skips the memory read
-              fetch_need_q[new_idx] <= !(op.kind == OpStash && full_line);
-              fetch_wait_q[new_idx] <= 1'b0;
-              filled_q[new_idx] <= op.kind == OpStash && full_line;
-              wr_need_q[new_idx] <= 1'b0;
-            end
-          endcase
-          wr_wait_q[new_idx] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Entry payloads
-  always_ff @(posedge clk_i) begin
-    if (r_here) resp_q[r_idx] <= mem_rret_i.resp;
-    if (b_here && vic_q[b_idx] != VicWaitB) wr_resp_q[b_idx] <= mem_bret_i.resp;
-    if (r_here && mem_rret_i.resp != RespOkay) wr_resp_q[r_idx] <= RespSlvErr;
-    if (victim_i.valid && victim_i.kind == VictimMiss) begin
-      vic_line_q[IdxW'(victim_i.mshr)]   <= victim_i.line;
-      vic_poison_q[IdxW'(victim_i.mshr)] <= victim_i.uncorr;
-    end
-    if (commit_k1 && act == ActMerge && !alloc_new) begin
-      tgt_q[match_idx][next_target] <= '{write: merge_write, port: op.port, tag: op.tag};
-      if (merge_write) mask_q[match_idx] <= mask_q[match_idx] | op.mask;
-    end
-    if (commit_k1 && alloc_new) begin
-      pid_q[new_idx] <= op.pid;
-      line_q[new_idx] <= op.line;
-      kind_q[new_idx] <= alloc_kind;
-      dline_q[new_idx] <= alloc_rsp_i.line;
-      tie_q[new_idx] <= rand_head_i[$clog2(NumStreams)'(op.pid)][DrawTieBit];
-      resp_q[new_idx] <= RespOkay;
-      wr_resp_q[new_idx] <= RespOkay;
-      tgt_q[new_idx][0] <= '{write: op.kind != OpRead, port: op.port, tag: op.tag};
-      mask_q[new_idx] <= (op.kind == OpRead) ? '0 : op.mask;
-    end
-  end
+  // ENTRIES
+  cb_mshr_entry #(
+      .Cfg(Cfg)
+  ) u_entry (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .commit_i        (commit_k1),
+      .act_i           (act),
+      .op_i            (op),
+      .alloc_i         (alloc_new),
+      .alloc_kind_i    (alloc_kind),
+      .new_idx_i       (new_idx),
+      .alloc_line_i    (alloc_rsp_i.line),
+      .alloc_victim_i  (alloc_rsp_i.victim),
+      .alloc_tie_i     (rand_head_i[$clog2(NumStreams)'(op.pid)][DrawTieBit]),
+      .merge_read_i    (merge_read),
+      .merge_write_i   (merge_write),
+      .match_idx_i     (match_idx),
+      .next_target_i   (next_target),
+      .inst_idx_i      (inst_idx),
+      .ahead_alloc_i   (k_o.valid && k_o.act == ActAlloc),
+      .ahead_line_i    (k_o.aline),
+      .ahead_mshr_i    (k_o.kmshr),
+      .r_here_i        (r_here),
+      .r_idx_i         (r_idx),
+      .r_resp_i        (mem_rret_i.resp),
+      .b_here_i        (b_here),
+      .b_idx_i         (b_idx),
+      .b_resp_i        (mem_bret_i.resp),
+      .rd_take_i       (rd_take),
+      .rd_idx_i        (rd_idx),
+      .wr_take_i       (wr_take),
+      .wr_take_bad_i   (mw_bad),
+      .wr_victim_i     (wr_offer_victim),
+      .wr_idx_i        (wr_offer_idx),
+      .victim_i        (victim_i),
+      .line_busy_i     (line_busy),
+      .fill_fail_o     (fill_fail_o),
+      .fill_fail_mshr_o(fill_fail_mshr_o),
+      .wb_free_any_i   (wb_free_any),
+      .wb_free_id_i    (wb_free_id),
+      .inst_offer_o    (inst_offer_o),
+      .inst_take_i     (inst_take_i),
+      .take_any_o      (take_any),
+      .rd_clear_i      (rd_clear),
+      .rd_clear_idx_i  (rd_clear_idx),
+      .rd_clear_tgt_i  (rd_clear_tgt),
+      .wr_clear_i      (wr_clear),
+      .wr_clear_idx_i  (wr_clear_idx),
+      .wr_clear_tgt_i  (wr_clear_tgt),
+      .valid_o         (valid_q),
+      .pid_o           (pid_q),
+      .line_o          (line_q),
+      .kind_o          (kind_q),
+      .active_o        (active_q),
+      .taken_o         (taken_q),
+      .fetch_need_o    (fetch_need_q),
+      .fetch_wait_o    (fetch_wait_q),
+      .filled_o        (filled_q),
+      .resp_o          (resp_q),
+      .inst_o          (inst_q),
+      .mask_o          (mask_q),
+      .dline_o         (dline_q),
+      .wr_need_o       (wr_need_q),
+      .wr_wait_o       (wr_wait_q),
+      .wr_resp_o       (wr_resp_q),
+      .vic_o           (vic_q),
+      .vic_line_o      (vic_line_q),
+      .vic_poison_o    (vic_poison_q),
+      .tgt_valid_o     (tgt_valid_q),
+      .tgt_o           (tgt_q),
+      .tgt_due_o       (tgt_due_q),
+      .retire_o        (retire)
+  );
 
   // PARTITION QUOTAS, BLOCKING AND WAKE-UP
   cb_mshr_part #(
@@ -1064,14 +699,25 @@ module cb_mshr
   assign b_line = !b_here ? wb_b_line :
       (vic_q[b_idx] == VicWaitB ? vic_line_q[b_idx] : line_q[b_idx]);
 
+  // Line buffer check bits, counted where a line leaves the buffers
+  logic install_new;
+  logic install_bad;
+  logic sent_bad;
+
+  assign install_new = k_valid_q && k_act_q == ActInstall && d1_first;
+  assign install_bad = install_new && (|d1_bad);
+  assign sent_bad = wr_take && ((wr_offer_victim && vic_poison_q[wr_offer_idx]) || mw_bad);
+  assign ecc_corr_o = (install_new && d1_corr) || ans_corr || (wr_take && mw_corr);
+  assign ecc_uncorr_o = install_bad || ans_bad || (wr_take && mw_bad);
+
   always_comb begin
     hit_o = commit_k1 && is_request && !stale && (act == ActReadHit || act == ActWriteHit ||
                                                  (act == ActMerge && !alloc_new));
     hit_pid_o = op.pid;
     miss_o = commit_k1 && is_request && !stale && (alloc_new || act == ActTagErr);
     miss_pid_o = op.pid;
-    wback_o = (wr_take && wr_offer_victim_q) || (wb_wr_take && wb_wr_maint);
-    wback_pid_o = wb_wr_take ? wb_wr.pid : pid_q[wr_offer_idx_q];
+    wback_o = (wr_take && wr_offer_victim) || (wb_wr_take && wb_wr_maint);
+    wback_pid_o = wb_wr_take ? wb_wr.pid : pid_q[wr_offer_idx];
     mem_err_o = (mem_rret_i.valid && mem_rret_i.resp != RespOkay) ||
         (mem_bret_i.valid && mem_bret_i.resp != RespOkay);
     err_o = '0;
@@ -1081,8 +727,20 @@ module cb_mshr
       err_o = '{valid: 1'b1, kind: ErrMemWrite, where: b_line[31:0]};
     end else if (wb_poison) begin
       err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: wb_poison_line[31:0]};
-    end else if (wr_take && wr_offer_victim_q && vic_poison_q[wr_offer_idx_q]) begin
-      err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: vic_line_q[wr_offer_idx_q][31:0]};
+    end else if (sent_bad) begin
+      err_o = '{
+          valid: 1'b1,
+          kind: ErrPoisonWb,
+          where: wr_offer_victim ? vic_line_q[wr_offer_idx][31:0] : line_q[wr_offer_idx][31:0]
+      };
+    end else if (install_bad) begin
+      err_o = '{valid: 1'b1, kind: ErrData, where: 32'(k_payload_q.op.dline)};
+    end else if (ans_bad) begin
+      err_o = '{
+          valid: 1'b1,
+          kind: ErrData,
+          where: (kind_q[ans_stage_idx] == KindThru) ? '0 : 32'(dline_q[ans_stage_idx])
+      };
     end
   end
 
@@ -1099,21 +757,6 @@ module cb_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_k1 && op.kind == OpInstall |-> valid_q[inst_idx] && inst_q[inst_idx] == InstIssued);
 
-  fill_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r_here |-> valid_q[r_idx] && fetch_wait_q[r_idx]);
-
-  b_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_here |-> valid_q[b_idx] && (vic_q[b_idx] == VicWaitB || wr_wait_q[b_idx]));
-
-  victim_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_i.valid && victim_i.kind == VictimMiss |-> vic_q[victim_i.mshr] == VicWait);
-
-  one_take_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(inst_take_i));
-
   maint_take_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       maint_wb_take_i |-> !take_any && !reloc_wb_take_i && wb_free_any);
@@ -1125,16 +768,5 @@ module cb_mshr
   sae_relocation_reserved_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_k1 && op.kind == OpReloc && k1_q.sae |-> op.wb_valid);
-
-  take_offered_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take_any |-> inst_offer_o[take_pid].valid);
-
-  give_back_once_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_here |-> !give_back_q[r_idx]);
-
-  allocation_has_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_k1 && alloc_new |-> !valid_q[new_idx]);
 
 endmodule

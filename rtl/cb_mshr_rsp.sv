@@ -22,6 +22,7 @@ module cb_mshr_rsp
     input logic ans_gnt_i,
     output logic [IdxW-1:0] ans_stage_idx_o,
     input line_t ans_line_i,
+    input logic ans_bad_i,  // the line holds an uncorrectable word
     // full-line write hits acknowledged at K
     input logic ack_push_i,
     input cb_slc_wrack_t ack_i,
@@ -89,23 +90,25 @@ module cb_mshr_rsp
   logic                             ans_valid_q;
   logic                             ans_fresh_q;  // the line is on the RAM output
   logic  [   IdxW-1:0]              ans_idx_q;
+  logic  [Entries-1:0]              ans_vec_q;  // one-hot of ans_idx_q while valid
   logic  [   TgtW-1:0]              ans_tgt_q;
   line_t                            ans_hold_q;
+  logic                             ans_bad_hold_q;
   line_t                            ans_line;
+  logic                             ans_bad;
 
   for (genvar i = 0; i < Entries; i++) begin : gen_due
     for (genvar t = 0; t < Targets; t++) begin : gen_target
       assign rd_due[i][t] = due_i[i][t] && !target_i[i][t].write;
       assign wr_due[i][t] = due_i[i][t] && target_i[i][t].write;
     end
-    assign rd_due_any[i] = (|rd_due[i]) && line_ready_i[i] &&
-                           !(ans_valid_q && ans_idx_q == IdxW'(i));
+    assign rd_due_any[i] = (|rd_due[i]) && line_ready_i[i] && !ans_vec_q[i];
     assign wr_due_any[i] = |wr_due[i];
   end
 
+  logic [Entries-1:0] rd_gnt;
   // verilator lint_off UNUSEDSIGNAL
-  logic [Entries-1:0] rd_gnt;  // the index is used
-  logic [Entries-1:0] wr_gnt;
+  logic [Entries-1:0] wr_gnt;  // the index is used
   // verilator lint_on UNUSEDSIGNAL
   logic [IdxW-1:0] rd_idx;
   logic [IdxW-1:0] wr_idx;
@@ -157,15 +160,22 @@ module cb_mshr_rsp
   assign ans_stage_idx_o = ans_idx_q;
   assign mshr_rd_any = ans_valid_q;
   assign ans_line = ans_fresh_q ? ans_line_i : ans_hold_q;
+  assign ans_bad = ans_fresh_q ? ans_bad_i : ans_bad_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ans_valid_q <= 1'b0;
       ans_fresh_q <= 1'b0;
+      ans_vec_q   <= '0;
     end else begin
       ans_fresh_q <= ans_gnt_i;
-      if (ans_gnt_i) ans_valid_q <= 1'b1;
-      else if (mshr_rd_take) ans_valid_q <= 1'b0;
+      if (ans_gnt_i) begin
+        ans_valid_q <= 1'b1;
+        ans_vec_q   <= rd_gnt;
+      end else if (mshr_rd_take) begin
+        ans_valid_q <= 1'b0;
+        ans_vec_q   <= '0;
+      end
     end
   end
 
@@ -174,7 +184,10 @@ module cb_mshr_rsp
       ans_idx_q <= rd_idx;
       ans_tgt_q <= rd_tgt;
     end
-    if (ans_fresh_q) ans_hold_q <= ans_line_i;
+    if (ans_fresh_q) begin
+      ans_hold_q     <= ans_line_i;
+      ans_bad_hold_q <= ans_bad_i;
+    end
   end
 
   // MERGE
@@ -197,8 +210,9 @@ module cb_mshr_rsp
     rsp_rd_o = d_rd_i;
     if (!d_rd_valid_i) begin
       rsp_rd_o.port = target_i[ans_idx_q][ans_tgt_q].port;
-      rsp_rd_o.tag  = target_i[ans_idx_q][ans_tgt_q].tag;
-      rsp_rd_o.resp = rd_resp_i[ans_idx_q];
+      rsp_rd_o.tag = target_i[ans_idx_q][ans_tgt_q].tag;
+      rsp_rd_o.resp = (ans_bad && rd_resp_i[ans_idx_q] == RespOkay) ? RespSlvErr :
+          rd_resp_i[ans_idx_q];
       rsp_rd_o.data = ans_line;
     end
     rsp_wr_valid_o = d_wr_valid_i || other_wr_any;
@@ -246,6 +260,10 @@ module cb_mshr_rsp
 
   ack_not_lost_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_push_i |-> !ack_full);
+
+  answer_vector_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ans_vec_q == (ans_valid_q ? (Entries'(1) << ans_idx_q) : '0));
 
   answer_still_due_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -144,6 +144,7 @@ package cb_pkg;
   typedef logic [LineAddrW-1:0] line_addr_t;
   typedef logic [DataW-1:0] line_t;
   typedef logic [StrbW-1:0] strb_t;
+  typedef logic [WordsPerLine-1:0] line_words_t;  // one flag per SECDED word
   typedef logic [PidW-1:0] pid_t;
   typedef logic [PortW-1:0] port_id_t;
   typedef logic [SliceW-1:0] slice_id_t;
@@ -458,7 +459,28 @@ package cb_pkg;
     logic                avictim;     // aline must be evicted first
     logic                ack_at_k;    // write hit already acknowledged at K
     line_t               wdata;       // write data, or install data
+    line_words_t         poison;      // install words to store with the poison pattern
   } cb_pipe_t;
+
+  // MSHR ENTRIES
+  typedef enum logic [1:0] {
+    KindInstall = 2'd0,  // read or stash miss that installs
+    KindAround  = 2'd1,  // write-around, acknowledged with memory's B
+    KindThru    = 2'd2   // read-through for a partition with no cluster here
+  } mshr_kind_e;
+
+  typedef enum logic [1:0] {
+    InstWait   = 2'd0,
+    InstIssued = 2'd1,
+    InstDone   = 2'd2
+  } mshr_inst_e;
+
+  typedef enum logic [1:0] {
+    VicNone  = 2'd0,
+    VicWait  = 2'd1,  // data and address come from the data unit
+    VicSend  = 2'd2,
+    VicWaitB = 2'd3
+  } mshr_vic_e;
 
   // A request waiting in an MSHR for its answer
   typedef struct packed {
