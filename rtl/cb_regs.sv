@@ -267,13 +267,26 @@ module cb_regs
   assign init_done  = ready_i;
   assign rekey_busy = rekey_local_q || slices_rekey_busy;
 
-  // OCCUPANCY READ
-  logic [OccSumW-1:0] occ_sum;
+  // OCCUPANCY SUMS
+  // The sum over the slices is registered per partition, so a read only
+  // selects, and it returns the occupancy of the previous cycle.
+  logic [NumParts-1:0][OccSumW-1:0] occ_sum;
+  logic [NumParts-1:0][OccSumW-1:0] occ_sum_q;
 
   always_comb begin
     occ_sum = '0;
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      occ_sum += OccSumW'(status_i[s].occ[cnt_pid]);
+    for (int unsigned p = 0; p < NumParts; p++) begin
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        occ_sum[p] += OccSumW'(status_i[s].occ[p]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occ_sum_q <= '0;
+    end else begin
+      occ_sum_q <= occ_sum;
     end
   end
 
@@ -305,7 +318,7 @@ module cb_regs
       unique case (cnt_reg)
         CntRegHits: rdata = part_count_q[cnt_pid][PcHits];
         CntRegMisses: rdata = part_count_q[cnt_pid][PcMisses];
-        CntRegOccupancy: rdata = ApbDataW'(occ_sum);
+        CntRegOccupancy: rdata = ApbDataW'(occ_sum_q[cnt_pid]);
         CntRegWritebacks: rdata = part_count_q[cnt_pid][PcWritebacks];
         CntRegStallMshr: rdata = part_count_q[cnt_pid][PcStallMshr];
         CntRegStallHazard: rdata = part_count_q[cnt_pid][PcStallHazard];

@@ -583,6 +583,8 @@ module tb_regs;
         status[s].occ[p] = 17'($urandom_range(0, 65536));
       end
     end
+    // The sums are registered, so they show the new counts a cycle later
+    idle(1);
     for (int unsigned p = 0; p < NumParts; p++) begin
       rd(part_cnt(p, 2),
          32'(status[0].occ[p]) + 32'(status[1].occ[p]) + 32'(status[2].occ[p]) +
