@@ -22,34 +22,30 @@ module cb_port_order #(
   logic [ Entries-1:0]               valid_q;
   logic [ Entries-1:0]               head_q;
   logic [ Entries-1:0]               tail_q;
-  logic [ Entries-1:0]               has_next_q;
-  logic [ Entries-1:0][IdxWidth-1:0] next_q;
+  logic [ Entries-1:0][IdxWidth-1:0] prev_q;  // the entry ahead, for an entry that is not a head
   logic [ Entries-1:0][ IdWidth-1:0] id_q;
+  logic                              release_q;
+  logic [IdxWidth-1:0]               release_idx_q;
+  logic [ Entries-1:0]               released;
+  logic [ Entries-1:0]               promote;
 
   // FREE ENTRY
-  // The lowest free entry is offered from a register, found a cycle ahead,
-  // because a search behind the valid flops fed the whole list update and
-  // missed the clock. The search leaves out the entry released in the same
-  // cycle, which is offered a cycle later, so the release arbiter of the
-  // reorder buffer stays off this path too.
-  logic [ Entries-1:0]               alloc_onehot;
-  logic [ Entries-1:0]               free_next;
-  logic [IdxWidth-1:0]               free_idx_q;
-  logic                              free_valid_q;
-  logic [IdxWidth-1:0]               lowest_free;
+  // The lowest free entry is offered from a register, found a cycle ahead. Both
+  // outcomes of this cycle's allocation are searched, so it only picks one.
+  logic [ Entries-1:0] free_taken;
+  logic [IdxWidth-1:0] free_idx_q;
+  logic                free_valid_q;
 
-  always_comb begin
-    alloc_onehot = '0;
-    alloc_onehot[free_idx_q] = alloc_i;
-  end
-
-  assign free_next = ~valid_q & ~alloc_onehot;
-
-  always_comb begin
-    lowest_free = '0;
+  function automatic logic [IdxWidth-1:0] lowest(logic [Entries-1:0] flags);
+    lowest = '0;
     for (int entry = Entries - 1; entry >= 0; entry--) begin
-      if (free_next[entry]) lowest_free = IdxWidth'(entry);
+      if (flags[entry]) lowest = IdxWidth'(entry);
     end
+  endfunction
+
+  always_comb begin
+    free_taken = ~valid_q;
+    free_taken[free_idx_q] = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -57,8 +53,8 @@ module cb_port_order #(
       free_idx_q   <= '0;
       free_valid_q <= 1'b1;
     end else begin
-      free_idx_q   <= lowest_free;
-      free_valid_q <= |free_next;
+      free_idx_q   <= alloc_i ? lowest(free_taken) : lowest(~valid_q);
+      free_valid_q <= alloc_i ? |free_taken : |(~valid_q);
     end
   end
 
@@ -66,57 +62,75 @@ module cb_port_order #(
   assign free_o      = free_valid_q;
 
   // TAIL OF THE SAME ID
-  // An entry released in this cycle is no longer a tail to link behind.
-  logic [Entries-1:0] tail_match;
-  logic               linked;
+  // A tail whose release is pending is not linked behind.
+  logic [ Entries-1:0] tail_match;
+  logic [IdxWidth-1:0] tail_idx;
+  logic                linked;
 
   always_comb begin
+    tail_idx = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       tail_match[entry] = valid_q[entry] && tail_q[entry] && (id_q[entry] == alloc_id_i) &&
-          !(release_i && (release_idx_i == IdxWidth'(entry)));
+          alloc_i;
+      tail_idx |= tail_match[entry] ? IdxWidth'(entry) : '0;
     end
   end
 
-  assign linked = |tail_match;
+  assign linked = (|tail_match) && !(release_q && release_idx_q == tail_idx);
 
   // LISTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q    <= '0;
-      head_q     <= '0;
-      tail_q     <= '0;
-      has_next_q <= '0;
-      next_q     <= '0;
-      id_q       <= '0;
+      valid_q <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
+      prev_q  <= '0;
+      id_q    <= '0;
     end else begin
-      if (release_i) begin
-        valid_q[release_idx_i]    <= 1'b0;
-        head_q[release_idx_i]     <= 1'b0;
-        tail_q[release_idx_i]     <= 1'b0;
-        has_next_q[release_idx_i] <= 1'b0;
-        if (has_next_q[release_idx_i]) begin
-          head_q[next_q[release_idx_i]] <= 1'b1;
-        end
+      head_q <= head_q | promote;
+      if (release_q) begin
+        valid_q[release_idx_q] <= 1'b0;
+        head_q[release_idx_q]  <= 1'b0;
+        tail_q[release_idx_q]  <= 1'b0;
       end
       if (alloc_i) begin
         valid_q[alloc_idx_o]    <= 1'b1;
         head_q[alloc_idx_o]     <= !linked;
         tail_q[alloc_idx_o]     <= 1'b1;
-        has_next_q[alloc_idx_o] <= 1'b0;
+        prev_q[alloc_idx_o]     <= tail_idx;
         id_q[alloc_idx_o]       <= alloc_id_i;
         for (int unsigned entry = 0; entry < Entries; entry++) begin
-          if (tail_match[entry]) begin
-            tail_q[entry]     <= 1'b0;
-            has_next_q[entry] <= 1'b1;
-            next_q[entry]     <= alloc_idx_o;
-          end
+          if (tail_match[entry]) tail_q[entry] <= 1'b0;
         end
       end
     end
   end
 
-  assign valid_o = valid_q;
-  assign head_o  = head_q;
+  // RELEASE
+  // A release reaches the lists a cycle later, from a register, because the release
+  // index comes late from an arbiter and every entry reads it. Until then the outputs
+  // show the entry gone and its successor, whose predecessor matches, as the head.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q     <= 1'b0;
+      release_idx_q <= '0;
+    end else begin
+      release_q     <= release_i;
+      release_idx_q <= release_idx_i;
+    end
+  end
+
+  always_comb begin
+    released = '0;
+    released[release_idx_q] = release_q;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      promote[entry] = release_q && valid_q[entry] && !head_q[entry] &&
+          (prev_q[entry] == release_idx_q);
+    end
+  end
+
+  assign valid_o = valid_q & ~released;
+  assign head_o  = (head_q | promote) & ~released;
   assign id_o    = id_q;
 
   // ASSERTIONS
@@ -150,14 +164,21 @@ module cb_port_order #(
 
   release_head_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_i |-> valid_q[release_idx_i] && head_q[release_idx_i]);
+      release_i |-> valid_o[release_idx_i] && head_o[release_idx_i]);
 
   flags_need_valid_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((head_q | tail_q | has_next_q) & ~valid_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((head_q | tail_q) & ~valid_q) == '0);
 
-  tail_has_no_next_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (tail_q & has_next_q) == '0);
+  // A waiting entry always has its predecessor in the pool, of the same ID.
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_prev_check
+    predecessor_valid_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[entry] && !head_q[entry] |->
+        valid_q[prev_q[entry]] && id_q[prev_q[entry]] == id_q[entry]);
+  end
+
+  one_promotion_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(promote));
 
   // Every list has exactly one head and one tail.
   heads_match_tails_a :

@@ -29,7 +29,6 @@ module cb_port_rob #(
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
 
   typedef logic [IdxWidth-1:0] index_t;
-  typedef logic [UpIdW-1:0] id_t;
 
   // ENTRY POOL
   logic                            release_valid;
@@ -64,31 +63,31 @@ module cb_port_rob #(
   logic   [Entries-1:0]      nodata_q;
   logic   [Entries-1:0][1:0] resp_q;
   logic   [Entries-1:0][7:0] beats_q;
+  logic   [Entries-1:0]      one_beat_q;  // the line ends with its first beat
   index_t                    rsp_idx;
 
   assign rsp_idx = index_t'(rdrsp_i.tag);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q   <= '0;
-      last_q   <= '0;
-      nodata_q <= '0;
-      resp_q   <= '0;
-      beats_q  <= '0;
+      done_q     <= '0;
+      last_q     <= '0;
+      nodata_q   <= '0;
+      resp_q     <= '0;
+      beats_q    <= '0;
+      one_beat_q <= '0;
     end else begin
-      if (release_valid) begin
-        done_q[release_idx] <= 1'b0;
-      end
       if (rdrsp_valid_i) begin
         done_q[rsp_idx] <= 1'b1;
         resp_q[rsp_idx] <= (rdrsp_i.resp == RespExOkay) ? RespOkay : rdrsp_i.resp;
       end
       if (alloc_i) begin
-        done_q[alloc_idx]   <= alloc_err_i;
-        resp_q[alloc_idx]   <= alloc_err_i ? RespSlvErr : RespOkay;
-        nodata_q[alloc_idx] <= alloc_err_i;
-        last_q[alloc_idx]   <= alloc_last_i;
-        beats_q[alloc_idx]  <= alloc_beats_i;
+        done_q[alloc_idx]     <= alloc_err_i;
+        resp_q[alloc_idx]     <= alloc_err_i ? RespSlvErr : RespOkay;
+        nodata_q[alloc_idx]   <= alloc_err_i;
+        last_q[alloc_idx]     <= alloc_last_i;
+        beats_q[alloc_idx]    <= alloc_beats_i;
+        one_beat_q[alloc_idx] <= alloc_beats_i == '0;
       end
     end
   end
@@ -122,6 +121,7 @@ module cb_port_rob #(
   logic                 cur_active_q;
   index_t               cur_idx_q;
   logic   [        7:0] cur_left_q;
+  logic                 cur_last_q;
   logic                 credit;
   logic                 issue;
   logic   [        7:0] beats_left;
@@ -146,10 +146,25 @@ module cb_port_rob #(
 
   assign credit        = (32'(out_count) + 32'(read_pending_q)) < OutDepth;
   assign read_idx      = cur_active_q ? cur_idx_q : grant_idx;
-  assign beats_left    = cur_active_q ? cur_left_q : beats_q[grant_idx];
+  // The granted entry's fields are picked by the one-hot grant, which spares the index
+  // the load of every select.
+  logic [7:0] grant_beats;
+  logic       grant_one_beat;
+
+  always_comb begin
+    grant_beats    = '0;
+    grant_one_beat = 1'b0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      grant_beats |= grant[entry] ? beats_q[entry] : '0;
+      grant_one_beat |= grant[entry] && one_beat_q[entry];
+    end
+  end
+
+  assign beats_left    = cur_active_q ? cur_left_q : grant_beats;
   assign issue         = credit && (cur_active_q || grant_valid);
   assign read_enable   = issue;
-  assign entry_done    = (beats_left == '0);
+  // The last beat is known from flags, so the release does not wait for a count compare
+  assign entry_done    = cur_active_q ? cur_last_q : grant_one_beat;
 
   assign release_valid = issue && entry_done;
   assign release_idx   = read_idx;
@@ -159,33 +174,24 @@ module cb_port_rob #(
       cur_active_q <= 1'b0;
       cur_idx_q    <= '0;
       cur_left_q   <= '0;
+      cur_last_q   <= 1'b0;
     end else if (issue) begin
       cur_active_q <= !entry_done;
       cur_idx_q    <= read_idx;
       cur_left_q   <= beats_left - 8'd1;
+      cur_last_q   <= beats_left == 8'd1;
     end
   end
 
   // READ PIPE
-  logic       read_nodata_q;
-  id_t        read_id_q;
-  logic [1:0] read_resp_q;
-  logic       read_last_q;
-
+  // The beat's fields are read a cycle after issue from the issued entry, whose fields
+  // hold until its index is offered again two cycles after the release. This keeps
+  // the arbiter off their selects.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_pending_q <= 1'b0;
     end else begin
       read_pending_q <= issue;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      read_nodata_q <= nodata_q[read_idx];
-      read_id_q     <= entry_id[read_idx];
-      read_resp_q   <= resp_q[read_idx];
-      read_last_q   <= last_q[read_idx] && entry_done;
     end
   end
 
@@ -199,10 +205,10 @@ module cb_port_rob #(
   logic     skid_pop;
 
   always_comb begin
-    read_beat.id   = read_id_q;
-    read_beat.data = read_nodata_q ? '0 : read_data;
-    read_beat.resp = read_resp_q;
-    read_beat.last = read_last_q;
+    read_beat.id   = entry_id[cur_idx_q];
+    read_beat.data = nodata_q[cur_idx_q] ? '0 : read_data;
+    read_beat.resp = resp_q[cur_idx_q];
+    read_beat.last = last_q[cur_idx_q] && !cur_active_q;
   end
 
   assign skid_push = read_pending_q && !(skid_empty && r_ready_i);
@@ -241,6 +247,10 @@ module cb_port_rob #(
   rsp_not_to_new_entry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rdrsp_valid_i && alloc_i |-> rsp_idx != alloc_idx);
+
+  last_flag_matches_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cur_active_q |-> cur_last_q == (cur_left_q == '0));
 
   current_entry_ready_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -85,19 +85,25 @@ module cb_port_wtrack #(
       logic is_new;
       logic is_sent;
       logic is_acked;
+      logic [PendingWidth-1:0] pending_up;
+      logic [PendingWidth-1:0] pending_down;
 
-      is_new   = alloc_i && (alloc_idx == index_t'(entry));
-      is_sent  = sent_i && (burst_idx == index_t'(entry));
-      is_acked = wrack_valid_i && (ack_idx == index_t'(entry));
+      is_new           = alloc_i && (alloc_idx == index_t'(entry));
+      is_sent          = sent_i && (burst_idx == index_t'(entry));
+      is_acked         = wrack_valid_i && (ack_idx == index_t'(entry));
 
-      pending_d[entry] = is_new ? '0 : pending_q[entry];
+      pending_d[entry] = pending_q[entry];
+      pending_up       = pending_q[entry] + 1'b1;
+      pending_down     = pending_q[entry] - 1'b1;
       resp_d[entry]    = is_new ? (alloc_err_i ? RespSlvErr : RespOkay) : resp_q[entry];
       closed_d[entry]  = is_new ? 1'b0 : closed_q[entry];
 
       if (release_valid && (release_idx == index_t'(entry))) closed_d[entry] = 1'b0;
       if (closed_i && (burst_idx == index_t'(entry))) closed_d[entry] = 1'b1;
-      if (is_sent && !is_acked) pending_d[entry] = pending_d[entry] + 1'b1;
-      if (is_acked && !is_sent) pending_d[entry] = pending_d[entry] - 1'b1;
+      // Both counts are formed ahead of the line decode, and a new entry is cleared last.
+      if (is_sent && !is_acked) pending_d[entry] = pending_up;
+      if (is_acked && !is_sent) pending_d[entry] = pending_down;
+      if (is_new) pending_d[entry] = PendingWidth'(is_sent);
       if (is_acked) resp_d[entry] = worse(resp_d[entry], wrack_i.resp);
     end
   end
