@@ -1,14 +1,15 @@
 // Single-port RAM with registered read data that holds until the next read.
 module cb_ram_sp #(
     parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 64
+    parameter int unsigned Width = 64,
+    parameter int unsigned Copies = 1  // equal copies of the controls, each for a group of columns
 ) (
-    input  logic                     clk_i,
-    input  logic                     req_i,
-    input  logic                     we_i,
-    input  logic [$clog2(Depth)-1:0] addr_i,
-    input  logic [        Width-1:0] wdata_i,
-    output logic [        Width-1:0] rdata_o
+    input  logic                                 clk_i,
+    input  logic [Copies-1:0]                    req_i,
+    input  logic [Copies-1:0]                    we_i,
+    input  logic [Copies-1:0][$clog2(Depth)-1:0] addr_i,
+    input  logic [ Width-1:0]                    wdata_i,
+    output logic [ Width-1:0]                    rdata_o
 );
 
   localparam int unsigned AddrWidth = $clog2(Depth);
@@ -101,33 +102,38 @@ module cb_ram_sp #(
     localparam int unsigned RowSlots = 2 ** RowWidth;
     localparam int unsigned LastRow = Rows - 1;
 
-    logic [Cols*TileWidth-1:0] wdata_padded;
-    logic [Cols*TileWidth-1:0] row_rdata    [RowSlots];
-    logic [ TileAddrWidth-1:0] tile_addr;
-    logic [      RowWidth-1:0] addr_row;
-    logic [      RowWidth-1:0] read_row_q;
+    logic [Cols*TileWidth-1:0]                    wdata_padded;
+    logic [Cols*TileWidth-1:0]                    row_rdata    [RowSlots];
+    logic [        Copies-1:0][TileAddrWidth-1:0] tile_addr;
+    logic [        Copies-1:0][     RowWidth-1:0] addr_row;
+    logic [      RowWidth-1:0]                    read_row_q;
 
     assign wdata_padded = (Cols * TileWidth)'(wdata_i);
 
-    if (Rows > 1) begin : g_rows
-      assign tile_addr = addr_i[TileAddrWidth-1:0];
-      assign addr_row  = addr_i[AddrWidth-1:TileAddrWidth];
-    end else begin : g_one_row
-      assign tile_addr = TileAddrWidth'(addr_i);
-      assign addr_row  = '0;
+    for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+      if (Rows > 1) begin : g_rows
+        assign tile_addr[copy] = addr_i[copy][TileAddrWidth-1:0];
+        assign addr_row[copy]  = addr_i[copy][AddrWidth-1:TileAddrWidth];
+      end else begin : g_one_row
+        assign tile_addr[copy] = TileAddrWidth'(addr_i[copy]);
+        assign addr_row[copy]  = '0;
+      end
     end
 
+    // Column col takes its controls from copy col * Copies / Cols.
     for (genvar row = 0; row < Rows; row++) begin : g_row
       for (genvar col = 0; col < Cols; col++) begin : g_col
+        localparam int unsigned Copy = col * Copies / Cols;
+
         cb_ram_sp_macro #(
             .Macro    (Macro),
             .TileDepth(TileDepth),
             .TileWidth(TileWidth)
         ) u_tile (
             .clk_i  (clk_i),
-            .ce_i   (req_i && (addr_row == RowWidth'(row))),
-            .we_i   (we_i),
-            .addr_i (tile_addr),
+            .ce_i   (req_i[Copy] && (addr_row[Copy] == RowWidth'(row))),
+            .we_i   (we_i[Copy]),
+            .addr_i (tile_addr[Copy]),
             .wdata_i(wdata_padded[col*TileWidth+:TileWidth]),
             .rdata_o(row_rdata[row][col*TileWidth+:TileWidth])
         );
@@ -141,8 +147,8 @@ module cb_ram_sp #(
 
     // The row of the last read picks the output, so rdata_o holds like a single macro.
     always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        read_row_q <= addr_row;
+      if (req_i[0] && !we_i[0]) begin
+        read_row_q <= addr_row[0];
       end
     end
 
@@ -181,11 +187,11 @@ module cb_ram_sp #(
         inject_applied_q <= inject_requests;
       end
 `endif
-      if (req_i) begin
-        if (we_i) begin
-          memory_q[addr_i] <= wdata_i;
+      if (req_i[0]) begin
+        if (we_i[0]) begin
+          memory_q[addr_i[0]] <= wdata_i;
         end else begin
-          rdata_q <= memory_q[addr_i];
+          rdata_q <= memory_q[addr_i[0]];
         end
       end
     end
@@ -200,9 +206,13 @@ module cb_ram_sp #(
   end
 
   address_in_range_a :
-  assert property (@(posedge clk_i) req_i |-> 32'(addr_i) < Depth);
+  assert property (@(posedge clk_i) req_i[0] |-> 32'(addr_i[0]) < Depth);
 
   known_controls_a :
-  assert property (@(posedge clk_i) req_i |-> !$isunknown({we_i, addr_i}));
+  assert property (@(posedge clk_i) req_i[0] |-> !$isunknown({we_i[0], addr_i[0]}));
+
+  copies_agree_a :
+  assert property (@(posedge clk_i) req_i == {Copies{req_i[0]}} &&
+                   (!req_i[0] || (we_i == {Copies{we_i[0]}} && addr_i == {Copies{addr_i[0]}})));
 
 endmodule

@@ -1,8 +1,9 @@
 // Random traffic against one cb_ram_sp, checked against an array in the testbench.
 module ram_sp_check #(
-    parameter int unsigned Depth = 16,
-    parameter int unsigned Width = 8,
-    parameter int unsigned Ops   = 2000
+    parameter int unsigned Depth  = 16,
+    parameter int unsigned Width  = 8,
+    parameter int unsigned Copies = 1,
+    parameter int unsigned Ops    = 2000
 ) (
     input  logic        clk_i,
     input  logic        start_i,
@@ -17,13 +18,14 @@ module ram_sp_check #(
   logic [        Width-1:0] rdata;
 
   cb_ram_sp #(
-      .Depth(Depth),
-      .Width(Width)
+      .Depth (Depth),
+      .Width (Width),
+      .Copies(Copies)
   ) u_dut (
       .clk_i  (clk_i),
-      .req_i  (req),
-      .we_i   (we),
-      .addr_i (addr),
+      .req_i  ({Copies{req}}),
+      .we_i   ({Copies{we}}),
+      .addr_i ({Copies{addr}}),
       .wdata_i(wdata),
       .rdata_o(rdata)
   );

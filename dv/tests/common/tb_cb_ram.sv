@@ -45,9 +45,11 @@ module tb_cb_ram;
       .errors_o(errors[2])
   );
 
+  // One copy of the controls per column of the macro view
   ram_sp_check #(
-      .Depth(256),
-      .Width(576)
+      .Depth (256),
+      .Width (576),
+      .Copies(9)
   ) u_sp_wide (
       .clk_i   (clk),
       .start_i (start),
