@@ -77,7 +77,8 @@ Crossbar and partition queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``cb_xbar`` routes each line request to its slice by the hash. At each slice,
-every port has a small ingress FIFO and a set of write-data slots. Each cycle
+every port has a small ingress FIFO and owns a set of write-data slots in the
+slice's write-data RAM. Each cycle
 the slice moves up to one request from every port's FIFO into the partition
 queues, with at most one enqueue per partition queue per cycle. Ports aiming at
 the same partition take turns in round-robin order. We enqueue per port rather
@@ -178,14 +179,118 @@ waits for (a wake from K) is seen. Its installs are never blocked by a retry.
 An install is offered only once its reserved resources are there (its
 writeback entry), because an MSHR cannot retire before its install.
 
-Return path
+Data stores
 ~~~~~~~~~~~
 
-Each slice has one read-response and one write-acknowledge output with a
-small queue per destination port. Each port takes one read response and one
-write acknowledge per cycle, round robin over the slices. A full destination
-queue holds the slice's whole pipeline (``hold_back``), which is the only way a
-port can slow a slice.
+Every 512-bit store of the crossbar is a RAM behind ``cb_ram_1r1w``, with one
+RAM per slice for each direction. Each RAM is written at most once per cycle
+and read at most once per cycle, so it maps to macros at both sizes. Only
+pointers, counts, busy bits, row tags and byte masks stay in flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - RAM (per slice)
+     - Rows
+     - Word
+   * - Write data
+     - ``NumPorts * WdataSlots`` (64 full, 16 reduced), row
+       ``port * WdataSlots + slot``
+     - 512 data bits
+   * - Read responses
+     - ``NumPorts * RetQueueDepth`` (16 full, 8 reduced), row
+       ``port * RetQueueDepth + position``
+     - 520 bits (tag 6, response 2, data 512)
+
+We chose one RAM per slice rather than one per port because each slice takes
+one op per cycle and returns one response per cycle, so a single write port
+and a single read port match its rate. A RAM per port would need a read port
+for every slice.
+
+Write data
+^^^^^^^^^^
+
+A write's data is written into the slice's write-data RAM in the cycle the
+write is accepted, in a slot that its port owns at that slice. Each port owns
+``WdataSlots`` rows, so a slot number means the same as before and the slice
+reads row ``{port, slot}`` of ``wd_rd_i``. The slot busy bits, the row tag of
+every slot and the byte masks sit in flops, and the mask is still read in the
+issue cycle by the port and slot of the issued entry.
+
+The RAM has one write port, so a slice accepts at most one write per cycle.
+The slice picks it round robin among the ports whose write is routed to it
+and could be accepted (ingress FIFO not full, a free slot of that port). A
+write that loses waits with its valid held, and the port's later requests
+wait behind it. Reads never compete for the write port and are accepted as
+before. The winner's data and mask come through one 4:1 select per slice,
+which is shared by the RAM and the mask flops. Two ports that write to one
+slice in the same cycle delay each other by a cycle, so the write port is one
+more channel that ports share, as timing only, beside the ingress FIFOs.
+
+When a write meets a slice at which its port owns no free slot, it is not
+accepted, and neither is any later request of that port, until a commit
+releases one of the port's slots there. Other ports and the other slices
+carry on. A slice accepts a write even when other ports' slots are all busy,
+because the slots are not shared between ports.
+
+The slice reads one row per cycle, at T3, and the RAM's output register is
+the data at K. The read is not arbitrated, because only the slice reads. The
+former per-port read registers and the 4:1 select after them are gone, so the
+data at K comes straight from the macro.
+
+A row is written when its write is accepted and read at T3, more than ten
+cycles after its enqueue. Its slot is not reallocated before the
+commit that releases it. A row is therefore never read and written in the
+same cycle, and the RAM needs no bypass.
+
+Read responses
+^^^^^^^^^^^^^^
+
+Each slice has one read-response and one write-acknowledge output. The read
+responses of a slice go into its response RAM, in the region of their
+destination port, which acts as a queue of ``RetQueueDepth`` entries per port.
+Its head and tail pointers and its count sit in flops. The write
+acknowledges are only 8 bits wide and keep their flop queues per slice and
+port.
+
+The response RAM is written once per cycle, by the slice's own response, and
+read once per cycle, by the one port that the slice serves in that cycle.
+Every port takes at most one read response per cycle, so the choice is a
+matching between slices and ports, made in one round each cycle.
+
+1. Every port grants one of the slices that hold a response for it, round
+   robin from its own pointer.
+2. Every slice accepts one of the ports that granted it, round robin from
+   its own pointer.
+3. An accepted pair reads the head row of that queue. Both pointers move
+   past the pair only when the grant was accepted, so busy ports and slices
+   fall into a rotation.
+
+The matching sees only the queue counts, which are flops. The read data leaves
+the RAM's output register in the next cycle and reaches the port through a
+4:1 select by the registered slice of the pair, with no further register. A
+response therefore reaches its port two cycles after it left the slice, as
+before. Write acknowledges take a separate round-robin arbiter per port, as
+before, so a port can take one of each per cycle.
+
+The slice's ready for either response type comes from registered state alone
+(no queue of that type is full for any port), because the slice holds its
+pipeline on it. A full destination queue therefore holds the whole slice
+pipeline (``hold_back``), which is the only way a port can slow a slice. A
+response is written at the tail and read at the head, and a queue is written
+only while it is not full, so a row is never read and written in the same
+cycle.
+
+Reset
+^^^^^
+
+Reset clears the slot busy bits and row tags' valid bits, the queue pointers
+and counts, the matching pointers, the write arbiter and the output valid
+bits. The RAMs are not cleared. A row is read only after it was written since
+reset, because a slot is read only while busy and a queue row only while the
+count covers it. No request or response is accepted in reset or in the cycle
+it ends.
 
 Slice pipeline
 --------------
@@ -729,11 +834,10 @@ All arrays sit behind the RAM wrappers (``cb_ram_sp``, ``cb_ram_1r1w``), which
 map arrays over 4,096 bits to the PDK's SRAM macros and keep smaller ones in
 flops.
 
-The partition queues were flops before (about 89,000 in the crossbar). With
-the entries in RAM, the crossbar keeps about 2,300 queue flops per slice,
-write-slot row tags included. At the reduced configuration the write-data
-slots are 4 x 512 bits per port and slice, which stays below the RAM threshold,
-so they remain about 37,000 flops and dominate the crossbar's cell count there.
+The crossbar keeps its partition queue entries, its write data and its read
+responses in RAM. What stays in flops per slice is the queue bookkeeping
+(about 2,300 flops at full size, write-slot row tags included), the byte masks
+of the write slots, the ingress FIFOs and the write-acknowledge queues.
 
 .. list-table::
    :header-rows: 1
@@ -766,9 +870,12 @@ so they remain about 37,000 flops and dominate the crossbar's cell count there.
    * - Partition queue entries
      - 4 RAMs (one per port) of 384 x 64 bits with SECDED
      - 1R1W, one enqueue per RAM and one issue read per slice per cycle
-   * - Write-data slots (per port)
-     - 16 x 512 bits, masks in flops
-     - 1R1W
+   * - Crossbar write data
+     - 64 x 512 bits, masks in flops
+     - 1R1W, one accepted write and one T3 read per cycle
+   * - Crossbar read responses
+     - 16 x 520 bits
+     - 1R1W, one response in and one port served per cycle
 
 Isolation
 ---------
