@@ -77,13 +77,11 @@ Crossbar and partition queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``cb_xbar`` routes each line request to its slice by the hash. At each slice,
-every port has a small ingress FIFO and owns a set of write-data slots in the
-slice's write-data RAM. Each cycle
-the slice moves up to one request from every port's FIFO into the partition
-queues, with at most one enqueue per partition queue per cycle. Ports aiming at
-the same partition take turns in round-robin order. We enqueue per port rather
-than once per slice so that a partition's queueing delay does not depend on
-other ports' traffic to other partitions.
+every port has a small ingress FIFO and a set of write-data slots. Each cycle
+the slice moves one request from the ports' FIFOs into its partition queue,
+picking the port round robin among those whose head request finds room in
+its partition queue. A request that meets an empty FIFO can be enqueued in
+the cycle it is accepted.
 
 Each partition has a queue of 24 entries per slice with three pointers: write,
 issue and commit. An entry is freed only when its request commits at K, which
@@ -91,59 +89,56 @@ is what makes a retry cheap (the issue pointer rewinds to the commit pointer).
 Write data stays in the crossbar's slot until commit. The slice reads it by
 slot, with the address at T3 and the data at K.
 
+We enqueue once per slice because the slice issues at most one op per cycle,
+so a second enqueue port would not raise its rate. One enqueue per cycle lets
+every queue entry sit in one RAM per slice, with no per-position state in
+flops. A partition's enqueue can therefore wait behind the requests of other
+ports for at most one round of the four ports, which makes the enqueue slot a
+shared channel, as timing only, like the ingress FIFOs.
+
 Queue storage
 ~~~~~~~~~~~~~
 
-The entries sit in RAM. Each slice has four queue RAMs, one per port, and a
-request is always written into the RAM of the port it came from. Every RAM has
-one row per queue position of every partition (16 x 24 = 384 rows), so row
-``pid * 24 + position`` of a port's RAM is written only when that port enqueued
-the request at that position. Four RAMs are needed because the slice takes up
-to one request from every port in the same cycle, and a shared write port would
-let one port's enqueue delay another partition's.
-
 .. list-table::
    :header-rows: 1
-   :widths: 28 72
+   :widths: 24 76
 
-   * - Item
+   * - RAM (per slice)
      - Shape
    * - Queue RAM
-     - 4 per slice, 384 rows of 64 bits (kind 4, line 42, tag 6, write slot 5,
-       SECDED 7), 1R1W through ``cb_ram_1r1w``, so three 128 x 64
-       register-file tiles each
-   * - Write
-     - One per RAM per cycle, at the enqueue of that port's request
-   * - Read
-     - One per slice per cycle, at the issue grant, from the RAM named by the
-       entry's port
-   * - Port and write flag of each entry
-     - 3 bits per queue position in flops (1,152 per slice)
+     - 384 rows (``pid * 24 + position``) of 132 bits: kind 4, line 42, tag 6,
+       write slot 5, port 2, byte mask 64 and SECDED 9
+   * - Release RAM
+     - 384 rows of 12 bits: write flag 1, port 2, write slot 4 and SECDED 5
+
+Both RAMs are written together at the enqueue, so each is written at most once
+per cycle. The queue RAM is read once per cycle at the issue grant, and the
+release RAM once per cycle at a commit. The byte mask travels in the queue
+word, so the issue stage gets it from the same read as the other queued
+fields, and the ingress FIFO carries it until the enqueue.
 
 Only the following stay in flops: per partition the write, issue and commit
-pointers, the entry counts, the blocked bit, the generation, the port and
-write flag of every position, and the DRR state. Every partition forms its
-three RAM rows from its pointers beside the arbiter, so the grant only selects
-a row. Each write slot also holds a row tag, the row of the request that owns
-it.
+pointers (each with a lap bit, so full and empty need no count), the blocked
+bit and the generation, and the DRR state. Every partition forms its RAM rows
+from its pointers beside the arbiter, so the grant only selects a row.
 
 An entry's position is not reused before its request commits, and a row is
-read only while the partition has an unissued entry there. A row is therefore
-never read and written in the same cycle, and the RAMs need no bypass.
+read only while the partition has an unissued (or, for the release RAM, an
+uncommitted) entry there. A row is therefore never read and written in the
+same cycle, and the RAMs need no bypass.
 
-Commit frees an entry by moving the commit pointer. A write's slot is released
-in the same cycle without a RAM read. The port and write flag of the
-committing position come from the flops, and in that port's slots the one
-whose row tag equals the commit row is released. A row tag is valid only from
-the enqueue of its request to its release. A slot is taken when the write is
-accepted, which can be long before its enqueue, and a stale tag would
-otherwise match a later request that reuses the row.
+Commit frees an entry by moving the commit pointer, and a commit without
+retry also reads the committing row of the release RAM. In the next cycle a
+decoded write flag releases the named slot of the named port. A slot is
+therefore busy for one cycle after its commit. An uncorrectable release word
+is counted like an uncorrectable queue word and releases nothing, so the slot
+stays busy until reset.
 
-The queue words carry SECDED (57 data and 7 check bits, one 64-bit tile
-column). The issued word is decoded between the RAM and the issue output, so
-a single-bit error is corrected in flight and counted. An uncorrectable word
-is counted and raises the interrupt, but its request still issues with the
-damaged fields (see the known issues).
+The queue words carry SECDED over their 123 data bits. The issued word is
+decoded between the RAM and the issue output, so a single-bit error is
+corrected in flight and counted. An uncorrectable word is counted and raises
+the interrupt, but its request still issues with the damaged fields (see the
+known issues).
 
 Issue
 ~~~~~
@@ -182,67 +177,48 @@ writeback entry), because an MSHR cannot retire before its install.
 Data stores
 ~~~~~~~~~~~
 
-Every 512-bit store of the crossbar is a RAM behind ``cb_ram_1r1w``, with one
-RAM per slice for each direction. Each RAM is written at most once per cycle
-and read at most once per cycle, so it maps to macros at both sizes. Only
-pointers, counts, busy bits, row tags and byte masks stay in flops.
+Every 512-bit store of the crossbar is a RAM behind ``cb_ram_1r1w``, and each
+is written at most once and read at most once per cycle, so it maps to macros
+at both sizes. Only pointers, counts and busy bits stay in flops.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 30 48
 
-   * - RAM (per slice)
+   * - RAM
      - Rows
      - Word
-   * - Write data
-     - ``NumPorts * WdataSlots`` (64 full, 16 reduced), row
-       ``port * WdataSlots + slot``
+   * - Write data, one per port and slice
+     - ``WdataSlots`` (16), row = slot
      - 512 data bits
-   * - Read responses
+   * - Read responses, one per slice
      - ``NumPorts * RetQueueDepth`` (16 full, 8 reduced), row
        ``port * RetQueueDepth + position``
      - 520 bits (tag 6, response 2, data 512)
 
-We chose one RAM per slice rather than one per port because each slice takes
-one op per cycle and returns one response per cycle, so a single write port
-and a single read port match its rate. A RAM per port would need a read port
-for every slice.
-
 Write data
 ^^^^^^^^^^
 
-A write's data is written into the slice's write-data RAM in the cycle the
-write is accepted, in a slot that its port owns at that slice. Each port owns
-``WdataSlots`` rows, so a slot number means the same as before and the slice
-reads row ``{port, slot}`` of ``wd_rd_i``. The slot busy bits, the row tag of
-every slot and the byte masks sit in flops, and the mask is still read in the
-issue cycle by the port and slot of the issued entry.
+A write's data is written into the write-data RAM of its port at its slice in
+the cycle the write is accepted, at the lowest free slot. Only that port
+writes that RAM, so every port can have a write accepted at a different slice
+in the same cycle. The slots of a port at a slice are not shared with other
+ports.
 
-The RAM has one write port, so a slice accepts at most one write per cycle.
-The slice picks it round robin among the ports whose write is routed to it
-and could be accepted (ingress FIFO not full, a free slot of that port). A
-write that loses waits with its valid held, and the port's later requests
-wait behind it. Reads never compete for the write port and are accepted as
-before. The winner's data and mask come through one 4:1 select per slice,
-which is shared by the RAM and the mask flops. Two ports that write to one
-slice in the same cycle delay each other by a cycle, so the write port is one
-more channel that ports share, as timing only, beside the ingress FIFOs.
-
-When a write meets a slice at which its port owns no free slot, it is not
+When a write meets a slice at which its port has no free slot, it is not
 accepted, and neither is any later request of that port, until a commit
 releases one of the port's slots there. Other ports and the other slices
-carry on. A slice accepts a write even when other ports' slots are all busy,
-because the slots are not shared between ports.
+carry on.
 
-The slice reads one row per cycle, at T3, and the RAM's output register is
-the data at K. The read is not arbitrated, because only the slice reads. The
-former per-port read registers and the 4:1 select after them are gone, so the
-data at K comes straight from the macro.
+The slice reads one row per cycle, at T3, from the RAM of the port named by
+``wd_rd_i``. Each RAM's output register holds the data, and a 4:1 select by
+the registered port delivers it at K. There is no other 512-bit register on
+this path.
 
 A row is written when its write is accepted and read at T3, more than ten
-cycles after its enqueue. Its slot is not reallocated before the
-commit that releases it. A row is therefore never read and written in the
-same cycle, and the RAM needs no bypass.
+cycles after the enqueue. Its slot is not reallocated before the release that
+follows the commit. A row is therefore never read and written in the same
+cycle, and the RAM needs no bypass.
 
 Read responses
 ^^^^^^^^^^^^^^
@@ -263,16 +239,16 @@ matching between slices and ports, made in one round each cycle.
    robin from its own pointer.
 2. Every slice accepts one of the ports that granted it, round robin from
    its own pointer.
-3. An accepted pair reads the head row of that queue. Both pointers move
-   past the pair only when the grant was accepted, so busy ports and slices
+3. An accepted pair reads the head row of that queue. A port's pointer moves
+   past the slice only when its grant was accepted, so busy ports and slices
    fall into a rotation.
 
 The matching sees only the queue counts, which are flops. The read data leaves
 the RAM's output register in the next cycle and reaches the port through a
 4:1 select by the registered slice of the pair, with no further register. A
 response therefore reaches its port two cycles after it left the slice, as
-before. Write acknowledges take a separate round-robin arbiter per port, as
-before, so a port can take one of each per cycle.
+before. Write acknowledges take a separate round-robin arbiter per port, so a
+port can take one of each per cycle.
 
 The slice's ready for either response type comes from registered state alone
 (no queue of that type is full for any port), because the slice holds its
@@ -285,12 +261,11 @@ cycle.
 Reset
 ^^^^^
 
-Reset clears the slot busy bits and row tags' valid bits, the queue pointers
-and counts, the matching pointers, the write arbiter and the output valid
-bits. The RAMs are not cleared. A row is read only after it was written since
-reset, because a slot is read only while busy and a queue row only while the
-count covers it. No request or response is accepted in reset or in the cycle
-it ends.
+Reset clears the slot busy bits, the queue pointers and counts, the matching
+and enqueue pointers and the output valid bits. The RAMs are not cleared. A
+row is read only after it was written since reset, because a slot is read
+only while busy and a queue row only while the pointers cover it. No request
+or response is accepted in reset or in the cycle it ends.
 
 Slice pipeline
 --------------
@@ -835,9 +810,8 @@ map arrays over 4,096 bits to the PDK's SRAM macros and keep smaller ones in
 flops.
 
 The crossbar keeps its partition queue entries, its write data and its read
-responses in RAM. What stays in flops per slice is the queue bookkeeping
-(about 2,300 flops at full size, write-slot row tags included), the byte masks
-of the write slots, the ingress FIFOs and the write-acknowledge queues.
+responses in RAM. What stays in flops per slice is the queue bookkeeping, the
+slot busy bits, the ingress FIFOs and the write-acknowledge queues.
 
 .. list-table::
    :header-rows: 1
@@ -868,10 +842,10 @@ of the write slots, the ingress FIFOs and the write-acknowledge queues.
      - 64 x 512 bits
      - 1R1W
    * - Partition queue entries
-     - 4 RAMs (one per port) of 384 x 64 bits with SECDED
-     - 1R1W, one enqueue per RAM and one issue read per slice per cycle
-   * - Crossbar write data
-     - 64 x 512 bits, masks in flops
+     - 384 x 132 bits with SECDED, and 384 x 12 bits for the release
+     - 1R1W, one enqueue, one issue read and one commit read per cycle
+   * - Crossbar write data (per port)
+     - 16 x 512 bits
      - 1R1W, one accepted write and one T3 read per cycle
    * - Crossbar read responses
      - 16 x 520 bits
@@ -899,7 +873,8 @@ Isolation
      - Per-partition queues and DRR, with installs charged to their own
        partition and retries confined to it
    * - Enqueue
-     - Per port, per partition queue, round robin only within one partition
+     - Per partition queue, with one enqueue per slice per cycle, round robin
+       over the ports, so a partition waits at most one round of the ports
    * - MSHRs
      - Per-partition minimum and maximum, capacity writebacks in the
        partition's own MSHRs
