@@ -77,11 +77,14 @@ Crossbar and partition queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``cb_xbar`` routes each line request to its slice by the hash. At each slice,
-every port has a small ingress FIFO and a set of write-data slots. Each cycle
-the slice moves one request from the ports' FIFOs into its partition queue,
-picking the port round robin among those whose head request finds room in
-its partition queue. A request that meets an empty FIFO can be enqueued in
-the cycle it is accepted.
+every port has an ingress FIFO of ``IngressDepth`` entries and a set of
+write-data slots. Each cycle the slice enqueues one request. A deficit round
+robin over the partitions, with the issue weights, picks a partition that a
+waiting request aims at and whose queue has room, and the ports aiming at that
+partition take turns. A request that meets an empty FIFO can be enqueued in
+the cycle it is accepted. With ``IngressDepth`` 0 there is no FIFO, and a
+request is accepted only in the cycle it is enqueued, while its port holds it
+until then.
 
 Each partition has a queue of 24 entries per slice with three pointers: write,
 issue and commit. An entry is freed only when its request commits at K, which
@@ -92,9 +95,12 @@ slot, with the address at T3 and the data at K.
 We enqueue once per slice because the slice issues at most one op per cycle,
 so a second enqueue port would not raise its rate. One enqueue per cycle lets
 every queue entry sit in one RAM per slice, with no per-position state in
-flops. A partition's enqueue can therefore wait behind the requests of other
-ports for at most one round of the four ports, which makes the enqueue slot a
-shared channel, as timing only, like the ingress FIFOs.
+flops. The enqueue uses the issue weights because it is no faster than the
+issue. With round robin over the ports, every backlogged partition would be
+enqueued at the same rate, its queue would not fill, and the issue weights
+would have no effect. A partition's enqueue can wait behind other partitions'
+within the same bound as its issue, which makes the enqueue slot a shared
+channel, as timing only, like the ingress FIFOs.
 
 Queue storage
 ~~~~~~~~~~~~~
@@ -106,10 +112,14 @@ Queue storage
    * - RAM (per slice)
      - Shape
    * - Queue RAM
-     - 384 rows (``pid * 24 + position``) of 132 bits: kind 4, line 42, tag 6,
+     - 512 rows (``{pid, position}``) of 132 bits: kind 4, line 42, tag 6,
        write slot 5, port 2, byte mask 64 and SECDED 9
    * - Release RAM
-     - 384 rows of 12 bits: write flag 1, port 2, write slot 4 and SECDED 5
+     - 512 rows of 12 bits: write flag 1, port 2, write slot 4 and SECDED 5
+
+A row is the partition and the position side by side, so no adder sits between
+the grant and the RAM address. Positions 24 to 31 of every partition are never
+used.
 
 Both RAMs are written together at the enqueue, so each is written at most once
 per cycle. The queue RAM is read once per cycle at the issue grant, and the
@@ -151,16 +161,16 @@ own share. The rekey walker and maintenance take ``REKEY_SHARE`` of every 16
 slots when they have work, and any slot they leave goes back to the
 partitions.
 
-Eligibility comes from the counts and the blocked bit, which are flops, so the
-grant never waits for the RAM. In the grant cycle the granted partition's issue
-row addresses the RAM of the port stored for that position, and the registered
-read data becomes the issue op's queue fields in the next cycle. The RAM's
+Eligibility comes from the pointers and the blocked bit, which are flops, so
+the grant never waits for the RAM. In the grant cycle the granted partition's
+issue row addresses the queue RAM, and the registered read data becomes the
+issue op's queue fields in the next cycle. The RAM's
 output register thus takes the place of the issue register for those fields,
 and the pid, generation and op source are registered beside it. The issue
-stage keeps its single cycle, and the hit latency does not change. The op's
-byte mask is read from the write slot after the RAM and the decoder, on a path
-that ends at the first cipher register. While the slice holds the issue op, no
-read is started and the RAM output stays as it is.
+stage keeps its single cycle, and the hit latency does not change. The
+requester, tag, write slot and byte mask of the op come only from the queue
+word, and are zero for installs and service ops. While the slice holds the
+issue op, no read is started and the RAM output stays as it is.
 
 A retry rewinds the partition's issue pointer to its commit row. The entries
 between commit and write pointers are still in the RAM, so the next grant
