@@ -20,21 +20,46 @@ module cb_xbar_ret
     output cb_wrack_t     [ NumPorts-1:0] wrack_o
 );
 
-  // QUEUES PER SLICE AND PORT
-  logic      [NumSlices-1:0][NumPorts-1:0] rd_full;
-  logic      [NumSlices-1:0][NumPorts-1:0] rd_empty;
-  logic      [NumSlices-1:0][NumPorts-1:0] rd_push;
-  logic      [NumSlices-1:0][NumPorts-1:0] rd_pop;
-  cb_rdrsp_t [NumSlices-1:0]               rd_in;
-  cb_rdrsp_t [NumSlices-1:0][NumPorts-1:0] rd_head;
-  logic      [NumSlices-1:0][NumPorts-1:0] wr_full;
-  logic      [NumSlices-1:0][NumPorts-1:0] wr_empty;
-  logic      [NumSlices-1:0][NumPorts-1:0] wr_push;
-  logic      [NumSlices-1:0][NumPorts-1:0] wr_pop;
-  cb_wrack_t [NumSlices-1:0]               wr_in;
-  cb_wrack_t [NumSlices-1:0][NumPorts-1:0] wr_head;
+  localparam int unsigned RetDepth = Cfg.RetQueueDepth;
+  localparam int unsigned PosW = (RetDepth > 1) ? $clog2(RetDepth) : 1;
+  localparam int unsigned CountW = $clog2(RetDepth + 1);
+  localparam int unsigned RetRows = NumPorts * RetDepth;
+  localparam int unsigned RetRowW = $clog2(RetRows);
+  localparam logic [PosW-1:0] LastPos = PosW'(RetDepth - 1);
 
-  logic                                    out_of_reset_q;
+  typedef logic [PosW-1:0] pos_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [RetRowW-1:0] ret_row_t;
+
+  function automatic pos_t next_pos(pos_t pos);
+    return (pos == LastPos) ? '0 : pos + 1'b1;
+  endfunction
+
+  function automatic ret_row_t row_of(port_id_t port, pos_t pos);
+    return ret_row_t'(port) * ret_row_t'(RetDepth) + ret_row_t'(pos);
+  endfunction
+
+  logic      [NumSlices-1:0][ NumPorts-1:0] rd_full;
+  logic      [NumSlices-1:0][ NumPorts-1:0] rd_empty;
+  logic      [NumSlices-1:0][ NumPorts-1:0] rd_push;
+  logic      [NumSlices-1:0][ NumPorts-1:0] rd_pop;
+  cb_rdrsp_t [NumSlices-1:0]                rd_in;
+  cb_rdrsp_t [NumSlices-1:0]                rd_ram_data;
+  logic      [NumSlices-1:0][ NumPorts-1:0] wr_full;
+  logic      [NumSlices-1:0][ NumPorts-1:0] wr_empty;
+  logic      [NumSlices-1:0][ NumPorts-1:0] wr_push;
+  logic      [NumSlices-1:0][ NumPorts-1:0] wr_pop;
+  cb_wrack_t [NumSlices-1:0]                wr_in;
+  cb_wrack_t [NumSlices-1:0][ NumPorts-1:0] wr_head;
+
+  // port grants and slice accepts of the read-response matching
+  logic      [ NumPorts-1:0][NumSlices-1:0] port_grant;
+  logic      [ NumPorts-1:0]                port_taken;
+  logic      [NumSlices-1:0][ NumPorts-1:0] slice_accept;
+  port_id_t  [NumSlices-1:0]                accept_port;
+  logic      [NumSlices-1:0]                accept_any;
+
+  logic                                     out_of_reset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -44,7 +69,13 @@ module cb_xbar_ret
     end
   end
 
+  // RESPONSE QUEUES PER SLICE
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
+    pos_t     [NumPorts-1:0] head_q;
+    pos_t     [NumPorts-1:0] tail_q;
+    count_t   [NumPorts-1:0] count_q;
+    port_id_t                push_port;
+
     // Ready comes from registered state alone, because the slice holds its
     // pipeline on it and picks the response it presents by whether the
     // pipeline moves. A full queue for any port therefore stalls the slice.
@@ -56,34 +87,36 @@ module cb_xbar_ret
     assign rd_in[slice].data = rsp_rd_i[slice].data;
     assign wr_in[slice].tag = rsp_wr_i[slice].tag;
     assign wr_in[slice].resp = rsp_wr_i[slice].resp;
+    assign push_port = rsp_rd_i[slice].port;
 
     for (genvar port = 0; port < NumPorts; port++) begin : g_port
       assign rd_push[slice][port] = rsp_rd_valid_i[slice] && rsp_rd_ready_o[slice] &&
           (rsp_rd_i[slice].port == port_id_t'(port));
       assign wr_push[slice][port] = rsp_wr_valid_i[slice] && rsp_wr_ready_o[slice] &&
           (rsp_wr_i[slice].port == port_id_t'(port));
+      assign rd_full[slice][port] = (count_q[port] == count_t'(RetDepth));
+      assign rd_empty[slice][port] = (count_q[port] == '0);
 
-      cb_fifo #(
-          .T    (cb_rdrsp_t),
-          .Depth(Cfg.RetQueueDepth)
-      ) u_rd_queue (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .push_i (rd_push[slice][port]),
-          .data_i (rd_in[slice]),
-          .full_o (rd_full[slice][port]),
-          .pop_i  (rd_pop[slice][port]),
-          .data_o (rd_head[slice][port]),
-          .empty_o(rd_empty[slice][port]),
-          // verilator lint_off PINCONNECTEMPTY
-          // The fill level is not needed, full and empty suffice.
-          .count_o()
-          // verilator lint_on PINCONNECTEMPTY
-      );
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          head_q[port]  <= '0;
+          tail_q[port]  <= '0;
+          count_q[port] <= '0;
+        end else begin
+          if (rd_push[slice][port]) begin
+            tail_q[port] <= next_pos(tail_q[port]);
+          end
+          if (rd_pop[slice][port]) begin
+            head_q[port] <= next_pos(head_q[port]);
+          end
+          count_q[port] <= count_q[port] + count_t'(rd_push[slice][port]) -
+              count_t'(rd_pop[slice][port]);
+        end
+      end
 
       cb_fifo #(
           .T    (cb_wrack_t),
-          .Depth(Cfg.RetQueueDepth)
+          .Depth(RetDepth)
       ) u_wr_queue (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
@@ -99,40 +132,83 @@ module cb_xbar_ret
           // verilator lint_on PINCONNECTEMPTY
       );
     end
+
+    // A queue is written only while not full and read only while not empty, so
+    // the written and the read row always differ.
+    cb_ram_1r1w #(
+        .Depth(RetRows),
+        .Width($bits(cb_rdrsp_t))
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (|rd_push[slice]),
+        .waddr_i(row_of(push_port, tail_q[push_port])),
+        .wdata_i(rd_in[slice]),
+        .re_i   (accept_any[slice]),
+        .raddr_i(row_of(accept_port[slice], head_q[accept_port[slice]])),
+        .rdata_o(rd_ram_data[slice])
+    );
+
+    // MATCHING, ACCEPT
+    logic [NumPorts-1:0] granted_by;
+
+    for (genvar port = 0; port < NumPorts; port++) begin : g_granted
+      assign granted_by[port] = port_grant[port][slice];
+    end
+
+    cb_rr_arb #(
+        .N(NumPorts)
+    ) u_accept_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (granted_by),
+        .take_i   (1'b1),
+        .gnt_o    (slice_accept[slice]),
+        .gnt_idx_o(accept_port[slice]),
+        .valid_o  (accept_any[slice])
+    );
+
+    assign rd_pop[slice] = slice_accept[slice];
   end
 
   // PORT ARBITERS
   for (genvar port = 0; port < NumPorts; port++) begin : g_out
     logic      [NumSlices-1:0] rd_request;
-    logic      [NumSlices-1:0] rd_grant;
-    slice_id_t                 rd_slice;
-    logic                      rd_any;
+    logic      [NumSlices-1:0] rd_taken;
     logic      [NumSlices-1:0] wr_request;
     logic      [NumSlices-1:0] wr_grant;
     slice_id_t                 wr_slice;
     logic                      wr_any;
     logic                      rd_valid_q;
-    cb_rdrsp_t                 rd_q;
+    logic      [NumSlices-1:0] rd_from_q;
+    cb_rdrsp_t                 rd_data;
     logic                      wr_valid_q;
     cb_wrack_t                 wr_q;
 
     for (genvar slice = 0; slice < NumSlices; slice++) begin : g_request
       assign rd_request[slice]   = !rd_empty[slice][port];
+      assign rd_taken[slice]     = slice_accept[slice][port];
       assign wr_request[slice]   = !wr_empty[slice][port];
-      assign rd_pop[slice][port] = rd_grant[slice];
       assign wr_pop[slice][port] = wr_grant[slice];
     end
 
+    assign port_taken[port] = |rd_taken;
+
+    // The grant pointer moves only when its slice accepts, so ports and slices
+    // that stay busy fall into a rotation.
     cb_rr_arb #(
         .N(NumSlices)
     ) u_rd_arb (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .req_i    (rd_request),
-        .take_i   (1'b1),
-        .gnt_o    (rd_grant),
-        .gnt_idx_o(rd_slice),
-        .valid_o  (rd_any)
+        .take_i   (port_taken[port]),
+        .gnt_o    (port_grant[port]),
+        // verilator lint_off PINCONNECTEMPTY
+        // The accepting slice is known from its own arbiter.
+        .gnt_idx_o(),
+        .valid_o  ()
+        // verilator lint_on PINCONNECTEMPTY
     );
 
     cb_rr_arb #(
@@ -147,28 +223,37 @@ module cb_xbar_ret
         .valid_o  (wr_any)
     );
 
-    // OUTPUT REGISTERS
+    // OUTPUTS
+    // Read data comes from the RAM output register of the slice read last cycle.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rd_valid_q <= 1'b0;
+        rd_from_q  <= '0;
         wr_valid_q <= 1'b0;
       end else begin
-        rd_valid_q <= rd_any;
+        rd_valid_q <= port_taken[port];
         wr_valid_q <= wr_any;
+        if (port_taken[port]) begin
+          rd_from_q <= rd_taken;
+        end
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (rd_any) begin
-        rd_q <= rd_head[rd_slice][port];
-      end
       if (wr_any) begin
         wr_q <= wr_head[wr_slice][port];
       end
     end
 
+    always_comb begin
+      rd_data = '0;
+      for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+        rd_data |= rd_ram_data[slice] & {$bits(cb_rdrsp_t) {rd_from_q[slice]}};
+      end
+    end
+
     assign rdrsp_valid_o[port] = rd_valid_q;
-    assign rdrsp_o[port]       = rd_q;
+    assign rdrsp_o[port]       = rd_data;
     assign wrack_valid_o[port] = wr_valid_q;
     assign wrack_o[port]       = wr_q;
   end
@@ -180,6 +265,23 @@ module cb_xbar_ret
 
     wr_one_push_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_push[slice]));
+
+    rd_pop_present_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_pop[slice] & rd_empty[slice]) == '0);
+
+    rd_push_room_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_push[slice] & rd_full[slice]) == '0);
+  end
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port_check
+    logic [NumSlices-1:0] taken_from;
+
+    for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice_bit
+      assign taken_from[slice] = slice_accept[slice][port];
+    end
+
+    rd_one_slice_per_port_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(taken_from));
   end
 
 endmodule
