@@ -113,8 +113,8 @@ package cb_pkg;
       NumWb: 4,
       RobEntries: 16,
       PartQueueDepth: 24,
-      IngressDepth: 2,
-      WdataSlots: 4,
+      IngressDepth: 0,
+      WdataSlots: 16,
       RetQueueDepth: 2,
       RandFifoBlocks: 2
   };

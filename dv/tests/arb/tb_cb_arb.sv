@@ -4,14 +4,10 @@ module tb_cb_arb;
 
 `ifdef CB_REDUCED
   localparam cb_cfg_t Cfg = CbCfgReduced;
-  // Four write-data slots per port and slice, each held from acceptance to commit,
-  // cannot keep the weight-8 port's queue busy at 30 % writes, so the share checks
-  // of the reduced size run at 10 % writes.
-  localparam int unsigned DefaultWritePct = 10;
 `else
   localparam cb_cfg_t Cfg = CbCfgFull;
-  localparam int unsigned DefaultWritePct = 30;
 `endif
+  localparam int unsigned DefaultWritePct = 30;
   localparam int unsigned Latency = 17;  // issue to commit
   localparam int unsigned WatchdogCycles = 1_200_000;
   localparam int unsigned StallLimit = 20_000;  // cycles without progress
@@ -99,21 +95,19 @@ module tb_cb_arb;
   );
 
   // QUEUE RAM ERRORS
-  // One bit of every row of every queue RAM is flipped at once, so each live
-  // entry carries exactly one error until its row is written again.
-  localparam int unsigned QueueRows = NumParts * Cfg.PartQueueDepth;
+  // One bit of every row of each slice's queue RAM is flipped at once, so each
+  // live entry carries exactly one error until its row is written again.
+  localparam int unsigned QueueRows = NumParts * 2 ** $clog2(Cfg.PartQueueDepth);
 
   event flip_queue_bits;
   int   ecc_corr_count;
   int   ecc_uncorr_count;
 
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_flip_slice
-    for (genvar port = 0; port < NumPorts; port++) begin : g_flip_port
-      always @(flip_queue_bits) begin
-        for (int row = 0; row < QueueRows; row++) begin
-          u_dut.g_slice[slice].u_slice.g_queue_ram[port].u_ram.g_model.memory_q[row][
-              $urandom_range(63, 0)] ^= 1'b1;
-        end
+    always @(flip_queue_bits) begin
+      for (int row = 0; row < QueueRows; row++) begin
+        u_dut.g_slice[slice].u_slice.u_queue_ram.g_model.memory_q[row][$urandom_range(63, 0)] ^=
+            1'b1;
       end
     end
   end
@@ -415,20 +409,28 @@ module tb_cb_arb;
   endtask
 
   // A full queue with a request waiting needs one more than a queue of
-  // accepted requests, counting one accepted in this cycle. A commit reaches
-  // the design one edge after the model counts it, hence one request of
-  // tolerance.
+  // accepted requests, counting one accepted in this cycle. Without an ingress
+  // FIFO the waiting request is still at its port, unaccepted. A commit
+  // reaches the design one edge after the model counts it, hence one request
+  // of tolerance.
   task automatic check_full();
     for (int slice = 0; slice < NumSlices; slice++) begin
       for (int part = 0; part < NumParts; part++) begin
         if (stall_full[slice][part]) begin
+          int held;
+          held = uncommitted[slice][part];
+          for (int port = 0; port < NumPorts; port++) begin
+            if (lreq_valid[port] && !lreq_ready[port] && requests[serial_of(
+                    lreq[port].line
+                )].slice == slice && requests[serial_of(
+                    lreq[port].line
+                )].pid == part) begin
+              held++;
+            end
+          end
           full_cycles[slice][part]++;
-          if (uncommitted[slice][part] < int'(Cfg.PartQueueDepth)) begin
-            fail($sformatf(
-                 "slice %0d part %0d reported full with %0d requests",
-                 slice,
-                 part,
-                 uncommitted[slice][part]
+          if (held < int'(Cfg.PartQueueDepth)) begin
+            fail($sformatf("slice %0d part %0d reported full with %0d requests", slice, part, held
                  ));
           end
         end
