@@ -320,6 +320,7 @@ module cb_xbar_slice
   pid_t                          part_grant_idx;
   logic                          grant_install;
   cb_inst_offer_t                granted_offer;
+  logic           [NumParts-1:0] offer_valid;
 
   always_comb begin
     for (int unsigned part = 0; part < NumParts; part++) begin
@@ -347,27 +348,70 @@ module cb_xbar_slice
   );
 
   // A partition offers its install ahead of its queued requests.
+  // The takes use the one-hot grant, so no select of the offers sits on
+  // their path.
+  always_comb begin
+    for (int unsigned part = 0; part < NumParts; part++) begin
+      offer_valid[part] = inst_offer_i[part].valid;
+    end
+  end
+
   assign granted_offer = inst_offer_i[part_grant_idx];
   assign grant_install = granted_offer.valid;
-  assign inst_take_o   = part_grant & {NumParts{grant_install}};
-  assign queue_issue   = part_grant & {NumParts{!grant_install}};
+  assign inst_take_o   = part_grant & offer_valid;
+  assign queue_issue   = part_grant & ~offer_valid;
   assign svc_take_o    = svc_grant;
 
   // QUEUE RAM
   // The registered read data stands in for the queue fields of the issue
-  // register.
-  queue_code_t queue_wcode;
-  queue_code_t queue_rcode;
-  logic        queue_read;
-  queue_row_t  queue_read_row;
+  // register. The enqueue is written one cycle late from a register, so the
+  // arbiter does not drive the RAM pins. A grant that reads the staged row in
+  // that cycle takes the staged word instead of the RAM's old one.
+  queue_code_t                 queue_wcode;
+  queue_code_t                 queue_rcode;
+  logic                        queue_read;
+  queue_row_t                  queue_read_row;
+  logic                        stage_valid_q;
+  queue_row_t                  stage_row_q;
+  queue_entry_t                stage_entry_q;
+  logic         [NumParts-1:0] stage_hit;
+  logic                        bypass_q;
+  queue_code_t                 bypass_code_q;
 
   assign queue_read     = |queue_issue;
   assign queue_read_row = issue_row[part_grant_idx];
 
+  // Which partition would read the staged row is known before the grant.
+  always_comb begin
+    for (int unsigned part = 0; part < NumParts; part++) begin
+      stage_hit[part] = stage_valid_q && (issue_row[part] == stage_row_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      bypass_q      <= 1'b0;
+    end else begin
+      stage_valid_q <= enqueue_valid;
+      if (slot) begin
+        bypass_q <= |(queue_issue & stage_hit);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_row_q   <= enqueue_row;
+    stage_entry_q <= enqueue_entry.entry;
+    if (slot) begin
+      bypass_code_q <= queue_wcode;
+    end
+  end
+
   cb_secded_enc #(
       .DataWidth(QueueEntryW)
   ) u_enc (
-      .data_i(enqueue_entry.entry),
+      .data_i(stage_entry_q),
       .code_o(queue_wcode)
   );
 
@@ -377,8 +421,8 @@ module cb_xbar_slice
   ) u_queue_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (enqueue_valid),
-      .waddr_i(enqueue_row),
+      .we_i   (stage_valid_q),
+      .waddr_i(stage_row_q),
       .wdata_i(queue_wcode),
       .re_i   (queue_read),
       .raddr_i(queue_read_row),
@@ -389,6 +433,7 @@ module cb_xbar_slice
   // A commit without retry reads the slot of its write, which is released in
   // the next cycle. A retried write is issued again and reads its data again.
   release_entry_t release_in;
+  release_entry_t stage_release_q;
   release_code_t  release_wcode;
   release_code_t  release_rcode;
   logic           release_read;
@@ -404,7 +449,7 @@ module cb_xbar_slice
   cb_secded_enc #(
       .DataWidth(ReleaseEntryW)
   ) u_release_enc (
-      .data_i(release_in),
+      .data_i(stage_release_q),
       .code_o(release_wcode)
   );
 
@@ -414,13 +459,17 @@ module cb_xbar_slice
   ) u_release_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (enqueue_valid),
-      .waddr_i(enqueue_row),
+      .we_i   (stage_valid_q),
+      .waddr_i(stage_row_q),
       .wdata_i(release_wcode),
       .re_i   (release_read),
       .raddr_i(commit_row[commit_i.pid]),
       .rdata_o(release_rcode)
   );
+
+  always_ff @(posedge clk_i) begin
+    stage_release_q <= release_in;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -497,7 +546,7 @@ module cb_xbar_slice
   cb_secded_dec #(
       .DataWidth(QueueEntryW)
   ) u_dec (
-      .code_i         (issue_queued_q ? queue_rcode : '0),
+      .code_i         (issue_queued_q ? (bypass_q ? bypass_code_q : queue_rcode) : '0),
       .data_o         (issued_entry),
       .corrected_o    (issued_corrected),
       .uncorrectable_o(issued_uncorrectable)
@@ -560,8 +609,8 @@ module cb_xbar_slice
   no_enqueue_when_full_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (queue_push & queue_full) == '0);
 
-  // A row is read only once its request was written in an earlier cycle.
-  no_read_of_written_row_a :
+  // A row is read no earlier than the cycle its staged write reaches the RAM.
+  no_read_before_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(enqueue_valid && queue_read && (enqueue_row == queue_read_row)));
 
