@@ -132,10 +132,13 @@ pointers (each with a lap bit, so full and empty need no count), the blocked
 bit and the generation, and the DRR state. Every partition forms its RAM rows
 from its pointers beside the arbiter, so the grant only selects a row.
 
-An entry's position is not reused before its request commits, and a row is
-read only while the partition has an unissued (or, for the release RAM, an
-uncommitted) entry there. A row is therefore never read and written in the
-same cycle, and the RAMs need no bypass.
+The enqueue reaches both RAMs one cycle late, from a register, so the enqueue
+arbiter does not drive the RAM pins. In that cycle the partition may already
+be granted the new entry. Such a grant takes the staged word in place of the
+RAM's read data, and whether a partition's issue row is the staged row is
+known before the grant, so the bypass adds nothing to the grant path. Apart
+from that case a row is never read and written in the same cycle, because an
+entry's position is not reused before its request commits.
 
 Commit frees an entry by moving the commit pointer, and a commit without
 retry also reads the committing row of the release RAM. In the next cycle a
@@ -223,7 +226,9 @@ carry on.
 The slice reads one row per cycle, at T3, from the RAM of the port named by
 ``wd_rd_i``. Each RAM's output register holds the data, and a 4:1 select by
 the registered port delivers it at K. There is no other 512-bit register on
-this path.
+this path. The slice keeps the data in its own register from the first cycle
+at K, so a read for the next op at T3 while the pipeline is held does not
+change it.
 
 A row is written when its write is accepted and read at T3, more than ten
 cycles after the enqueue. Its slot is not reallocated before the release that
@@ -258,11 +263,13 @@ the RAM's output register in the next cycle and reaches the port through a
 4:1 select by the registered slice of the pair, with no further register. A
 response therefore reaches its port two cycles after it left the slice, as
 before. Write acknowledges take a separate round-robin arbiter per port, so a
-port can take one of each per cycle.
+port can take one of each per cycle. A port never refuses a response, because
+each read request holds a reorder-buffer entry and each write a write-tracker
+entry before it leaves the port, so the return path never waits for a port.
 
 The slice's ready for either response type comes from registered state alone
-(no queue of that type is full for any port), because the slice holds its
-pipeline on it. A full destination queue therefore holds the whole slice
+(the count flops of that type, compared in the same cycle, show no full queue
+for any port), because the slice holds its pipeline on it. A full destination queue therefore holds the whole slice
 pipeline (``hold_back``), which is the only way a port can slow a slice. A
 response is written at the tail and read at the head, and a queue is written
 only while it is not full, so a row is never read and written in the same

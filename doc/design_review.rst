@@ -390,3 +390,86 @@ worked through them.
        that drives them. The design itself was not at fault.
      - ``d_no_clusters``, ``d_capacity`` and ``r4_fill_error_capacity`` in
        Verilator with random start state
+
+Crossbar data stores
+--------------------
+
+These rows come from a review of the first description of the crossbar's data
+stores in RAM, before the RTL was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - A one-round matching of slices to ports, with the slice held while
+       any of its port queues is full, was modelled at 0.74 responses per
+       slice per cycle on a random all-read stream from four ports, against
+       the 0.9 lookups per cycle of the all-hit target.
+     - High
+     - Not changed. The measured stream gives 1.000 lookups per slice per
+       cycle, because each port holds at most its reorder-buffer entries in
+       flight and the queues rarely fill. Every slice sending to one port is
+       exercised for order and completeness, not for rate.
+     - ``m_all_hit.alt``, ``r9_port_bandwidth.alt``, the return phases of
+       ``cb_xbar.arb.reduced`` and ``cb_xbar.arb.alt``
+   * - X2
+     - One enqueue per slice per cycle brings back case 5 of the second
+       review: a port's traffic for one partition delays another port's
+       request for another partition.
+     - Medium
+     - Reopened in part. The enqueue is weighted by deficit round robin with
+       the issue weights, so a waiting partition is enqueued within the same
+       bound as it is issued, and ports aimed at one partition take turns.
+       One enqueue per port would need the port of every queue position in
+       flops (768 per slice), which the 40,000-cell limit of the reduced
+       crossbar does not allow. The enqueue slot is a shared channel, as
+       timing only.
+     - ``s5_enqueue_fair.alt``, the enqueue phase of ``cb_xbar.arb.reduced``
+       and ``cb_xbar.arb.alt`` (shares 8:4:2:2 from an idle start)
+   * - X3
+     - A double-bit error in a queue word issues the request with damaged
+       fields. A damaged write slot makes T3 read another write's data,
+       possibly another partition's, and store it with fresh SECDED and OKAY.
+     - High
+     - Not built. The word is counted as uncorrectable and raises the
+       interrupt. Turning it into an op that answers SLVERR and frees its
+       slot needs an op kind that the slice pipeline does not have.
+     - Known issue
+   * - X4
+     - The write-data and response RAMs carry no ECC, so one upset in a row
+       is stored or returned with a valid code and OKAY.
+     - Medium
+     - Not built. SECDED per 64-bit word would add eight encoders and eight
+       decoders per 512-bit path.
+     - Known issue
+   * - X5
+     - With one op at K, the next at T3 and the pipeline held, a T3 read that
+       still runs could replace the data of the op at K.
+     - Low
+     - No fault. The slice keeps the data in its own register from the first
+       cycle at K, so a later read does not change it. The description now
+       says so.
+     - ``r12_write_hit_throughput.alt`` and ``rnd_backpressure_s3`` check
+       the written data
+   * - X6
+     - A ready registered from the previous cycle's counts would let the
+       slice write twice into a queue with one free entry.
+     - Medium
+     - No fault. Ready is the comparison of the count flops in the same
+       cycle. The description now says so.
+     - ``rd_push_room_a``, the return phases of ``cb_xbar.arb.reduced``
+       (every slice aimed at port 0 for half of the run)
+   * - X7
+     - Without a ready from the ports, one master holding RREADY low could
+       fill its queues at every slice and stop all slices.
+     - Medium
+     - No fault. Every read holds a reorder-buffer entry and every write a
+       write-tracker entry before it leaves its port, so a port takes every
+       response. The description now states the condition.
+     - ``rnd_backpressure_s3``

@@ -88,10 +88,12 @@ Targets not measured or not met
          occupancy (a ripple of full adders) into ``rdata_q``. A registered
          per-partition sum would remove it.
      * - ``cb_xbar``
-       - -0.3 ps
-       - +48 ps
-       - ``lreq_i`` through the slice hash and the cut-through enqueue into an
-         ingress FIFO. The port drives ``lreq_i`` from a flop.
+       - -173 ps
+       - +39 ps
+       - ``lreq_i`` through the slice hash and the cut-through enqueue
+         arbiter into the staged queue entry and the ingress FIFO. The port
+         drives ``lreq_i`` from a flop. The last run with one enqueue per
+         port gave -0.3 ps, and a run before the enqueue was staged -1,363 ps.
      * - ``cb_cipher``
        - -202 ps
        - +65 ps
@@ -128,12 +130,23 @@ Targets not measured or not met
        - +14 ps
        - An output port.
 
-- The crossbar at the reduced configuration synthesizes to 287,730 cells
-  (74,229 registers) against the 40,000-cell limit of ``make pnr``, although
-  its partition queues are in RAM. Its 512-bit paths dominate: the write-data
-  slots (4 per port and slice, below the RAM threshold), their read registers
-  and the return queues (``make synth SYNTH_TOP=cb_xbar
-  SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced``).
+- The crossbar at the reduced configuration synthesizes to 36,382 cells
+  (3,777 registers, every macro tile counted as one cell) against the
+  40,000-cell limit of ``make pnr`` (``make synth SYNTH_TOP=cb_xbar
+  SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced``). Its worst slack there is -609 ps
+  with ideal wires and +20 ps by the estimate, on the path from ``lreq_i``
+  through the enqueue arbiter to the write-slot busy bits, which exists only
+  without an ingress FIFO. At full size it is 67,544 cells (``make synth
+  SYNTH_TOP=cb_xbar``). Neither has been placed and routed.
+- The crossbar's write-data and response RAMs carry no ECC, so an upset in
+  one of their rows reaches the line or the port with a valid code.
+- The crossbar enqueues one request per slice per cycle, weighted like the
+  issue, so a port's traffic for one partition can delay another partition's
+  request within the issue bound. The interface specification does not yet
+  list the enqueue slot among the residual shared channels.
+- An uncorrectable release word of the crossbar releases no write slot, so
+  the slot stays busy until reset. Errors in the issued and the released word
+  of one cycle are counted once.
 - The timing of the rekey's four-set tag decode and two T3 selections, and of
   the maintenance walk's free-bitmap word select (one of 2,048 words at full
   size), has not been synthesized since those were built.
@@ -239,8 +252,10 @@ Known weaknesses
   in a waiting line reaches the requester or memory unreported (review
   finding P6). The 16-entry writeback buffer is still flops.
 - An uncorrectable partition-queue word is counted and raises the interrupt,
-  but its request still issues with the damaged fields. Ending it at K with
-  SLVERR needs a kill input at K that the slice does not have.
+  but its request still issues with the damaged fields. A damaged write slot
+  or line can then store another write's data, or write another line, with
+  OKAY (review finding X3). Ending it at K with SLVERR needs a kill input at K
+  that the slice does not have.
 - A partition-queue ECC event in the same cycle as a slice ECC event of the
   same kind is counted once, because each counter takes one event per slice
   and cycle. The slice reports at most one error per cycle to the error log;

@@ -89,11 +89,16 @@ with ideal clocks and wires by fan-out.
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
-| 400 MHz clock, worst slack per unit (0 ps or more) | crossbar -0.3 ps, port -222 ps, registers -66 ps, cb_mem +186 ps, cb_evict +46 ps, cb_cipher -202 ps, cb_tag -598 ps, cb_mshr -684 ps, cb_data -1,936 ps | `make synth` |
+| 400 MHz clock, worst slack per unit (0 ps or more) | crossbar -173 ps, port -222 ps, registers -66 ps, cb_mem +186 ps, cb_evict +46 ps, cb_cipher -202 ps, cb_tag -598 ps, cb_mshr -684 ps, cb_data -1,936 ps | `make synth` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
 
 The clock is missed in several units, and the whole block and one whole slice have not been synthesized;
-see the known issues. The SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the
+see the known issues.
+
+The layout takes the crossbar (`cb_xbar`) as a unit at the reduced configuration (`CbCfgReduced`), which
+has 24 queue entries per partition, no ingress FIFO, 16 write-data slots per port and slice and 2
+return-queue entries per slice and port. At these sizes every 512-bit store of the crossbar maps to the same
+macros as at full size. The SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the
 data store.
 
 ## Known issues
