@@ -121,8 +121,8 @@ A row is the partition and the position side by side, so no adder sits between
 the grant and the RAM address. Positions 24 to 31 of every partition are never
 used.
 
-Both RAMs are written together at the enqueue, so each is written at most once
-per cycle. The queue RAM is read once per cycle at the issue grant, and the
+Both RAMs are written together, once per enqueue, so each is written at most
+once per cycle. The queue RAM is read once per cycle at the issue grant, and the
 release RAM once per cycle at a commit. The byte mask travels in the queue
 word, so the issue stage gets it from the same read as the other queued
 fields, and the ingress FIFO carries it until the enqueue.
@@ -167,8 +167,8 @@ partitions.
 Eligibility comes from the pointers and the blocked bit, which are flops, so
 the grant never waits for the RAM. In the grant cycle the granted partition's
 issue row addresses the queue RAM, and the registered read data becomes the
-issue op's queue fields in the next cycle. The RAM's
-output register thus takes the place of the issue register for those fields,
+issue op's queue fields in the next cycle. The RAM's output register thus
+takes the place of the issue register for those fields,
 and the pid, generation and op source are registered beside it. The issue
 stage keeps its single cycle, and the hit latency does not change. The
 requester, tag, write slot and byte mask of the op come only from the queue
