@@ -77,12 +77,14 @@ Crossbar and partition queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``cb_xbar`` routes each line request to its slice by the hash. At each slice,
-every port has a small ingress FIFO and a set of write-data slots. Each cycle
-the slice moves up to one request from every port's FIFO into the partition
-queues, with at most one enqueue per partition queue per cycle. Ports aiming at
-the same partition take turns in round-robin order. We enqueue per port rather
-than once per slice so that a partition's queueing delay does not depend on
-other ports' traffic to other partitions.
+every port has an ingress FIFO of ``IngressDepth`` entries and a set of
+write-data slots. Each cycle the slice enqueues one request. A deficit round
+robin over the partitions, with the issue weights, picks a partition that a
+waiting request aims at and whose queue has room, and the ports aiming at that
+partition take turns. A request that meets an empty FIFO can be enqueued in
+the cycle it is accepted. With ``IngressDepth`` 0 there is no FIFO, and a
+request is accepted only in the cycle it is enqueued, while its port holds it
+until then.
 
 Each partition has a queue of 24 entries per slice with three pointers: write,
 issue and commit. An entry is freed only when its request commits at K, which
@@ -90,59 +92,66 @@ is what makes a retry cheap (the issue pointer rewinds to the commit pointer).
 Write data stays in the crossbar's slot until commit. The slice reads it by
 slot, with the address at T3 and the data at K.
 
+We enqueue once per slice because the slice issues at most one op per cycle,
+so a second enqueue port would not raise its rate. One enqueue per cycle lets
+every queue entry sit in one RAM per slice, with no per-position state in
+flops. The enqueue uses the issue weights because it is no faster than the
+issue. With round robin over the ports, every backlogged partition would be
+enqueued at the same rate, its queue would not fill, and the issue weights
+would have no effect. A partition's enqueue can wait behind other partitions'
+within the same bound as its issue, which makes the enqueue slot a shared
+channel, as timing only, like the ingress FIFOs.
+
 Queue storage
 ~~~~~~~~~~~~~
 
-The entries sit in RAM. Each slice has four queue RAMs, one per port, and a
-request is always written into the RAM of the port it came from. Every RAM has
-one row per queue position of every partition (16 x 24 = 384 rows), so row
-``pid * 24 + position`` of a port's RAM is written only when that port enqueued
-the request at that position. Four RAMs are needed because the slice takes up
-to one request from every port in the same cycle, and a shared write port would
-let one port's enqueue delay another partition's.
-
 .. list-table::
    :header-rows: 1
-   :widths: 28 72
+   :widths: 24 76
 
-   * - Item
+   * - RAM (per slice)
      - Shape
    * - Queue RAM
-     - 4 per slice, 384 rows of 64 bits (kind 4, line 42, tag 6, write slot 5,
-       SECDED 7), 1R1W through ``cb_ram_1r1w``, so three 128 x 64
-       register-file tiles each
-   * - Write
-     - One per RAM per cycle, at the enqueue of that port's request
-   * - Read
-     - One per slice per cycle, at the issue grant, from the RAM named by the
-       entry's port
-   * - Port and write flag of each entry
-     - 3 bits per queue position in flops (1,152 per slice)
+     - 512 rows (``{pid, position}``) of 132 bits: kind 4, line 42, tag 6,
+       write slot 5, port 2, byte mask 64 and SECDED 9
+   * - Release RAM
+     - 512 rows of 12 bits: write flag 1, port 2, write slot 4 and SECDED 5
+
+A row is the partition and the position side by side, so no adder sits between
+the grant and the RAM address. Positions 24 to 31 of every partition are never
+used.
+
+Both RAMs are written together, once per enqueue, so each is written at most
+once per cycle. The queue RAM is read once per cycle at the issue grant, and the
+release RAM once per cycle at a commit. The byte mask travels in the queue
+word, so the issue stage gets it from the same read as the other queued
+fields, and the ingress FIFO carries it until the enqueue.
 
 Only the following stay in flops: per partition the write, issue and commit
-pointers, the entry counts, the blocked bit, the generation, the port and
-write flag of every position, and the DRR state. Every partition forms its
-three RAM rows from its pointers beside the arbiter, so the grant only selects
-a row. Each write slot also holds a row tag, the row of the request that owns
-it.
+pointers (each with a lap bit, so full and empty need no count), the blocked
+bit and the generation, and the DRR state. Every partition forms its RAM rows
+from its pointers beside the arbiter, so the grant only selects a row.
 
-An entry's position is not reused before its request commits, and a row is
-read only while the partition has an unissued entry there. A row is therefore
-never read and written in the same cycle, and the RAMs need no bypass.
+The enqueue reaches both RAMs one cycle late, from a register, so the enqueue
+arbiter does not drive the RAM pins. In that cycle the partition may already
+be granted the new entry. Such a grant takes the staged word in place of the
+RAM's read data, and whether a partition's issue row is the staged row is
+known before the grant, so the bypass adds nothing to the grant path. Apart
+from that case a row is never read and written in the same cycle, because an
+entry's position is not reused before its request commits.
 
-Commit frees an entry by moving the commit pointer. A write's slot is released
-in the same cycle without a RAM read. The port and write flag of the
-committing position come from the flops, and in that port's slots the one
-whose row tag equals the commit row is released. A row tag is valid only from
-the enqueue of its request to its release. A slot is taken when the write is
-accepted, which can be long before its enqueue, and a stale tag would
-otherwise match a later request that reuses the row.
+Commit frees an entry by moving the commit pointer, and a commit without
+retry also reads the committing row of the release RAM. In the next cycle a
+decoded write flag releases the named slot of the named port. A slot is
+therefore busy for one cycle after its commit. An uncorrectable release word
+is counted like an uncorrectable queue word and releases nothing, so the slot
+stays busy until reset.
 
-The queue words carry SECDED (57 data and 7 check bits, one 64-bit tile
-column). The issued word is decoded between the RAM and the issue output, so
-a single-bit error is corrected in flight and counted. An uncorrectable word
-is counted and raises the interrupt, but its request still issues with the
-damaged fields (see the known issues).
+The queue words carry SECDED over their 123 data bits. The issued word is
+decoded between the RAM and the issue output, so a single-bit error is
+corrected in flight and counted. An uncorrectable word is counted and raises
+the interrupt, but its request still issues with the damaged fields (see the
+known issues).
 
 Issue
 ~~~~~
@@ -155,16 +164,16 @@ own share. The rekey walker and maintenance take ``REKEY_SHARE`` of every 16
 slots when they have work, and any slot they leave goes back to the
 partitions.
 
-Eligibility comes from the counts and the blocked bit, which are flops, so the
-grant never waits for the RAM. In the grant cycle the granted partition's issue
-row addresses the RAM of the port stored for that position, and the registered
-read data becomes the issue op's queue fields in the next cycle. The RAM's
-output register thus takes the place of the issue register for those fields,
+Eligibility comes from the pointers and the blocked bit, which are flops, so
+the grant never waits for the RAM. In the grant cycle the granted partition's
+issue row addresses the queue RAM, and the registered read data becomes the
+issue op's queue fields in the next cycle. The RAM's output register thus
+takes the place of the issue register for those fields,
 and the pid, generation and op source are registered beside it. The issue
-stage keeps its single cycle, and the hit latency does not change. The op's
-byte mask is read from the write slot after the RAM and the decoder, on a path
-that ends at the first cipher register. While the slice holds the issue op, no
-read is started and the RAM output stays as it is.
+stage keeps its single cycle, and the hit latency does not change. The
+requester, tag, write slot and byte mask of the op come only from the queue
+word, and are zero for installs and service ops. While the slice holds the
+issue op, no read is started and the RAM output stays as it is.
 
 A retry rewinds the partition's issue pointer to its commit row. The entries
 between commit and write pointers are still in the RAM, so the next grant
@@ -178,14 +187,102 @@ waits for (a wake from K) is seen. Its installs are never blocked by a retry.
 An install is offered only once its reserved resources are there (its
 writeback entry), because an MSHR cannot retire before its install.
 
-Return path
+Data stores
 ~~~~~~~~~~~
 
-Each slice has one read-response and one write-acknowledge output with a
-small queue per destination port. Each port takes one read response and one
-write acknowledge per cycle, round robin over the slices. A full destination
-queue holds the slice's whole pipeline (``hold_back``), which is the only way a
-port can slow a slice.
+Every 512-bit store of the crossbar is a RAM behind ``cb_ram_1r1w``, and each
+is written at most once and read at most once per cycle, so it maps to macros
+at both sizes. Only pointers, counts and busy bits stay in flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - RAM
+     - Rows
+     - Word
+   * - Write data, one per port and slice
+     - ``WdataSlots`` (16), row = slot
+     - 512 data bits
+   * - Read responses, one per slice
+     - ``NumPorts * RetQueueDepth`` (16 full, 8 reduced), row
+       ``port * RetQueueDepth + position``
+     - 520 bits (tag 6, response 2, data 512)
+
+Write data
+^^^^^^^^^^
+
+A write's data is written into the write-data RAM of its port at its slice in
+the cycle the write is accepted, at the lowest free slot. Only that port
+writes that RAM, so every port can have a write accepted at a different slice
+in the same cycle. The slots of a port at a slice are not shared with other
+ports.
+
+When a write meets a slice at which its port has no free slot, it is not
+accepted, and neither is any later request of that port, until a commit
+releases one of the port's slots there. Other ports and the other slices
+carry on.
+
+The slice reads one row per cycle, at T3, from the RAM of the port named by
+``wd_rd_i``. Each RAM's output register holds the data, and a 4:1 select by
+the registered port delivers it at K. There is no other 512-bit register on
+this path. The slice keeps the data in its own register from the first cycle
+at K, so a read for the next op at T3 while the pipeline is held does not
+change it.
+
+A row is written when its write is accepted and read at T3, more than ten
+cycles after the enqueue. Its slot is not reallocated before the release that
+follows the commit. A row is therefore never read and written in the same
+cycle, and the RAM needs no bypass.
+
+Read responses
+^^^^^^^^^^^^^^
+
+Each slice has one read-response and one write-acknowledge output. The read
+responses of a slice go into its response RAM, in the region of their
+destination port, which acts as a queue of ``RetQueueDepth`` entries per port.
+Its head and tail pointers and its count sit in flops. The write
+acknowledges are only 8 bits wide and keep their flop queues per slice and
+port.
+
+The response RAM is written once per cycle, by the slice's own response, and
+read once per cycle, by the one port that the slice serves in that cycle.
+Every port takes at most one read response per cycle, so the choice is a
+matching between slices and ports, made in one round each cycle.
+
+1. Every port grants one of the slices that hold a response for it, round
+   robin from its own pointer.
+2. Every slice accepts one of the ports that granted it, round robin from
+   its own pointer.
+3. An accepted pair reads the head row of that queue. A port's pointer moves
+   past the slice only when its grant was accepted, so busy ports and slices
+   fall into a rotation.
+
+The matching sees only the queue counts, which are flops. The read data leaves
+the RAM's output register in the next cycle and reaches the port through a
+4:1 select by the registered slice of the pair, with no further register. A
+response therefore reaches its port two cycles after it left the slice, as
+before. Write acknowledges take a separate round-robin arbiter per port, so a
+port can take one of each per cycle. A port never refuses a response, because
+each read request holds a reorder-buffer entry and each write a write-tracker
+entry before it leaves the port, so the return path never waits for a port.
+
+The slice's ready for either response type comes from registered state alone
+(the count flops of that type, compared in the same cycle, show no full queue
+for any port), because the slice holds its pipeline on it. A full destination queue therefore holds the whole slice
+pipeline (``hold_back``), which is the only way a port can slow a slice. A
+response is written at the tail and read at the head, and a queue is written
+only while it is not full, so a row is never read and written in the same
+cycle.
+
+Reset
+^^^^^
+
+Reset clears the slot busy bits, the queue pointers and counts, the matching
+and enqueue pointers and the output valid bits. The RAMs are not cleared. A
+row is read only after it was written since reset, because a slot is read
+only while busy and a queue row only while the pointers cover it. No request
+or response is accepted in reset or in the cycle it ends.
 
 Slice pipeline
 --------------
@@ -783,11 +880,9 @@ All arrays sit behind the RAM wrappers (``cb_ram_sp``, ``cb_ram_1r1w``), which
 map arrays over 4,096 bits to the PDK's SRAM macros and keep smaller ones in
 flops.
 
-The partition queues were flops before (about 89,000 in the crossbar). With
-the entries in RAM, the crossbar keeps about 2,300 queue flops per slice,
-write-slot row tags included. At the reduced configuration the write-data
-slots are 4 x 512 bits per port and slice, which stays below the RAM threshold,
-so they remain about 37,000 flops and dominate the crossbar's cell count there.
+The crossbar keeps its partition queue entries, its write data and its read
+responses in RAM. What stays in flops per slice is the queue bookkeeping, the
+slot busy bits, the ingress FIFOs and the write-acknowledge queues.
 
 .. list-table::
    :header-rows: 1
@@ -818,11 +913,14 @@ so they remain about 37,000 flops and dominate the crossbar's cell count there.
      - 64 x 512 bits
      - 1R1W
    * - Partition queue entries
-     - 4 RAMs (one per port) of 384 x 64 bits with SECDED
-     - 1R1W, one enqueue per RAM and one issue read per slice per cycle
-   * - Write-data slots (per port)
-     - 16 x 512 bits, masks in flops
-     - 1R1W
+     - 384 x 132 bits with SECDED, and 384 x 12 bits for the release
+     - 1R1W, one enqueue, one issue read and one commit read per cycle
+   * - Crossbar write data (per port)
+     - 16 x 512 bits
+     - 1R1W, one accepted write and one T3 read per cycle
+   * - Crossbar read responses
+     - 16 x 520 bits
+     - 1R1W, one response in and one port served per cycle
 
 Isolation
 ---------
@@ -846,7 +944,8 @@ Isolation
      - Per-partition queues and DRR, with installs charged to their own
        partition and retries confined to it
    * - Enqueue
-     - Per port, per partition queue, round robin only within one partition
+     - Per partition queue, with one enqueue per slice per cycle, round robin
+       over the ports, so a partition waits at most one round of the ports
    * - MSHRs
      - Per-partition minimum and maximum, capacity writebacks in the
        partition's own MSHRs

@@ -93,7 +93,12 @@ with ideal clocks and wires by fan-out.
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
 
 The clock is missed in several units, and the whole block and one whole slice have not been synthesized;
-see the known issues. The SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the
+see the known issues.
+
+The layout takes the crossbar (`cb_xbar`) as a unit at the reduced configuration (`CbCfgReduced`), which
+has 24 queue entries per partition, no ingress FIFO, 16 write-data slots per port and slice and 2
+return-queue entries per slice and port. At these sizes every 512-bit store of the crossbar maps to the same
+macros as at full size. The SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the
 data store.
 
 ## Known issues
