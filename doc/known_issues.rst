@@ -309,3 +309,8 @@ Expected to fail
      - The test requires every slice to fill its writeback buffer. Every SAE
        now starts a rekey, and the buffer of some slices peaks at one or two
        entries of four (see Known weaknesses).
+   * - ``rnd_stress_sae_s25``
+     - As seed 24 (slice 0 peaks at three entries in the second simulator,
+       slice 1 at two in Verilator). The test is in
+       ``dv/tests/top_full.list``. The second simulator gives the same
+       failure on the RTL before the relocation SAE.
