@@ -206,6 +206,8 @@ module cb_mshr
   cb_mshr_decide #(
       .Cfg(Cfg)
   ) u_decide (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
       .k1_valid_i      (k1_valid),
       .k1_i            (k1_q),
       .part_gen_i      (part_gen_i),

@@ -8,6 +8,8 @@ module cb_mshr_decide
     localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1,
     localparam int unsigned TgtW = (Targets > 1) ? $clog2(Targets) : 1
 ) (
+    input logic clk_i,  // assertions only
+    input logic rst_ni,
     // the op at K1 and what K0 sampled for it
     input logic k1_valid_i,
     // Only the op and its lookup outcome are used.
@@ -312,8 +314,7 @@ module cb_mshr_decide
   assign ack_now_o = ack_now;
 
   // ASSERTIONS
-  always_comb begin
-    assert final (!k1_valid_i || (fill_match & (fill_match - 1'b1)) == '0);
-  end
+  match_onehot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) k1_valid_i |-> $onehot0(fill_match));
 
 endmodule
