@@ -92,8 +92,9 @@ Targets not measured or not met
        - +39 ps
        - ``lreq_i`` through the slice hash and the cut-through enqueue
          arbiter into the staged queue entry and the ingress FIFO. The port
-         drives ``lreq_i`` from a flop. The last run with one enqueue per
-         port gave -0.3 ps, and a run before the enqueue was staged -1,363 ps.
+         drives ``lreq_i`` from a flop. With one enqueue per port (265,681
+         cells) it was at -0.3 ps, and before the enqueue was staged at
+         -1,363 ps.
      * - ``cb_cipher``
        - -202 ps
        - +65 ps
