@@ -572,6 +572,146 @@ int cbm_aes_selftest(void) {
   return memcmp(out, expect, 16) == 0;
 }
 
+/* ALLOCATION
+ * Data lines of every slice as Allocation and eviction assigns them. The
+ * model is exact only when the test fixes each partition's commit order in a
+ * slice, for example by sending all of a slice's lines through one port. */
+#define NUM_SLICES 4
+enum { LineFree = 0, LineChosen = 1, LineResident = 2 };
+
+typedef struct {
+  uint64_t addr;
+  int state;
+} data_line_t;
+
+static int alloc_clusters;
+static int alloc_lines;
+static data_line_t *alloc_map[NUM_SLICES];
+static uint64_t alloc_owned[NUM_PARTS];
+static uint8_t alloc_key[16];
+static uint64_t alloc_draws[NUM_SLICES][NUM_PARTS];
+static int alloc_last[NUM_SLICES][NUM_PARTS];
+
+void cbm_alloc_reset(void) {
+  for (int s = 0; s < NUM_SLICES; s++) {
+    if (alloc_map[s]) memset(alloc_map[s], 0, sizeof(data_line_t) * alloc_clusters * alloc_lines);
+    for (int p = 0; p < NUM_PARTS; p++) {
+      alloc_draws[s][p] = 0;
+      alloc_last[s][p] = -1;
+    }
+  }
+  memset(alloc_owned, 0, sizeof(alloc_owned));
+  memset(alloc_key, 0, sizeof(alloc_key));
+}
+
+void cbm_alloc_config(int clusters, int lines_per_cluster) {
+  alloc_clusters = clusters;
+  alloc_lines = lines_per_cluster;
+  for (int s = 0; s < NUM_SLICES; s++) {
+    free(alloc_map[s]);
+    alloc_map[s] = (data_line_t *)calloc((size_t)clusters * lines_per_cluster, sizeof(data_line_t));
+  }
+  cbm_alloc_reset();
+}
+
+/* A load of RAND_KEY restarts every stream at draw zero */
+void cbm_alloc_key(const svBitVecVal *key) {
+  vec_to_block(key, alloc_key);
+  memset(alloc_draws, 0, sizeof(alloc_draws));
+}
+
+void cbm_alloc_owns(int pid, long long clusters) { alloc_owned[pid & 15] = (uint64_t)clusters; }
+
+/* Draw n of stream k in slice s: word n % 4 of AES(RAND_KEY, {k, s, 48'b0, n / 4}) */
+unsigned int cbm_alloc_draw(int slice, int stream, long long n) {
+  uint8_t in[16], out[32];
+  int length = 0;
+  uint64_t block = (uint64_t)n >> 2;
+  int word = (int)(n & 3);
+  memset(in, 0, sizeof(in));
+  in[0] = (uint8_t)stream;
+  in[1] = (uint8_t)slice;
+  for (int i = 0; i < 8; i++) in[8 + i] = (uint8_t)(block >> (56 - 8 * i));
+  if (EVP_EncryptUpdate(cipher_for(alloc_key), out, &length, in, 16) != 1 || length != 16) {
+    fprintf(stderr, "cbm_alloc_draw: OpenSSL AES-128 failed\n");
+    exit(2);
+  }
+  int msb = 12 - 4 * word;
+  return ((unsigned int)out[msb] << 24) | ((unsigned int)out[msb + 1] << 16) |
+         ((unsigned int)out[msb + 2] << 8) | out[msb + 3];
+}
+
+static int usable(int pid, int cluster) { return (alloc_owned[pid] >> cluster) & 1; }
+
+/* One committing miss of p that will install. Returns the data line it
+ * chose (cluster * lines + line), or -1 when p owns no cluster. */
+int cbm_alloc_commit(int slice, int pid, long long line) {
+  data_line_t *map = alloc_map[slice & 3];
+  int count = 0;
+  pid &= 15;
+  unsigned int draw = cbm_alloc_draw(slice, pid, (long long)alloc_draws[slice][pid]++);
+
+  for (int step = 1; step <= alloc_clusters; step++) {
+    int cluster = (alloc_last[slice][pid] + step + alloc_clusters) % alloc_clusters;
+    if (!usable(pid, cluster)) continue;
+    count++;
+    for (int l = 0; l < alloc_lines; l++) {
+      data_line_t *entry = &map[cluster * alloc_lines + l];
+      if (entry->state != LineFree) continue;
+      entry->addr = (uint64_t)line;
+      entry->state = LineChosen;
+      alloc_last[slice][pid] = cluster;
+      return cluster * alloc_lines + l;
+    }
+  }
+  if (count == 0) return -1;
+
+  /* At capacity: the k-th usable cluster in ascending order */
+  uint64_t k = ((uint64_t)(draw >> 11) * (uint64_t)count) >> 21;
+  int cluster = 0;
+  for (int c = 0; c < alloc_clusters; c++) {
+    if (!usable(pid, c)) continue;
+    if (k-- == 0) {
+      cluster = c;
+      break;
+    }
+  }
+  int index = cluster * alloc_lines + (int)((draw >> 1) & (unsigned int)(alloc_lines - 1));
+  map[index].addr = (uint64_t)line;
+  map[index].state = LineChosen;
+  return index;
+}
+
+/* Every chosen line has been installed */
+void cbm_alloc_settle(void) {
+  for (int s = 0; s < NUM_SLICES; s++) {
+    for (int i = 0; i < alloc_clusters * alloc_lines; i++) {
+      if (alloc_map[s][i].state == LineChosen) alloc_map[s][i].state = LineResident;
+    }
+  }
+}
+
+/* INVAL of partition p: resident lines of its clusters are freed, and lines
+ * that a miss has chosen and not yet installed stay with that miss */
+void cbm_alloc_inval(int pid) {
+  pid &= 15;
+  for (int s = 0; s < NUM_SLICES; s++) {
+    for (int i = 0; i < alloc_clusters * alloc_lines; i++) {
+      if (usable(pid, i / alloc_lines) && alloc_map[s][i].state == LineResident) {
+        alloc_map[s][i].state = LineFree;
+      }
+    }
+  }
+}
+
+int cbm_alloc_holds(int slice, long long line) {
+  for (int i = 0; i < alloc_clusters * alloc_lines; i++) {
+    data_line_t *entry = &alloc_map[slice & 3][i];
+    if (entry->state != LineFree && entry->addr == (uint64_t)line) return 1;
+  }
+  return 0;
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -28,6 +28,7 @@ class cb_env;
     foreach (up[i]) up[i] = new(log, i);
     foreach (mem[i]) mem[i] = new(log, i);
     apb = new();
+    cbm_alloc_config(int'(cfg.Clusters), int'(cfg.LinesPerCluster));
   endfunction
 
   // CYCLE PHASES
@@ -73,6 +74,7 @@ class cb_env;
     apb.abort_all();
     cbm_reset();
     cbm_cnt_reset();
+    cbm_alloc_reset();
     expect_uncorr.delete();
     foreach (part_clusters[p]) part_clusters[p] = '0;
     foreach (line_requests_min[p]) begin
@@ -169,10 +171,12 @@ class cb_env;
     reg_write(part_cfg_addr(pid, PartTokens), {7'd0, 9'(wr_tokens), 7'd0, 9'(rd_tokens)});
     part_clusters[pid] |= clusters;
     cbm_cnt_owns(pid, part_clusters[pid] != 0);
+    cbm_alloc_owns(pid, longint'(part_clusters[pid]));
   endtask
 
   task write_key(logic [11:0] base, bit [127:0] key);
     for (int i = 0; i < 4; i++) reg_write(base + 12'(4 * i), key[32*i+:32]);
+    if (base == RegRandKey) cbm_alloc_key(key);
   endtask
 
   // Stage the next index key and load a randomness key, as firmware does

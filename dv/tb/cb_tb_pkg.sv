@@ -65,6 +65,32 @@ package cb_tb_pkg;
   );
   import "DPI-C" function void cbm_cnt_clear(input int keep_occupancy);
   import "DPI-C" function void cbm_cnt_reset();
+  import "DPI-C" function void cbm_alloc_config(
+    input int clusters,
+    input int lines_per_cluster
+  );
+  import "DPI-C" function void cbm_alloc_reset();
+  import "DPI-C" function void cbm_alloc_key(input bit [127:0] key);
+  import "DPI-C" function void cbm_alloc_owns(
+    input int pid,
+    input longint clusters
+  );
+  import "DPI-C" function int unsigned cbm_alloc_draw(
+    input int slice,
+    input int stream,
+    input longint n
+  );
+  import "DPI-C" function int cbm_alloc_commit(
+    input int slice,
+    input int pid,
+    input longint line
+  );
+  import "DPI-C" function void cbm_alloc_settle();
+  import "DPI-C" function void cbm_alloc_inval(input int pid);
+  import "DPI-C" function int cbm_alloc_holds(
+    input int slice,
+    input longint line
+  );
   import "DPI-C" function void cbm_aes128(
     input bit [127:0] key,
     input bit [127:0] plain,

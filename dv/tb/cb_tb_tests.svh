@@ -32,9 +32,11 @@ class cb_tests;
     repeat (count) list.push_back(env.line_in_slice(slice, cursor));
   endfunction
 
-  task fill(bit [41:0] list[$], int pid, int per_port = 8);
+  // With by_slice every line enters through the port of its slice's number,
+  // so the commit order in each slice is the list order
+  task fill(bit [41:0] list[$], int pid, int per_port = 8, bit by_slice = 0);
     foreach (list[i]) begin
-      int port = i % NumPorts;
+      int port = by_slice ? slice_of_line(list[i]) : i % NumPorts;
       while (env.up[port].outstanding >= per_port) env.tick();
       env.send(env.new_read(port, {list[i], 6'd0}, pid, 0, 6, BurstIncr, i % 8));
     end
