@@ -173,6 +173,17 @@ class cb_random_tests extends cb_error_tests;
     env.wait_idle(400_000);
   endtask
 
+  // Each SAE starts a rekey that spreads later installs over other sets, so
+  // SAE victims alone need not fill the writeback buffer. CLEAN of the whole
+  // cache writes the dirty storm lines back through the same buffer.
+  task clean_while_busy();
+    bit ok = 1;
+    while (background && ok) begin
+      env.tick(200);
+      maint_done(OpClean, ScopeAll, '0, 0, ok);
+    end
+  endtask
+
   // Misses of one partition held to one MSHR, sent from every port to one
   // slice, fill that partition's queue there
   task queue_squeeze();
@@ -229,7 +240,14 @@ class cb_random_tests extends cb_error_tests;
     if (force_sae) begin
       bit [41:0] storm[$];
       foreach (env.mem[i]) env.mem[i].write_delay = 1500;
-      set_storm(3, storm);
+      background = 1;
+      fork
+        begin
+          set_storm(3, storm);
+          background = 0;
+        end
+        clean_while_busy();
+      join
       foreach (env.mem[i]) env.mem[i].write_delay = 0;
       foreach (storm[i]) lines.push_back(storm[i]);
     end

@@ -1,75 +1,8 @@
 // REKEY AND MAINTENANCE TESTS
 class cb_service_tests extends cb_random_tests;
-  localparam int unsigned StatusRekeyBusy = 0;
-  localparam int unsigned StatusMaintBusy = 1;
-  localparam int unsigned IrqRekeyDone = 1;
-  localparam int unsigned IrqMaintDone = 2;
-  localparam int unsigned OpClean = 0;
-  localparam int unsigned OpInval = 1;
-  localparam int unsigned OpCleanInval = 2;
-  localparam int unsigned OpReassign = 3;
-  localparam int unsigned ScopeAddr = 0;
-  localparam int unsigned ScopePartition = 1;
-  localparam int unsigned ScopeAll = 2;
-
   function new(cb_env env);
     super.new(env);
   endfunction
-
-  // REGISTER SEQUENCES
-  // A refused command ends the test at once, since nothing after it can run
-  task reg_write_ok(logic [11:0] addr, logic [31:0] data, output bit ok);
-    logic [31:0] rdata;
-    bit          slverr;
-    env.apb_access(1, addr, data, 4'hF, rdata, slverr);
-    ok = !slverr;
-    if (slverr) fail($sformatf("APB write 0x%08h to 0x%03h refused", data, addr));
-  endtask
-
-  task start_rekey(bit [127:0] key, int rsv_ways, output bit ok);
-    env.write_key(RegKeyNext, key);
-    reg_write_ok(RegCtrl, {20'd0, 4'(rsv_ways), 8'h01}, ok);
-  endtask
-
-  task wait_status_clear(int bit_index, longint limit, string what);
-    logic [31:0] value;
-    longint      start = env.now;
-    do begin
-      env.reg_read(RegStatus, value);
-      if (env.now - start > limit) begin
-        fail($sformatf("%s still busy after %0d cycles", what, limit));
-        return;
-      end
-    end while (value[bit_index]);
-  endtask
-
-  task wait_rekey(longint limit = 2_000_000);
-    wait_status_clear(StatusRekeyBusy, limit, "STATUS.REKEY_BUSY");
-  endtask
-
-  task wait_maint(longint limit = 2_000_000);
-    wait_status_clear(StatusMaintBusy, limit, "STATUS.MAINT_BUSY");
-  endtask
-
-  function logic [31:0] maint_word(int op, int scope, int pid = 0, int cluster = 0,
-                                   int new_pid = 0, bit new_none = 0);
-    return (32'(new_none) << 28) | (32'(new_pid) << 24) | (32'(cluster) << 16) |
-        (32'(pid) << 8) | (32'(scope) << 4) | 32'(op);
-  endfunction
-
-  task maint(int op, int scope, bit [41:0] line = '0, int pid = 0, int cluster = 0,
-             int new_pid = 0, bit new_none = 0, output bit ok);
-    if (scope == ScopeAddr) begin
-      env.reg_write(RegMaintAddrLo, {line[25:0], 6'd0});
-      env.reg_write(RegMaintAddrHi, {16'd0, line[41:26]});
-    end
-    reg_write_ok(RegMaintCmd, maint_word(op, scope, pid, cluster, new_pid, new_none), ok);
-  endtask
-
-  task maint_done(int op, int scope, bit [41:0] line = '0, int pid = 0, output bit ok);
-    maint(op, scope, line, pid, 0, 0, 0, ok);
-    if (ok) wait_maint();
-  endtask
 
   // Every line the model holds with no write open must be in memory
   task check_memory(bit [41:0] lines[$], string what);
