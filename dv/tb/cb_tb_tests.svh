@@ -82,6 +82,15 @@ class cb_tests;
     env.log.error(reason);
   endfunction
 
+  function bit full_size();
+    return env.cfg == CbCfgFull;
+  endfunction
+
+  // A cluster count limited to the build's clusters
+  function int clusters_up_to(int count);
+    return count < int'(env.cfg.Clusters) ? count : int'(env.cfg.Clusters);
+  endfunction
+
   // Clusters owned by one partition, counted from cluster first
   function bit [63:0] clusters(int first, int count);
     bit [63:0] mask = '0;
@@ -677,7 +686,7 @@ class cb_tests;
     bit [41:0] list[$];
     longint    worst = 0;
     env.bring_up();
-    env.program_part(0, clusters(0, 8));
+    env.program_part(0, clusters(0, clusters_up_to(8)));
     for (int s = 0; s < NumSlices; s++) lines_of_slice(s, 4, cursor, list);
     fill(list, 0, 1);
     foreach (list[i]) begin
@@ -699,13 +708,20 @@ class cb_tests;
     longint    baseline[NumSlices];
     longint    start;
     bit [41:0] resident[$];
-    // groups of four consecutive lines, all resident
-    for (int g = 0; g < 256; g++) begin
+    longint    reads_before = 0;
+    int        group_count = 256;
+    // Groups of four consecutive lines, one in each slice, all resident. A
+    // smaller build keeps them to half the partition's lines in a slice.
+    if (group_count > env.capacity_lines(0) / NumSlices / 2) begin
+      group_count = int'(env.capacity_lines(0) / NumSlices / 2);
+    end
+    for (int g = 0; g < group_count; g++) begin
       groups.push_back(cursor);
       for (int l = 0; l < 4; l++) resident.push_back(cursor + 42'(l));
       cursor += 42'd4;
     end
     fill(resident, 0, 16);
+    foreach (env.mem[s]) reads_before += env.mem[s].reads_seen;
     foreach (env.up[i]) begin
       env.up[i].check_data = 1;
       env.up[i].rready_pct = 100;
@@ -748,6 +764,8 @@ class cb_tests;
     end
     background = 0;
     env.wait_idle();
+    foreach (env.mem[s]) reads_before -= env.mem[s].reads_seen;
+    if (reads_before != 0) fail($sformatf("%0d lookups of the resident lines missed", -reads_before));
   endtask
 
   function longint count_acked_lines(int slice);
@@ -759,11 +777,14 @@ class cb_tests;
   task m_all_hit();
     real worst, rates[NumSlices];
     env.bring_up();
-    env.program_part(0, clusters(0, 16));
+    env.program_part(0, clusters(0, clusters_up_to(16)));
     stream_measure(NumPorts, 0, 5000, worst, rates);
     figure = $sformatf("all-hit four-port stream: %.3f %.3f %.3f %.3f lookups per cycle per slice (target 0.9)",
                        rates[0], rates[1], rates[2], rates[3]);
-    if (worst < 0.9) fail($sformatf("all-hit stream %.3f lookups per cycle in the slowest slice, target 0.9", worst));
+    // The target is the product's. A smaller reorder buffer holds too few
+    // lines in flight to cover the hit latency, so only the full size is held to it.
+    if (!full_size()) $display("INFO: target not applied below the full configuration");
+    else if (worst < 0.9) fail($sformatf("all-hit stream %.3f lookups per cycle in the slowest slice, target 0.9", worst));
   endtask
 
   // The same stream while every slice rekeys; the window must end inside the rekey
