@@ -657,6 +657,176 @@ class cb_service_tests extends cb_random_tests;
     check_memory(lines, "CLEAN after a reset in mid-walk");
   endtask
 
+  // Random bursts of the given partitions on every port until background
+  // falls
+  task busy_ports(int pids[$], int per_port = 8);
+    background = 1;
+    fork
+      while (background) begin
+        for (int port = 0; port < NumPorts; port++) begin
+          if (env.up[port].outstanding < per_port) begin
+            env.send(env.random_burst(port, $urandom_range(99) < 50,
+                                      pids[$urandom_range(pids.size() - 1)]));
+          end
+        end
+        env.tick();
+      end
+    join_none
+  endtask
+
+  task quiet_ports();
+    background = 0;
+    env.wait_idle();
+  endtask
+
+  // A maintenance command must start while the rekey it is meant to meet runs
+  task expect_rekey_running(string what);
+    logic [31:0] value;
+    env.reg_read(RegStatus, value);
+    if (!value[StatusRekeyBusy]) fail($sformatf("the rekey ended before %s was under way", what));
+    if (!value[StatusMaintBusy]) fail($sformatf("STATUS.MAINT_BUSY clear right after %s", what));
+  endtask
+
+  task expect_counter(int pid, logic [11:0] offset, string name, longint expected);
+    logic [31:0] value;
+    env.read_counter(pid, offset, value);
+    if (longint'(value) != expected) begin
+      fail($sformatf("PART_CNT[%0d].%s = %0d, %0d expected", pid, name, value, expected));
+    end
+  endtask
+
+  // CLEAN_INVAL of a partition under one rekey and REASSIGN of its cluster
+  // under the next, while three other partitions run random traffic.
+  // Partition 1 holds only directed lines that the traffic never touches, and
+  // stays below capacity, so its OCCUPANCY and WRITEBACKS are exact.
+  task c_rekey_maint();
+    int          pids[$] = '{2, 3, 5};
+    bit [41:0]   cursor = 42'h6400_0000;
+    bit [41:0]   lines[$];
+    bit [41:0]   pool[$];
+    logic [31:0] saes, value;
+    longint      cleaned;
+    bit          ok;
+    env.bring_up();
+    env.reg_write(RegIrqEnable, (32'h1 << IrqRekeyDone) | (32'h1 << IrqMaintDone));
+    env.program_part(1, clusters(0, 1));
+    env.program_part(2, clusters(1, 1));
+    env.program_part(3, clusters(2, 1));
+    env.make_pool(4);
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, env.cfg.LinesPerCluster / 2, cursor, lines);
+    fill(lines, 1);
+    dirty_every(lines, 1, 1);
+    cleaned = lines.size();
+
+    // CLEAN_INVAL by partition during the first rekey
+    busy_ports(pids);
+    env.tick(300);
+    start_rekey(128'h8e73b0f7da0e6452c810f32b809079e5, env.cfg.ReserveWays, ok);
+    if (ok) maint(OpCleanInval, ScopePartition, '0, 1, 0, 0, 0, ok);
+    if (!ok) begin
+      quiet_ports();
+      return;
+    end
+    expect_rekey_running("CLEAN_INVAL");
+    wait_maint();
+    wait_rekey();
+    quiet_ports();
+    check_memory(lines, "CLEAN_INVAL during a rekey");
+    env.tick(QuiesceCycles);
+    expect_counter(1, CntRegOcc, "OCCUPANCY", 0);
+    expect_counter(1, CntRegWritebacks, "WRITEBACKS", cleaned);
+    expect_refetch(lines, 1, 1, "CLEAN_INVAL during a rekey");
+
+    // REASSIGN of the partition's only cluster during the second rekey
+    dirty_every(lines, 1, 2);
+    cleaned += (lines.size() + 1) / 2;
+    busy_ports(pids);
+    env.tick(300);
+    start_rekey(128'h603deb1015ca71be2b73aef0857d7781, env.cfg.ReserveWays, ok);
+    if (ok) maint(OpReassign, ScopeAddr, '0, 0, 0, 4, 0, ok);
+    if (!ok) begin
+      quiet_ports();
+      return;
+    end
+    expect_rekey_running("REASSIGN");
+    wait_maint();
+    wait_rekey();
+    quiet_ports();
+    env.part_clusters[1] = '0;
+    env.part_clusters[4] = clusters(0, 1);
+    check_memory(lines, "REASSIGN during a rekey");
+    env.reg_read(part_cfg_addr(4, PartClustersLo), value);
+    if (value != 32'h1) fail($sformatf("CLUSTERS_LO of partition 4 is 0x%08h after REASSIGN", value));
+    env.reg_read(part_cfg_addr(1, PartClustersLo), value);
+    if (value != 32'h0) fail($sformatf("CLUSTERS_LO of partition 1 is 0x%08h after REASSIGN", value));
+    env.tick(QuiesceCycles);
+    expect_counter(1, CntRegOcc, "OCCUPANCY", 0);
+    expect_counter(4, CntRegOcc, "OCCUPANCY", 0);
+
+    // An SAE victim is written back without counting in WRITEBACKS
+    read_global(RegSaeCount, saes);
+    env.read_counter(1, CntRegWritebacks, value);
+    if (longint'(value) > cleaned || longint'(value) + longint'(saes) < cleaned) begin
+      fail($sformatf("PART_CNT[1].WRITEBACKS = %0d after %0d dirty lines were cleaned, SAE_COUNT %0d",
+                     value, cleaned, saes));
+    end
+    check_global(RegRekeyCount, 8 + saes, "REKEY_COUNT after two CTRL.REKEY");
+    env.reg_read(RegIrqStatus, value);
+    if (!value[IrqRekeyDone] || !value[IrqMaintDone]) begin
+      fail($sformatf("IRQ_STATUS 0x%08h, REKEY_DONE and MAINT_DONE expected", value));
+    end
+    if (env.sys.irq !== 1'b1) fail("irq_o low with REKEY_DONE and MAINT_DONE enabled and set");
+
+    // the partition now reads through, and the traffic's lines are intact
+    expect_refetch(lines, 1, 1, "REASSIGN during a rekey");
+    pool_lines(pool);
+    env.read_back(pool, 2);
+    env.check_request_counts();
+    figure = $sformatf("%0d dirty lines cleaned during two rekeys, %0d SAEs", cleaned, saes);
+  endtask
+
+  // Review finding P2: single-byte writes, one a cycle, arrive around the
+  // install of a read miss to the same line, so that some write issues right
+  // behind the install. Each byte is written once, so a lost write leaves a
+  // byte that the read check refuses, and CLEAN shows the line stayed dirty.
+  task p2_write_behind_install();
+    bit [41:0] cursor = 42'h6800_0000;
+    bit [41:0] lines[$];
+    int        fewest_before = LineBytes;
+    int        fewest_after = LineBytes;
+    bit        ok;
+    env.bring_up();
+    env.program_part(1, clusters(0, 1));
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, 8, cursor, lines);
+    foreach (lines[i]) begin
+      int      slice = slice_of_line(lines[i]);
+      longint  reads = env.mem[slice].reads_seen;
+      cb_burst miss = env.new_read(0, {lines[i], 6'd0}, 1, 0, 6, BurstIncr, i % 8);
+      cb_burst writes[$];
+      int      early = 0;
+      env.send(miss);
+      while (env.mem[slice].reads_seen == reads) env.tick();
+
+      // the window starts well before the fill and ends well after its install
+      env.tick(MemLatency - 32 + i % 8);
+      for (int b = 0; b < LineBytes; b++) begin
+        writes.push_back(env.new_write(1 + b % 3, {lines[i], 6'(b)}, 1, 0, 0, BurstIncr, b % 16, 0, 1));
+        env.send(writes[b]);
+        env.tick();
+      end
+      env.wait_idle();
+      foreach (writes[b]) early += writes[b].t_accept < miss.t_first;
+      if (early < fewest_before) fewest_before = early;
+      if (LineBytes - early < fewest_after) fewest_after = LineBytes - early;
+    end
+    figure = $sformatf("at least %0d writes accepted before each fill's first R beat and %0d after it",
+                       fewest_before, fewest_after);
+    if (fewest_before == 0 || fewest_after == 0) fail("a write window does not straddle its fill");
+    env.read_back(lines, 1);
+    maint_done(OpClean, ScopeAll, '0, 0, ok);
+    if (ok) check_memory(lines, "CLEAN after writes behind installs");
+  endtask
+
   // DISPATCH
   virtual task run(string name);
     case (name)
@@ -674,6 +844,8 @@ class cb_service_tests extends cb_random_tests;
       "m_ops": m_ops();
       "m_traffic": m_traffic();
       "m_reset_mid": m_reset_mid();
+      "c_rekey_maint": c_rekey_maint();
+      "p2_write_behind_install": p2_write_behind_install();
       default: super.run(name);
     endcase
   endtask
