@@ -146,14 +146,15 @@ class cb_random_tests extends cb_error_tests;
   // skews crowd sixteen tag entries, so with no reserve ways their installs
   // take SAEs. Full-line stashes leave every victim dirty, and late memory
   // writes keep the writeback buffer full.
-  function void hot_lines(int slice, int count, ref bit [41:0] cursor, ref bit [41:0] lines[$]);
+  function void hot_lines(int slice, int count, ref bit [41:0] cursor, ref bit [41:0] lines[$],
+                          input bit [127:0] key = '0, input int sets = 2);
     bit [127:0] cipher;
     bit [11:0]  mask = 12'(env.cfg.TagSets - 1);
     int         found = 0;
     while (found < count) begin
       cursor = env.line_in_slice(slice, cursor);
-      cbm_aes128('0, {86'd0, cursor}, cipher);
-      if ((cipher[11:0] & mask) < 2 && (cipher[23:12] & mask) < 2) begin
+      cbm_aes128(key, {86'd0, cursor}, cipher);
+      if ((cipher[11:0] & mask) < 12'(sets) && (cipher[23:12] & mask) < 12'(sets)) begin
         lines.push_back(cursor);
         found++;
       end

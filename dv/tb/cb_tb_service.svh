@@ -827,6 +827,84 @@ class cb_service_tests extends cb_random_tests;
     if (ok) check_memory(lines, "CLEAN after writes behind installs");
   endtask
 
+  // A rekey whose new-key sets stay full. With no reserve ways in use, lines
+  // whose candidate sets under KEY_NEXT are set 0 in both skews, half again
+  // as many as those two sets hold, are made resident and dirty in slice 0.
+  // None of them has a set 0 among its sets under the reset key, so none can
+  // keep its way, and from the third pass on a move that finds both new sets
+  // full takes an SAE of its own line. The rekey runs under traffic of two
+  // other partitions.
+  task c_rekey_full_sets();
+    bit [127:0]  next_key = 128'h3ad77bb40d7a3660a89ecaf32466ef97;
+    bit [41:0]   cursor = 42'h6c00_0000;
+    bit [41:0]   crowded[$];
+    bit [41:0]   pool[$];
+    int          pids[$] = '{2, 3};
+    int          share = 2;
+    longint      bound;
+    longint      start;
+    logic [31:0] saes_before, saes, rekeys, value;
+    bit          ok;
+    if (full_size()) begin
+      fail("lines that crowd one set pair are found only at the reduced size");
+      return;
+    end
+    env.bring_up();
+    env.reg_write(RegIrqEnable, 32'h1);
+    env.program_part(1, clusters(0, 1));
+    env.program_part(2, clusters(1, 1));
+    env.program_part(3, clusters(2, 1));
+    env.make_pool(4);
+    while (crowded.size() < 3 * env.cfg.BaseWays) begin
+      bit [41:0] found[$];
+      int        old_sets[2];
+      hot_lines(0, 1, cursor, found, next_key, 1);
+      sets_of(found[0], old_sets);
+      if (old_sets[0] != 0 && old_sets[1] != 0) crowded.push_back(found[0]);
+    end
+    fill(crowded, 1);
+    dirty_every(crowded, 1, 1);
+    read_global(RegSaeCount, saes_before);
+
+    // Four passes at most, each of 2 * TagSets walk-reads and one relocation
+    // per old tag, in the service share of the issue slots
+    bound = 4 * (2 * env.cfg.TagSets + env.cfg.Clusters * env.cfg.LinesPerCluster) * 16 / share;
+    busy_ports(pids);
+    env.tick(300);
+    start_rekey(next_key, 0, ok);
+    if (!ok) begin
+      quiet_ports();
+      return;
+    end
+    start = env.now;
+    do env.reg_read(RegRekeyCount, rekeys); while (rekeys < 4 && env.now - start <= bound);
+    figure = $sformatf("rekey of %0d lines crowding one set pair %s after %0d cycles (bound %0d)",
+                       crowded.size(), rekeys < 4 ? "still running" : "ended", env.now - start, bound);
+    quiet_ports();
+    if (rekeys < 4) begin
+      fail($sformatf("slice 0 still rekeys %0d cycles after CTRL.REKEY, four passes take at most %0d",
+                     env.now - start, bound));
+    end else begin
+      wait_rekey();
+    end
+
+    // every crowded line is still there or written back
+    env.read_back(crowded, 1);
+    pool_lines(pool);
+    env.read_back(pool, 2);
+    if (rekeys < 4) return;
+    read_global(RegSaeCount, saes);
+    figure = $sformatf("%s, %0d SAEs", figure, saes - saes_before);
+    if (saes - saes_before < crowded.size() - 2 * env.cfg.BaseWays) begin
+      fail($sformatf("%0d SAEs while %0d lines moved into two sets of %0d ways", saes - saes_before,
+                     crowded.size(), env.cfg.BaseWays));
+    end
+    check_global(RegRekeyCount, 4 + saes - saes_before, "REKEY_COUNT after one CTRL.REKEY and its SAEs");
+    env.reg_read(RegIrqStatus, value);
+    if (!value[0]) fail("IRQ_STATUS.SAE not set after relocation SAEs");
+    if (env.sys.irq !== 1'b1) fail("irq_o low with IRQ_STATUS.SAE enabled and set");
+  endtask
+
   // DISPATCH
   virtual task run(string name);
     case (name)
@@ -846,6 +924,7 @@ class cb_service_tests extends cb_random_tests;
       "m_reset_mid": m_reset_mid();
       "c_rekey_maint": c_rekey_maint();
       "p2_write_behind_install": p2_write_behind_install();
+      "c_rekey_full_sets": c_rekey_full_sets();
       default: super.run(name);
     endcase
   endtask
