@@ -140,10 +140,11 @@ The six cases of the second review and their resolutions follow.
    it. The message model confirms the rule (*Cutbank-SLC protocol models*).
    Test: ``s1_inval_reclaim`` invalidates a partition while misses that
    claimed its lines wait for slow fills, then installs into every free line
-   and reads all of them back. Its data checks pass, and it fails on a count
-   of memory reads that the specification does not promise (*Cutbank-SLC
-   known issues*, Expected to fail). ``s1_sae_forced`` and ``rnd_stress_sae`` free lines by SAE under
-   traffic and check every line's data.
+   and reads all of them back. The reference model follows each slice's
+   commit order and names the misses whose line a later miss took, and
+   exactly those lines are fetched again. ``s1_sae_forced`` and
+   ``rnd_stress_sae`` free lines by SAE under traffic and check every line's
+   data.
 2. **An install with nowhere to go.** A miss reserves a line in a cluster that
    REASSIGN then drains. Its merged writes wait for an install that cannot
    happen. Now an MSHR with written bytes writes them to memory with their
@@ -252,8 +253,10 @@ choice) and tried to break them.
      - High
      - None needed in the design, which masks the K0 match with the active
        bits of the K1 cycle. The text now says so.
-     - No directed test. The masking is the one the flop design had, and the
-       ``cb_mshr`` random test covers it only by chance.
+     - ``p2_write_behind_install``: single-byte writes, one a cycle, around
+       the install of a read miss to the same line, with every byte read back
+       and checked in memory after CLEAN. The test cannot see which write
+       issued right behind the install.
    * - P3
      - A write-around's memory write could read the write buffer before the
        allocating write's D1 had written it, and send the previous

@@ -14,7 +14,7 @@ Not built
 - The SAE of a relocation. On the last pass, a relocation whose two new
   sets are both full stays in place when its old set is one of them, and
   otherwise waits for the next pass, so a rekey whose new sets stay full does
-  not end. No test reaches this case.
+  not end. ``c_rekey_full_sets`` reaches this case and is expected to fail.
 - The pointer-bijection and no-line-resident-twice proof, across a rekey and
   across maintenance, and the bounded noninterference proof are not written.
   Same-ID order (depth 12) and the MSHR properties (depth 20, tag misses
@@ -41,9 +41,6 @@ Tests not yet written or not run
 - A reverse pointer that an injected error turns into another valid pointer
   (the mismatch case of the second review, case 4). Bit flips of the RAM
   model give correctable or uncorrectable words only.
-- A directed test of review finding P2 (a write right behind an install).
-- Maintenance during a rekey. Both engines share the service slots, and the
-  specification states the outcome, but no test starts one during the other.
 - The full-size top-level tests in Verilator (``dv/tests/top_full.list``)
   have not been run on the final RTL. ``r7_rekey_crowding`` is among them.
   Before the merge, against the rekey engine alone, it ran 801,840 cycles in
@@ -51,10 +48,13 @@ Tests not yet written or not run
   minutes in the second simulator.
 - The six measurement tests (``m_hit_latency``, ``m_all_hit``,
   ``m_drr_weights``, ``r9_port_bandwidth``, ``r12_write_hit_throughput``,
-  ``s5_enqueue_fair``) and ``m_rekey_lookups`` are written for the full size
-  and run in CI in the second simulator only. ``m_hit_latency`` and
-  ``m_all_hit`` refuse the reduced configuration (their cluster masks are
-  sized for the full one).
+  ``s5_enqueue_fair``) and ``m_rekey_lookups`` run at the full size in CI in
+  the second simulator only. ``m_hit_latency`` and ``m_all_hit`` also run at
+  the reduced size in Verilator (``m_hit_latency_reduced`` and
+  ``m_all_hit_reduced``). At that size ``m_all_hit`` checks that every lookup
+  hits and reports its rate without the 0.9 target, because a reorder buffer
+  of 16 lines per port covers only about 0.59 lookups per cycle per slice at
+  a hit latency of 27 cycles. It measured 0.573 in Verilator.
 
 Targets not measured or not met
 -------------------------------
@@ -262,12 +262,13 @@ Known weaknesses
   check of the partition-queue RAMs at the first clock edge, because a reset
   synchronizer that starts low gives the logic behind it no reset edge.
 - ``cb_mshr.sv`` is about 1,100 lines, past the split guide of about 600.
-- Which free data line a miss takes is not known to the testbench, so the
-  error-injection tests flip the same bits in every line of the cluster.
-- ``rnd_stress_sae`` reaches the writeback-buffer limit through SAEs of lines
-  chosen to crowd two tag sets. Now that every SAE starts a rekey, later
-  installs go to other sets, so seed 24 no longer fills the buffer in every
-  slice; maintenance writebacks would reach that limit.
+- The reference model knows which data line a miss takes only when a test
+  fixes the commit order in each slice. The error-injection tests do not, so
+  they flip the same bits in every line of the cluster.
+- ``rnd_stress_sae`` fills the writeback buffer of every slice with SAE
+  victims and CLEAN writebacks together. Every SAE starts a rekey that
+  spreads later installs over other sets, so no test fills the buffer with
+  SAE victims alone.
 - The zero-SAE figure of ``cb_tag_sae`` comes from cb_cipher and cb_tag
   alone. The testbench stands in for cb_data and cb_evict: once the slice
   holds 65,536 lines, each install first invalidates a uniformly drawn placed
@@ -284,14 +285,9 @@ Expected to fail
 
    * - Test
      - Reason
-   * - ``s1_inval_reclaim``
-     - The test expects each of the six misses made before the INVAL to
-       install once. With seed 331 two of them in every slice draw the same
-       victim line, and as specified under Allocation and eviction the later
-       miss takes it, so the earlier one installs nothing and its line is
-       read from memory again at read-back. The data checks pass. The test's
-       expectation is to be corrected to the specification.
-   * - ``rnd_stress_sae_s24``
-     - The test requires every slice to fill its writeback buffer. Every SAE
-       now starts a rekey, and the buffer of some slices peaks at one or two
-       entries of four (see Known weaknesses).
+   * - ``c_rekey_full_sets``
+     - Twelve dirty lines of slice 0 whose sets under the next key are set 0
+       in both skews are rekeyed with no reserve ways in use. The relocation
+       SAE is not built, so the moves that find both sets full never end, and
+       the rekey of slice 0 is still running past the four-pass bound (6,144
+       cycles at the reduced size). The data checks pass.
