@@ -496,7 +496,7 @@ class cb_service_tests extends cb_random_tests;
     env.read_back(fresh, 1);
     env.read_back(later, 1);
     foreach (fresh[i]) begin
-      longint expected = cbm_alloc_holds(slice_of_line(fresh[i]), longint'(fresh[i])) ? 1 : 2;
+      longint expected = cbm_alloc_holds(slice_of_line(fresh[i]), longint'(fresh[i])) != 0 ? 1 : 2;
       lost += expected == 2;
       if (env.mem[slice_of_line(fresh[i])].line_reads[fresh[i]] != expected) begin
         fail($sformatf("line 0x%011h chosen before the INVAL was read %0d times from memory, %0d expected",
@@ -504,7 +504,7 @@ class cb_service_tests extends cb_random_tests;
       end
     end
     foreach (later[i]) begin
-      if (!cbm_alloc_holds(slice_of_line(later[i]), longint'(later[i]))) begin
+      if (cbm_alloc_holds(slice_of_line(later[i]), longint'(later[i])) == 0) begin
         fail($sformatf("the model holds no data line for stashed line 0x%011h", later[i]));
       end
     end
@@ -716,7 +716,7 @@ class cb_service_tests extends cb_random_tests;
     for (int s = 0; s < NumSlices; s++) lines_of_slice(s, env.cfg.LinesPerCluster / 2, cursor, lines);
     fill(lines, 1);
     dirty_every(lines, 1, 1);
-    cleaned = lines.size();
+    cleaned = longint'(lines.size());
 
     // CLEAN_INVAL by partition during the first rekey
     busy_ports(pids);
@@ -739,7 +739,7 @@ class cb_service_tests extends cb_random_tests;
 
     // REASSIGN of the partition's only cluster during the second rekey
     dirty_every(lines, 1, 2);
-    cleaned += (lines.size() + 1) / 2;
+    cleaned += longint'((lines.size() + 1) / 2);
     busy_ports(pids);
     env.tick(300);
     start_rekey(128'h603deb1015ca71be2b73aef0857d7781, env.cfg.ReserveWays, ok);
@@ -868,7 +868,7 @@ class cb_service_tests extends cb_random_tests;
 
     // Four passes at most, each of 2 * TagSets walk-reads and one relocation
     // per old tag, in the service share of the issue slots
-    bound = 4 * (2 * env.cfg.TagSets + env.cfg.Clusters * env.cfg.LinesPerCluster) * 16 / share;
+    bound = longint'(4 * (2 * env.cfg.TagSets + env.cfg.Clusters * env.cfg.LinesPerCluster) * 16) / share;
     busy_ports(pids);
     env.tick(300);
     start_rekey(next_key, 0, ok);
@@ -900,6 +900,9 @@ class cb_service_tests extends cb_random_tests;
                      crowded.size(), env.cfg.BaseWays));
     end
     check_global(RegRekeyCount, 4 + saes - saes_before, "REKEY_COUNT after one CTRL.REKEY and its SAEs");
+
+    // Partition 1 never reaches capacity, and SAE victims are not counted
+    expect_counter(1, CntRegWritebacks, "WRITEBACKS", 0);
     env.reg_read(RegIrqStatus, value);
     if (!value[0]) fail("IRQ_STATUS.SAE not set after relocation SAEs");
     if (env.sys.irq !== 1'b1) fail("irq_o low with IRQ_STATUS.SAE enabled and set");

@@ -712,8 +712,8 @@ class cb_tests;
     int        group_count = 256;
     // Groups of four consecutive lines, one in each slice, all resident. A
     // smaller build keeps them to half the partition's lines in a slice.
-    if (group_count > env.capacity_lines(0) / NumSlices / 2) begin
-      group_count = int'(env.capacity_lines(0) / NumSlices / 2);
+    if (longint'(group_count) > env.capacity_lines(0) / longint'(2 * NumSlices)) begin
+      group_count = int'(env.capacity_lines(0) / longint'(2 * NumSlices));
     end
     for (int g = 0; g < group_count; g++) begin
       groups.push_back(cursor);
