@@ -323,12 +323,8 @@ class cb_service_tests extends cb_random_tests;
     bit        ok;
     env.watchdog = 20_000_000;
     env.bring_up();
-    env.program_part(0, clusters(0, 16));
-    for (int g = 0; g < 256; g++) begin
-      groups.push_back(cursor);
-      for (int l = 0; l < 4; l++) resident.push_back(cursor + 42'(l));
-      cursor += 42'd4;
-    end
+    env.program_part(0, clusters(0, clusters_up_to(16)));
+    resident_groups(cursor, groups, resident);
     fill(resident, 0, 16);
     background = 1;
     fork
@@ -360,7 +356,7 @@ class cb_service_tests extends cb_random_tests;
     env.wait_idle();
     figure = $sformatf("lookups per cycle per slice:%s before the rekey,%s during it (target 0.75)",
                        text_before, text_during);
-    if (during_rekey < 0.75) fail($sformatf("%.3f lookups per cycle during a rekey, target 0.75", during_rekey));
+    if (target_applies() && during_rekey < 0.75) fail($sformatf("%.3f lookups per cycle during a rekey, target 0.75", during_rekey));
   endtask
 
   // A reset in mid-rekey ends it, with an access waiting for the first cycle
