@@ -331,6 +331,194 @@ class cb_error_tests extends cb_tests;
     expect_uncorr.delete(dirty_line);
   endtask
 
+  // MSHR LINE BUFFERS
+  // MSHR index of the fill of a line, from its memory ARID
+  task wait_fill_id(int slice, bit [41:0] line, output int id);
+    longint start = env.now;
+    id = -1;
+    while (id < 0 && env.now - start < 20_000) begin
+      foreach (env.mem[slice].reads[i]) begin
+        if (env.mem[slice].reads[i].line == line) id = int'(env.mem[slice].reads[i].id);
+      end
+      env.tick();
+    end
+    if (id < 0) fail($sformatf("no fill of line 0x%011h in slice %0d", line, slice));
+  endtask
+
+  // The fill buffer is written by the R beat, and a read waiting in the MSHR
+  // is answered from it a few cycles later, so the flip is armed ahead and
+  // made between clock edges right after the handshake.
+  task inject_fill(int slice, bit [41:0] line, int word, int count);
+    cb_inject_t request;
+    int         id;
+    wait_fill_id(slice, line, id);
+    request.kind = InjectFill;
+    request.slice = slice;
+    request.addr = id;
+    request.mask = flips(DataCodeword * word + 3, count);
+    fill_armed.push_back(request);
+    while (env.mem[slice].line_in_flight(line)) env.tick();
+  endtask
+
+  function void inject_buffers(inject_kind_e kind, int slice, int word, int count);
+    for (int id = 0; id < env.cfg.NumMshr; id++) begin
+      cb_inject_t request;
+      request.kind = kind;
+      request.slice = slice;
+      request.addr = id;
+      request.mask = flips(DataCodeword * word + 3, count);
+      inject_queue.push_back(request);
+    end
+  endfunction
+
+  // Rewriting WR_TOKENS through 0 empties the bucket, so the partition's
+  // next memory write waits about 256 cycles in its MSHR buffer
+  task hold_writes(int pid);
+    env.reg_write(part_cfg_addr(pid, PartTokens), 32'd0);
+    env.reg_write(part_cfg_addr(pid, PartTokens), {7'd0, 9'd1, 16'd0});
+  endtask
+
+  // ECC counts against the last ones read, which are then updated
+  task expect_counts(ref int corrected, ref int uncorrectable, input int corrected_added,
+                     int corrected_most, int uncorrectable_added, int uncorrectable_most,
+                     string what);
+    logic [31:0] corr_now, uncorr_now;
+    read_global(RegEccCorrCount, corr_now);
+    env.reg_read(RegEccUncorrCount, uncorr_now);
+    if (int'(corr_now) < corrected + corrected_added || int'(corr_now) > corrected + corrected_most) begin
+      fail($sformatf("%s: ECC_CORR_COUNT %0d, %0d to %0d expected", what, corr_now,
+                     corrected + corrected_added, corrected + corrected_most));
+    end
+    if (int'(uncorr_now) < uncorrectable + uncorrectable_added ||
+        int'(uncorr_now) > uncorrectable + uncorrectable_most) begin
+      fail($sformatf("%s: ECC_UNCORR_COUNT %0d, %0d to %0d expected", what, uncorr_now,
+                     uncorrectable + uncorrectable_added, uncorrectable + uncorrectable_most));
+    end
+    corrected = int'(corr_now);
+    uncorrectable = int'(uncorr_now);
+  endtask
+
+  // A dirty capacity victim of slice 2 leaves through the victim buffer of
+  // its miss while the partition waits for a write token. A miss may draw a
+  // clean victim, so misses go on until a dirty line of the list is written.
+  task victim_through_buffer(bit [41:0] dirty[$], inout bit [41:0] cursor, input int word, int count,
+                             output bit [41:0] victim);
+    longint written[bit [41:0]];
+    victim = '1;
+    foreach (dirty[i]) begin
+      written[dirty[i]] = env.mem[2].line_writes.exists(dirty[i]) ? env.mem[2].line_writes[dirty[i]] : 0;
+    end
+    for (int attempt = 0; attempt < 8 && victim == '1; attempt++) begin
+      bit [41:0] fresh = env.line_in_slice(2, cursor);
+      cb_burst   b = env.new_read(3, {fresh, 6'd0}, 3);
+      int        id;
+      hold_writes(3);
+      env.send(b);
+      wait_fill_id(2, fresh, id);
+      env.tick(20);
+      inject_buffers(InjectVictim, 2, word, count);
+      env.wait_done(b);
+      for (int cycle = 0; cycle < 1000 && victim == '1; cycle++) begin
+        foreach (dirty[i]) begin
+          if (env.mem[2].line_writes.exists(dirty[i]) && env.mem[2].line_writes[dirty[i]] > written[dirty[i]]) begin
+            victim = dirty[i];
+          end
+        end
+        env.tick();
+      end
+      env.wait_idle();
+    end
+    if (victim == '1) fail("no dirty victim written back after eight misses");
+  endtask
+
+  task e_mshr_ecc();
+    bit [41:0] cursor = 42'h1e0_0000;
+    bit [41:0] corrected_line = env.line_in_slice(0, cursor);
+    bit [41:0] poisoned_line = env.line_in_slice(1, cursor);
+    bit [41:0] around_line = env.line_in_slice(3, cursor);
+    bit [41:0] dirty[$];
+    bit [41:0] victim;
+    bit [63:0] word2 = 64'h0000_0000_00ff_0000;
+    int        written_back[$];
+    int        corrected = 0;
+    int        uncorrectable = 0;
+    cb_burst   b;
+    env.bring_up();
+    env.reg_write(RegIrqEnable, 32'h1 << IrqUncorr);
+    env.program_part(1, clusters(1, 1));
+    env.program_part(3, clusters(2, 1));
+
+    // fill buffer, one bit
+    b = env.new_read(0, {corrected_line, 6'd0}, 1);
+    env.send(b);
+    inject_fill(0, corrected_line, 4, 1);
+    env.wait_done(b);
+    if (b.any_error) fail("read of a fill with a corrected word not answered OKAY");
+    expect_read(1, corrected_line, 1, 0, "hit on a line installed from a corrected fill");
+    expect_counts(corrected, uncorrectable, 1, 2, 0, 0, "after a corrected fill word");
+
+    // fill buffer, two bits: the read and every later read get SLVERR
+    expect_uncorr[poisoned_line] = 1;
+    b = env.new_read(0, {poisoned_line, 6'd0}, 1);
+    env.send(b);
+    inject_fill(1, poisoned_line, 6, 2);
+    env.wait_done(b);
+    if (b.error_beats != 1 || b.resp_seen != RespSlvErr) fail("read of a damaged fill without SLVERR");
+    check_log(KindData, 1, 32'h1 << 10, 32'hffff_fc00, "uncorrectable fill word");
+    expect_counts(corrected, uncorrectable, 0, 0, 1, 2, "after an uncorrectable fill word");
+    expect_read(2, poisoned_line, 1, 1, "hit on a line installed from a damaged fill");
+    if (env.mem[1].line_reads[poisoned_line] != 1) fail("line installed poisoned was fetched again");
+    expect_counts(corrected, uncorrectable, 0, 0, 1, 1, "after a read of the poisoned line");
+    expect_uncorr.delete(poisoned_line);
+    clear_log();
+
+    // write buffer of a write-around, one bit, then two
+    hold_writes(2);
+    b = env.new_write(1, {around_line, 6'd0}, 2);
+    b.wstrb[0] = word2;
+    env.send(b);
+    env.tick(100);
+    inject_buffers(InjectWbuf, 3, 2, 1);
+    env.wait_done(b, 2000);
+    if (b.resp_seen != RespOkay) fail("write-around with a corrected word not answered OKAY");
+    expect_read(2, around_line, 2, 0, "read-through after a corrected write-around");
+    expect_counts(corrected, uncorrectable, 1, 1, 0, 0, "after a corrected write-around");
+    expect_uncorr[around_line] = 1;
+    hold_writes(2);
+    b = env.new_write(1, {around_line, 6'd0}, 2);
+    b.wstrb[0] = word2;
+    env.send(b);
+    env.tick(100);
+    inject_buffers(InjectWbuf, 3, 2, 2);
+    env.wait_done(b, 2000);
+    if (b.resp_seen != RespSlvErr) fail($sformatf("write-around with a damaged word: B %0d, SLVERR expected", b.resp_seen));
+    if (env.mem[3].line_writes[around_line] != 2) fail("damaged write-around not sent to memory");
+    check_log(KindPoisonWb, 3, 32'(around_line), 32'hffff_ffff, "write-around of a damaged word");
+    expect_counts(corrected, uncorrectable, 0, 0, 1, 1, "after a damaged write-around");
+    expect_uncorr.delete(around_line);
+    cbm_drop_line(longint'(around_line));
+    clear_log();
+
+    // victim buffer, one bit, then two
+    lines_of_slice(2, int'(env.cfg.LinesPerCluster), cursor, dirty);
+    foreach (dirty[i]) begin
+      env.line_access(i % NumPorts, dirty[i], 3, KindRead, b);
+      env.line_access(i % NumPorts, dirty[i], 3, KindWrite, b);
+    end
+    victim_through_buffer(dirty, cursor, 5, 1, victim);
+    expect_read(0, victim, 3, 0, "read of a victim written back from a corrected word");
+
+    // the read evicts another line, whose writeback waits for a token
+    env.tick(600);
+    expect_counts(corrected, uncorrectable, 1, 1, 0, 0, "after a corrected victim word");
+    written_back = dirty.find_first_index(line) with (line == victim);
+    if (written_back.size() > 0) dirty.delete(written_back[0]);
+    victim_through_buffer(dirty, cursor, 5, 2, victim);
+    check_log(KindPoisonWb, 2, 32'(victim), 32'hffff_ffff, "writeback of a damaged victim word");
+    expect_counts(corrected, uncorrectable, 0, 0, 1, 1, "after a damaged victim word");
+    cbm_drop_line(longint'(victim));
+  endtask
+
   // DISPATCH
   virtual task run(string name);
     case (name)
@@ -338,6 +526,7 @@ class cb_error_tests extends cb_tests;
       "e_tag_ecc": e_tag_ecc();
       "r10_poison": r10_poison();
       "s4_rptr_uncorr": s4_rptr_uncorr();
+      "e_mshr_ecc": e_mshr_ecc();
       default: super.run(name);
     endcase
   endtask

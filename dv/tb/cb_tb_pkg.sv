@@ -282,7 +282,10 @@ package cb_tb_pkg;
   typedef enum int {
     InjectData,
     InjectRptr,
-    InjectTag
+    InjectTag,
+    InjectFill,
+    InjectWbuf,
+    InjectVictim
   } inject_kind_e;
 
   typedef struct {
@@ -296,6 +299,7 @@ package cb_tb_pkg;
   } cb_inject_t;
 
   cb_inject_t inject_queue[$];
+  cb_inject_t fill_armed[$];  // taken at the memory R handshake of MSHR addr
 
   // Where chisq_victims writes its victim positions (+VICTIMS=<path>)
   string victims_file = "victims.txt";
