@@ -914,6 +914,103 @@ class cb_tests;
     end
   endtask
 
+  // STALLED MASTER
+  function longint lines_returned(int first_port);
+    longint sum = 0;
+    for (int p = first_port; p < NumPorts; p++) begin
+      sum += env.up[p].r_beats;
+      foreach (env.up[p].slice_lines_acked[s]) sum += env.up[p].slice_lines_acked[s];
+    end
+    return sum;
+  endfunction
+
+  function real others_rate(longint baseline, longint start);
+    return real'(lines_returned(1) - baseline) / real'(env.now - start);
+  endfunction
+
+  // Port 0 holds RREADY and BREADY low with more reads than its reorder
+  // buffer while ports 1 to 3 read and write the resident groups at random.
+  // The specification gives no bound on their rate, so we hold them to 90%
+  // of the same stream with port 0 idle.
+  task x_stalled_master();
+    bit [41:0] cursor = 42'h500_0000;
+    bit [41:0] groups[$];
+    bit [41:0] resident[$];
+    int        window = 4000;
+    int        stalled_reads = int'(env.cfg.RobEntries) + 16;
+    int        stalled_writes = 8;
+    longint    baseline, start, port0_beats, port0_refused;
+    real       idle_rate, stalled_rate;
+    env.bring_up();
+    env.program_part(0, clusters(0, clusters_up_to(16)));
+    resident_groups(cursor, groups, resident);
+    fill(resident, 0, 16);
+
+    // ports 1 to 3
+    background = 1;
+    fork
+      while (background) begin
+        for (int port = 1; port < NumPorts; port++) begin
+          if (env.up[port].outstanding < 8) begin
+            bit [41:0] group = groups[$urandom_range(groups.size() - 1)];
+            if ($urandom_range(1)) begin
+              env.send(env.new_write(port, {group, 6'd0}, 0, 3, 6, BurstIncr, $urandom_range(3)));
+            end else begin
+              env.send(env.new_read(port, {group, 6'd0}, 0, 3, 6, BurstIncr, $urandom_range(3)));
+            end
+          end
+        end
+        env.tick();
+      end
+    join_none
+    env.tick(1000);
+    baseline = lines_returned(1);
+    start = env.now;
+    env.tick(window);
+    idle_rate = others_rate(baseline, start);
+
+    // port 0 stops taking responses
+    env.up[0].rready_pct = 0;
+    env.up[0].bready_pct = 0;
+    for (int i = 0; i < stalled_reads; i++) begin
+      env.send(env.new_read(0, {resident[$urandom_range(resident.size() - 1)], 6'd0}, 0, 0, 6,
+                            BurstIncr, i % 4));
+    end
+    for (int i = 0; i < stalled_writes; i++) begin
+      env.send(env.new_write(0, {resident[$urandom_range(resident.size() - 1)], 6'd0}, 0, 0, 6,
+                             BurstIncr, i % 4));
+    end
+    env.tick(1000);
+    port0_beats = env.up[0].r_beats;
+    port0_refused = env.up[0].ar_refused;
+    baseline = lines_returned(1);
+    start = env.now;
+    env.tick(window);
+    stalled_rate = others_rate(baseline, start);
+    if (env.up[0].r_beats != port0_beats) fail("port 0 took R beats with RREADY low");
+    if (env.up[0].ar_refused - port0_refused < longint'(window) / 2) begin
+      fail($sformatf("port 0 AR refused in %0d of %0d cycles with its reorder buffer full",
+                     env.up[0].ar_refused - port0_refused, window));
+    end
+
+    // port 0 takes its responses again
+    env.up[0].rready_pct = 100;
+    env.up[0].bready_pct = 100;
+    env.tick(1000);
+    background = 0;
+    env.wait_idle();
+    if (env.up[0].r_beats - port0_beats != longint'(stalled_reads)) begin
+      fail($sformatf("port 0 got %0d of its %0d read beats after RREADY rose",
+                     env.up[0].r_beats - port0_beats, stalled_reads));
+    end
+    figure = $sformatf("ports 1 to 3: %.3f lines per cycle with port 0 idle, %.3f with port 0 stalled (bound 90%%)",
+                       idle_rate, stalled_rate);
+    if (stalled_rate < 0.9 * idle_rate) begin
+      fail($sformatf("ports 1 to 3 fell to %.3f lines per cycle with port 0 stalled, %.3f with it idle",
+                     stalled_rate, idle_rate));
+    end
+  endtask
+
   // DESIGN-REVIEW CASES
   task r1_mshr_max();
     bit [41:0]   cursor = 42'h500_0000;
@@ -1368,6 +1465,7 @@ class cb_tests;
       "s2_reassign_under_traffic": s2_reassign_under_traffic();
       "s3_noninterference": s3_noninterference();
       "s5_enqueue_fair": s5_enqueue_fair();
+      "x_stalled_master": x_stalled_master();
       "chisq_victims": chisq_victims(480);
       default: fail($sformatf("unknown test %s", name));
     endcase
