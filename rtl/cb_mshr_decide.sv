@@ -8,67 +8,69 @@ module cb_mshr_decide
     localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1,
     localparam int unsigned TgtW = (Targets > 1) ? $clog2(Targets) : 1
 ) (
+    input logic clk_i,  // assertions only
+    input logic rst_ni,
     // the op at K1 and what K0 sampled for it
-    input  logic                                         k1_valid_i,
+    input logic k1_valid_i,
     // Only the op and its lookup outcome are used.
     // verilator lint_off UNUSEDSIGNAL
-    input  cb_pipe_t                                     k1_i,
+    input cb_pipe_t k1_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  gen_t            [     NumParts-1:0]          part_gen_i,
-    input  logic            [      Entries-1:0]          fill_match_i,
-    input  logic            [      Entries-1:0]          vic_match_i,
-    input  logic                                         wb_match_i,
-    input  wb_id_t                                       wb_match_id_i,
-    input  logic                                         decl_i,
-    input  logic                                         line_ok_i,
-    input  logic                                         same_line_i,  // same line as the op ahead
+    input gen_t [NumParts-1:0] part_gen_i,
+    input logic [Entries-1:0] fill_match_i,
+    input logic [Entries-1:0] vic_match_i,
+    input logic wb_match_i,
+    input wb_id_t wb_match_id_i,
+    input logic decl_i,
+    input logic line_ok_i,
+    input logic same_line_i,  // same line as the op ahead
     // the op ahead, now in D1
-    input  logic                                         prev_alloc_i,
-    input  logic            [         IdxW-1:0]          prev_idx_i,
-    input  logic                                         prev_sae_i,
-    input  line_addr_t                                   prev_sae_line_i,
+    input logic prev_alloc_i,
+    input logic [IdxW-1:0] prev_idx_i,
+    input logic prev_sae_i,
+    input line_addr_t prev_sae_line_i,
     // Only the action and the lines it claims or touches are used.
     // verilator lint_off UNUSEDSIGNAL
-    input  cb_pipe_t                                     ahead_i,
+    input cb_pipe_t ahead_i,
     // verilator lint_on UNUSEDSIGNAL
     // entries, writeback buffer and partitions
-    input  logic            [      Entries-1:0]          valid_i,
-    input  logic            [      Entries-1:0]          active_i,
-    input  mshr_kind_e      [      Entries-1:0]          kind_i,
-    input  logic            [      Entries-1:0]          taken_i,
-    input  mshr_inst_e      [      Entries-1:0]          inst_i,
-    input  logic            [      Entries-1:0]          filled_i,
-    input  logic            [      Entries-1:0][    1:0] resp_i,
-    input  line_idx_t       [      Entries-1:0]          dline_i,
-    input  mshr_vic_e       [      Entries-1:0]          vic_i,
-    input  logic            [      Entries-1:0][Targets-1:0] tgt_valid_i,
-    input  logic            [      Entries-1:0][Targets-1:0] tgt_due_i,
-    input  cb_mshr_target_t [      Entries-1:0][Targets-1:0] tgt_i,
-    input  logic            [        MaxWb-1:0]          wb_busy_i,
-    input  logic            [     NumParts-1:0]          quota_ok_i,
+    input logic [Entries-1:0] valid_i,
+    input logic [Entries-1:0] active_i,
+    input mshr_kind_e [Entries-1:0] kind_i,
+    input logic [Entries-1:0] taken_i,
+    input mshr_inst_e [Entries-1:0] inst_i,
+    input logic [Entries-1:0] filled_i,
+    input logic [Entries-1:0][1:0] resp_i,
+    input line_idx_t [Entries-1:0] dline_i,
+    input mshr_vic_e [Entries-1:0] vic_i,
+    input logic [Entries-1:0][Targets-1:0] tgt_valid_i,
+    input logic [Entries-1:0][Targets-1:0] tgt_due_i,
+    input cb_mshr_target_t [Entries-1:0][Targets-1:0] tgt_i,
+    input logic [MaxWb-1:0] wb_busy_i,
+    input logic [NumParts-1:0] quota_ok_i,
     // line placement
-    input  logic            [   NumStreams-1:0]          rand_avail_i,
-    input  rand_t           [   NumStreams-1:0]          rand_head_i,
-    output cb_alloc_req_t                                alloc_req_o,
-    input  logic                                         alloc_ok_i,
-    input  logic                                         no_cluster_i,
+    input logic [NumStreams-1:0] rand_avail_i,
+    input rand_t [NumStreams-1:0] rand_head_i,
+    output cb_alloc_req_t alloc_req_o,
+    input logic alloc_ok_i,
+    input logic no_cluster_i,
     // decision
-    output logic                                         is_request_o,
-    output logic                                         stale_o,
-    output k_act_e                                       act_o,
-    output retry_e                                       retry_cause_o,
-    output logic                                         retry_wait_wb_o,
-    output logic            [         IdxW-1:0]          retry_wait_idx_o,
-    output logic                                         alloc_new_o,
-    output mshr_kind_e                                   alloc_kind_o,
-    output logic            [         IdxW-1:0]          new_idx_o,
-    output logic                                         merge_read_o,
-    output logic                                         merge_write_o,
-    output logic                                         any_fill_match_o,
-    output logic            [         IdxW-1:0]          match_idx_o,
-    output logic            [         TgtW-1:0]          next_target_o,
-    output logic                                         targets_full_o,
-    output logic                                         ack_now_o
+    output logic is_request_o,
+    output logic stale_o,
+    output k_act_e act_o,
+    output retry_e retry_cause_o,
+    output logic retry_wait_wb_o,
+    output logic [IdxW-1:0] retry_wait_idx_o,
+    output logic alloc_new_o,
+    output mshr_kind_e alloc_kind_o,
+    output logic [IdxW-1:0] new_idx_o,
+    output logic merge_read_o,
+    output logic merge_write_o,
+    output logic any_fill_match_o,
+    output logic [IdxW-1:0] match_idx_o,
+    output logic [TgtW-1:0] next_target_o,
+    output logic targets_full_o,
+    output logic ack_now_o
 );
 
   // verilator lint_off UNUSEDSIGNAL
@@ -312,8 +314,7 @@ module cb_mshr_decide
   assign ack_now_o = ack_now;
 
   // ASSERTIONS
-  always_comb begin
-    assert final (!k1_valid_i || (fill_match & (fill_match - 1'b1)) == '0);
-  end
+  match_onehot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) k1_valid_i |-> $onehot0(fill_match));
 
 endmodule
