@@ -48,13 +48,61 @@ Tests not yet written or not run
   minutes in the second simulator.
 - The six measurement tests (``m_hit_latency``, ``m_all_hit``,
   ``m_drr_weights``, ``r9_port_bandwidth``, ``r12_write_hit_throughput``,
-  ``s5_enqueue_fair``) and ``m_rekey_lookups`` run at the full size in CI in
-  the second simulator only. ``m_hit_latency`` and ``m_all_hit`` also run at
-  the reduced size in Verilator (``m_hit_latency_reduced`` and
-  ``m_all_hit_reduced``). At that size ``m_all_hit`` checks that every lookup
-  hits and reports its rate without the 0.9 target, because a reorder buffer
-  of 16 lines per port covers only about 0.59 lookups per cycle per slice at
-  a hit latency of 27 cycles. It measured 0.573 in Verilator.
+  ``s5_enqueue_fair``), ``m_rekey_lookups`` and ``r8_rekey_throughput`` run
+  at the full size in CI in the second simulator only. Each also runs at the
+  reduced size in Verilator (the list entries ending in ``_reduced``), with
+  its clusters and working set sized from the configuration. At that size the
+  all-hit streams check that every lookup hits, and the share targets apply
+  as they are. The rate targets are reported but not applied, because a
+  reorder buffer of 16 lines per port covers only about 0.59 lookups per
+  cycle at a hit latency of 27 cycles, and four write-data slots per port and
+  slice, each held until commit, cap the write stream near 0.8. The reduced
+  build also has two tag banks per skew instead of 16, which we expect to
+  explain most of the drop during a rekey. The figures and times below are
+  from the Verilator runs of ``dv/tests/top.list`` by the runner of
+  ``make test``, two at a time.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 34 48 18
+
+     * - Run
+       - Figure at the reduced size
+       - Run time
+     * - ``m_hit_latency_reduced``
+       - 27 cycles from AR to the first R beat (target 28, applied)
+       - 1 s
+     * - ``m_all_hit_reduced``
+       - 0.573 to 0.574 lookups per cycle per slice
+       - 4 s
+     * - ``m_drr_weights_reduced``
+       - Shares 0.5000, 0.2500, 0.1250 and 0.1250 for weights 8:4:2:2
+       - 99 s
+     * - ``s5_enqueue_fair_reduced``
+       - Shares of 0.2500 for each port
+       - 12 s
+     * - ``r9_port_bandwidth_reduced``
+       - 0.593 lines per cycle on one port
+       - 4 s
+     * - ``r12_write_hit_throughput_reduced``
+       - 0.778 lookups per cycle per slice
+       - 5 s
+     * - ``m_rekey_lookups_reduced``
+       - 0.346 to 0.349 lookups per cycle per slice during a rekey
+       - 2 s
+     * - ``r8_rekey_throughput_reduced``
+       - 0.574 lookups per cycle per slice before a rekey and 0.373 to 0.376
+         during it
+       - 5 s
+
+- ``e_mshr_ecc`` flips stored words of the MSHR buffer RAM models directly,
+  because those models have no ``inject_error`` task. It covers a read miss
+  answered from the fill buffer and installed, a write-around and a capacity
+  victim. A write merged into an MSHR over a damaged word and a dropped
+  install with written bytes are not tested at the top level.
+- ``x_stalled_master`` holds ports 1 to 3 to 90% of their rate with port 0
+  idle, because the specification gives no bound for a port that stops
+  taking responses.
 
 Targets not measured or not met
 -------------------------------
