@@ -11,6 +11,10 @@ Expected to fail are also listed, with the same reason, in
 Not built
 ---------
 
+- The SAE of a relocation. On the last pass, a relocation whose two new
+  sets are both full stays in place when its old set is one of them, and
+  otherwise waits for the next pass, so a rekey whose new sets stay full does
+  not end. ``c_rekey_full_sets`` reaches this case and is expected to fail.
 - The pointer-bijection and no-line-resident-twice proof, across a rekey and
   across maintenance, and the bounded noninterference proof are not written.
   Same-ID order (depth 12) and the MSHR properties (depth 20, tag misses
@@ -37,9 +41,6 @@ Tests not yet written or not run
 - A reverse pointer that an injected error turns into another valid pointer
   (the mismatch case of the second review, case 4). Bit flips of the RAM
   model give correctable or uncorrectable words only.
-- A directed test of review finding P2 (a write right behind an install).
-- Maintenance during a rekey. Both engines share the service slots, and the
-  specification states the outcome, but no test starts one during the other.
 - The full-size top-level tests in Verilator (``dv/tests/top_full.list``)
   have not been run on the final RTL. ``r7_rekey_crowding`` is among them.
   Before the merge, against the rekey engine alone, it ran 801,840 cycles in
@@ -47,10 +48,61 @@ Tests not yet written or not run
   minutes in the second simulator.
 - The six measurement tests (``m_hit_latency``, ``m_all_hit``,
   ``m_drr_weights``, ``r9_port_bandwidth``, ``r12_write_hit_throughput``,
-  ``s5_enqueue_fair``) and ``m_rekey_lookups`` are written for the full size
-  and run in CI in the second simulator only. ``m_hit_latency`` and
-  ``m_all_hit`` refuse the reduced configuration (their cluster masks are
-  sized for the full one).
+  ``s5_enqueue_fair``), ``m_rekey_lookups`` and ``r8_rekey_throughput`` run
+  at the full size in CI in the second simulator only. Each also runs at the
+  reduced size in Verilator (the list entries ending in ``_reduced``), with
+  its clusters and working set sized from the configuration. At that size the
+  all-hit streams check that every lookup hits, and the share targets apply
+  as they are. The rate targets are reported but not applied, because a
+  reorder buffer of 16 lines per port covers only about 0.59 lookups per
+  cycle at a hit latency of 27 cycles, and four write-data slots per port and
+  slice, each held until commit, cap the write stream near 0.8. The reduced
+  build also has two tag banks per skew instead of 16, which we expect to
+  explain most of the drop during a rekey. The figures and times below are
+  from the Verilator runs of ``dv/tests/top.list`` by the runner of
+  ``make test``, two at a time.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 34 48 18
+
+     * - Run
+       - Figure at the reduced size
+       - Run time
+     * - ``m_hit_latency_reduced``
+       - 27 cycles from AR to the first R beat (target 28, applied)
+       - 1 s
+     * - ``m_all_hit_reduced``
+       - 0.573 to 0.574 lookups per cycle per slice
+       - 4 s
+     * - ``m_drr_weights_reduced``
+       - Shares 0.5000, 0.2500, 0.1250 and 0.1250 for weights 8:4:2:2
+       - 99 s
+     * - ``s5_enqueue_fair_reduced``
+       - Shares of 0.2500 for each port
+       - 12 s
+     * - ``r9_port_bandwidth_reduced``
+       - 0.593 lines per cycle on one port
+       - 4 s
+     * - ``r12_write_hit_throughput_reduced``
+       - 0.778 lookups per cycle per slice
+       - 5 s
+     * - ``m_rekey_lookups_reduced``
+       - 0.346 to 0.349 lookups per cycle per slice during a rekey
+       - 2 s
+     * - ``r8_rekey_throughput_reduced``
+       - 0.574 lookups per cycle per slice before a rekey and 0.373 to 0.376
+         during it
+       - 5 s
+
+- ``e_mshr_ecc`` flips stored words of the MSHR buffer RAM models directly,
+  because those models have no ``inject_error`` task. It covers a read miss
+  answered from the fill buffer and installed, a write-around and a capacity
+  victim. A write merged into an MSHR over a damaged word and a dropped
+  install with written bytes are not tested at the top level.
+- ``x_stalled_master`` holds ports 1 to 3 to 90% of their rate with port 0
+  idle, because the specification gives no bound for a port that stops
+  taking responses.
 
 Targets not measured or not met
 -------------------------------
@@ -308,12 +360,13 @@ Known weaknesses
   reporting of the commit stage, and is 672 lines of logic after the decision,
   the entry file and the memory traffic moved to files of their own. That is
   a little past the split guide of about 600.
-- Which free data line a miss takes is not known to the testbench, so the
-  error-injection tests flip the same bits in every line of the cluster.
-- ``rnd_stress_sae`` reaches the writeback-buffer limit through SAEs of lines
-  chosen to crowd two tag sets. Now that every SAE starts a rekey, later
-  installs go to other sets, so seed 24 no longer fills the buffer in every
-  slice; maintenance writebacks would reach that limit.
+- The reference model knows which data line a miss takes only when a test
+  fixes the commit order in each slice. The error-injection tests do not, so
+  they flip the same bits in every line of the cluster.
+- ``rnd_stress_sae`` fills the writeback buffer of every slice with SAE
+  victims and CLEAN writebacks together. Every SAE starts a rekey that
+  spreads later installs over other sets, so no test fills the buffer with
+  SAE victims alone.
 - The zero-SAE figure of ``cb_tag_sae`` comes from cb_cipher and cb_tag
   alone. The testbench stands in for cb_data and cb_evict: once the slice
   holds 65,536 lines, each install first invalidates a uniformly drawn placed
@@ -354,3 +407,9 @@ Expected to fail
        slice 1 at two in Verilator). The test is in
        ``dv/tests/top_full.list``. The second simulator gives the same
        failure on the RTL before the relocation SAE.
+   * - ``c_rekey_full_sets``
+     - Twelve dirty lines of slice 0 whose sets under the next key are set 0
+       in both skews are rekeyed with no reserve ways in use. The relocation
+       SAE is not built, so the moves that find both sets full never end, and
+       the rekey of slice 0 is still running past the four-pass bound (6,144
+       cycles at the reduced size). The data checks pass.

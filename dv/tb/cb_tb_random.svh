@@ -146,14 +146,15 @@ class cb_random_tests extends cb_error_tests;
   // skews crowd sixteen tag entries, so with no reserve ways their installs
   // take SAEs. Full-line stashes leave every victim dirty, and late memory
   // writes keep the writeback buffer full.
-  function void hot_lines(int slice, int count, ref bit [41:0] cursor, ref bit [41:0] lines[$]);
+  function void hot_lines(int slice, int count, ref bit [41:0] cursor, ref bit [41:0] lines[$],
+                          input bit [127:0] key = '0, input int sets = 2);
     bit [127:0] cipher;
     bit [11:0]  mask = 12'(env.cfg.TagSets - 1);
     int         found = 0;
     while (found < count) begin
       cursor = env.line_in_slice(slice, cursor);
-      cbm_aes128('0, {86'd0, cursor}, cipher);
-      if ((cipher[11:0] & mask) < 2 && (cipher[23:12] & mask) < 2) begin
+      cbm_aes128(key, {86'd0, cursor}, cipher);
+      if ((cipher[11:0] & mask) < 12'(sets) && (cipher[23:12] & mask) < 12'(sets)) begin
         lines.push_back(cursor);
         found++;
       end
@@ -171,6 +172,17 @@ class cb_random_tests extends cb_error_tests;
       end
     end
     env.wait_idle(400_000);
+  endtask
+
+  // Each SAE starts a rekey that spreads later installs over other sets, so
+  // SAE victims alone need not fill the writeback buffer. CLEAN of the whole
+  // cache writes the dirty storm lines back through the same buffer.
+  task clean_while_busy();
+    bit ok = 1;
+    while (background && ok) begin
+      env.tick(200);
+      maint_done(OpClean, ScopeAll, '0, 0, ok);
+    end
   endtask
 
   // Misses of one partition held to one MSHR, sent from every port to one
@@ -229,7 +241,14 @@ class cb_random_tests extends cb_error_tests;
     if (force_sae) begin
       bit [41:0] storm[$];
       foreach (env.mem[i]) env.mem[i].write_delay = 1500;
-      set_storm(3, storm);
+      background = 1;
+      fork
+        begin
+          set_storm(3, storm);
+          background = 0;
+        end
+        clean_while_busy();
+      join
       foreach (env.mem[i]) env.mem[i].write_delay = 0;
       foreach (storm[i]) lines.push_back(storm[i]);
     end

@@ -1,75 +1,8 @@
 // REKEY AND MAINTENANCE TESTS
 class cb_service_tests extends cb_random_tests;
-  localparam int unsigned StatusRekeyBusy = 0;
-  localparam int unsigned StatusMaintBusy = 1;
-  localparam int unsigned IrqRekeyDone = 1;
-  localparam int unsigned IrqMaintDone = 2;
-  localparam int unsigned OpClean = 0;
-  localparam int unsigned OpInval = 1;
-  localparam int unsigned OpCleanInval = 2;
-  localparam int unsigned OpReassign = 3;
-  localparam int unsigned ScopeAddr = 0;
-  localparam int unsigned ScopePartition = 1;
-  localparam int unsigned ScopeAll = 2;
-
   function new(cb_env env);
     super.new(env);
   endfunction
-
-  // REGISTER SEQUENCES
-  // A refused command ends the test at once, since nothing after it can run
-  task reg_write_ok(logic [11:0] addr, logic [31:0] data, output bit ok);
-    logic [31:0] rdata;
-    bit          slverr;
-    env.apb_access(1, addr, data, 4'hF, rdata, slverr);
-    ok = !slverr;
-    if (slverr) fail($sformatf("APB write 0x%08h to 0x%03h refused", data, addr));
-  endtask
-
-  task start_rekey(bit [127:0] key, int rsv_ways, output bit ok);
-    env.write_key(RegKeyNext, key);
-    reg_write_ok(RegCtrl, {20'd0, 4'(rsv_ways), 8'h01}, ok);
-  endtask
-
-  task wait_status_clear(int bit_index, longint limit, string what);
-    logic [31:0] value;
-    longint      start = env.now;
-    do begin
-      env.reg_read(RegStatus, value);
-      if (env.now - start > limit) begin
-        fail($sformatf("%s still busy after %0d cycles", what, limit));
-        return;
-      end
-    end while (value[bit_index]);
-  endtask
-
-  task wait_rekey(longint limit = 2_000_000);
-    wait_status_clear(StatusRekeyBusy, limit, "STATUS.REKEY_BUSY");
-  endtask
-
-  task wait_maint(longint limit = 2_000_000);
-    wait_status_clear(StatusMaintBusy, limit, "STATUS.MAINT_BUSY");
-  endtask
-
-  function logic [31:0] maint_word(int op, int scope, int pid = 0, int cluster = 0,
-                                   int new_pid = 0, bit new_none = 0);
-    return (32'(new_none) << 28) | (32'(new_pid) << 24) | (32'(cluster) << 16) |
-        (32'(pid) << 8) | (32'(scope) << 4) | 32'(op);
-  endfunction
-
-  task maint(int op, int scope, bit [41:0] line = '0, int pid = 0, int cluster = 0,
-             int new_pid = 0, bit new_none = 0, output bit ok);
-    if (scope == ScopeAddr) begin
-      env.reg_write(RegMaintAddrLo, {line[25:0], 6'd0});
-      env.reg_write(RegMaintAddrHi, {16'd0, line[41:26]});
-    end
-    reg_write_ok(RegMaintCmd, maint_word(op, scope, pid, cluster, new_pid, new_none), ok);
-  endtask
-
-  task maint_done(int op, int scope, bit [41:0] line = '0, int pid = 0, output bit ok);
-    maint(op, scope, line, pid, 0, 0, 0, ok);
-    if (ok) wait_maint();
-  endtask
 
   // Every line the model holds with no write open must be in memory
   task check_memory(bit [41:0] lines[$], string what);
@@ -390,12 +323,8 @@ class cb_service_tests extends cb_random_tests;
     bit        ok;
     env.watchdog = 20_000_000;
     env.bring_up();
-    env.program_part(0, clusters(0, 16));
-    for (int g = 0; g < 256; g++) begin
-      groups.push_back(cursor);
-      for (int l = 0; l < 4; l++) resident.push_back(cursor + 42'(l));
-      cursor += 42'd4;
-    end
+    env.program_part(0, clusters(0, clusters_up_to(16)));
+    resident_groups(cursor, groups, resident);
     fill(resident, 0, 16);
     background = 1;
     fork
@@ -427,7 +356,7 @@ class cb_service_tests extends cb_random_tests;
     env.wait_idle();
     figure = $sformatf("lookups per cycle per slice:%s before the rekey,%s during it (target 0.75)",
                        text_before, text_during);
-    if (during_rekey < 0.75) fail($sformatf("%.3f lookups per cycle during a rekey, target 0.75", during_rekey));
+    if (target_applies() && during_rekey < 0.75) fail($sformatf("%.3f lookups per cycle during a rekey, target 0.75", during_rekey));
   endtask
 
   // A reset in mid-rekey ends it, with an access waiting for the first cycle
@@ -514,34 +443,70 @@ class cb_service_tests extends cb_random_tests;
   endtask
 
   // Second review, case 1: INVAL frees lines that misses in flight have
-  // already claimed as victims, and later misses must not take them
+  // already chosen, and later misses must not take them. Every line enters
+  // through the port of its slice, so the model follows each slice's commit
+  // order and knows which misses made before the INVAL keep their lines.
   task s1_inval_reclaim();
     bit [41:0] cursor = 42'h5400_0000;
     bit [41:0] resident[$];
     bit [41:0] fresh[$];
     bit [41:0] later[$];
+    longint    fresh_reads;
+    int        lost = 0;
     bit        ok;
     env.bring_up();
     env.program_part(1, clusters(0, 1));
     for (int s = 0; s < NumSlices; s++) lines_of_slice(s, env.cfg.LinesPerCluster, cursor, resident);
-    fill(resident, 1);
+    fill(resident, 1, 8, 1);
+    foreach (resident[i]) void'(cbm_alloc_commit(slice_of_line(resident[i]), 1, longint'(resident[i])));
+    cbm_alloc_settle();
+
+    // misses at capacity wait for slow fills while the partition is invalidated
     slow_memory(1500, 0);
     for (int s = 0; s < NumSlices; s++) lines_of_slice(s, 6, cursor, fresh);
-    foreach (fresh[i]) env.send(env.new_read(i % NumPorts, {fresh[i], 6'd0}, 1, 0, 6, BurstIncr, i % 8));
+    foreach (fresh[i]) begin
+      int slice = slice_of_line(fresh[i]);
+      env.send(env.new_read(slice, {fresh[i], 6'd0}, 1, 0, 6, BurstIncr, i % 8));
+      void'(cbm_alloc_commit(slice, 1, longint'(fresh[i])));
+    end
     env.tick(100);
-    maint_done(OpInval, ScopePartition, '0, 1, ok);
+    maint(OpInval, ScopePartition, '0, 1, 0, 0, 0, ok);
     if (!ok) return;
+    cbm_alloc_inval(1);
+    wait_maint();
     slow_memory(MemLatency, 0);
+
+    // stashes fill every free line
     for (int s = 0; s < NumSlices; s++) lines_of_slice(s, env.cfg.LinesPerCluster - 6, cursor, later);
     foreach (later[i]) begin
-      while (env.up[i % NumPorts].outstanding >= 8) env.tick();
-      env.send(env.new_write(i % NumPorts, {later[i], 6'd0}, 1, 0, 6, BurstIncr, i % 4, 1, 1));
+      int slice = slice_of_line(later[i]);
+      while (env.up[slice].outstanding >= 8) env.tick();
+      env.send(env.new_write(slice, {later[i], 6'd0}, 1, 0, 6, BurstIncr, i % 4, 1, 1));
+      void'(cbm_alloc_commit(slice, 1, longint'(later[i])));
     end
     env.wait_idle(400_000);
+    cbm_alloc_settle();
+
+    // a line is fetched again exactly when the model no longer holds it
+    fresh_reads = memory_reads(fresh);
     env.read_back(fresh, 1);
     env.read_back(later, 1);
+    foreach (fresh[i]) begin
+      longint expected = cbm_alloc_holds(slice_of_line(fresh[i]), longint'(fresh[i])) != 0 ? 1 : 2;
+      lost += expected == 2;
+      if (env.mem[slice_of_line(fresh[i])].line_reads[fresh[i]] != expected) begin
+        fail($sformatf("line 0x%011h chosen before the INVAL was read %0d times from memory, %0d expected",
+                       fresh[i], env.mem[slice_of_line(fresh[i])].line_reads[fresh[i]], expected));
+      end
+    end
+    foreach (later[i]) begin
+      if (cbm_alloc_holds(slice_of_line(later[i]), longint'(later[i])) == 0) begin
+        fail($sformatf("the model holds no data line for stashed line 0x%011h", later[i]));
+      end
+    end
     if (memory_reads(later) != 0) fail("stashed lines were fetched, so some install was lost");
-    if (memory_reads(fresh) != fresh.size()) fail("a line claimed before the INVAL was fetched again");
+    figure = $sformatf("%0d of %0d misses before the INVAL lost their line to a later miss, %0d refetched",
+                       lost, fresh.size(), memory_reads(fresh) - fresh_reads);
   endtask
 
   // Every op and scope once on a quiet cache, with memory checked after each
@@ -688,6 +653,257 @@ class cb_service_tests extends cb_random_tests;
     check_memory(lines, "CLEAN after a reset in mid-walk");
   endtask
 
+  // Random bursts of the given partitions on every port until background
+  // falls
+  task busy_ports(int pids[$], int per_port = 8);
+    background = 1;
+    fork
+      while (background) begin
+        for (int port = 0; port < NumPorts; port++) begin
+          if (env.up[port].outstanding < per_port) begin
+            env.send(env.random_burst(port, $urandom_range(99) < 50,
+                                      pids[$urandom_range(pids.size() - 1)]));
+          end
+        end
+        env.tick();
+      end
+    join_none
+  endtask
+
+  task quiet_ports();
+    background = 0;
+    env.wait_idle();
+  endtask
+
+  // A maintenance command must start while the rekey it is meant to meet runs
+  task expect_rekey_running(string what);
+    logic [31:0] value;
+    env.reg_read(RegStatus, value);
+    if (!value[StatusRekeyBusy]) fail($sformatf("the rekey ended before %s was under way", what));
+    if (!value[StatusMaintBusy]) fail($sformatf("STATUS.MAINT_BUSY clear right after %s", what));
+  endtask
+
+  task expect_counter(int pid, logic [11:0] offset, string name, longint expected);
+    logic [31:0] value;
+    env.read_counter(pid, offset, value);
+    if (longint'(value) != expected) begin
+      fail($sformatf("PART_CNT[%0d].%s = %0d, %0d expected", pid, name, value, expected));
+    end
+  endtask
+
+  // CLEAN_INVAL of a partition under one rekey and REASSIGN of its cluster
+  // under the next, while three other partitions run random traffic.
+  // Partition 1 holds only directed lines that the traffic never touches, and
+  // stays below capacity, so its OCCUPANCY and WRITEBACKS are exact.
+  task c_rekey_maint();
+    int          pids[$] = '{2, 3, 5};
+    bit [41:0]   cursor = 42'h6400_0000;
+    bit [41:0]   lines[$];
+    bit [41:0]   pool[$];
+    logic [31:0] saes, value;
+    longint      cleaned;
+    bit          ok;
+    env.bring_up();
+    env.reg_write(RegIrqEnable, (32'h1 << IrqRekeyDone) | (32'h1 << IrqMaintDone));
+    env.program_part(1, clusters(0, 1));
+    env.program_part(2, clusters(1, 1));
+    env.program_part(3, clusters(2, 1));
+    env.make_pool(4);
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, env.cfg.LinesPerCluster / 2, cursor, lines);
+    fill(lines, 1);
+    dirty_every(lines, 1, 1);
+    cleaned = longint'(lines.size());
+
+    // CLEAN_INVAL by partition during the first rekey
+    busy_ports(pids);
+    env.tick(300);
+    start_rekey(128'h8e73b0f7da0e6452c810f32b809079e5, env.cfg.ReserveWays, ok);
+    if (ok) maint(OpCleanInval, ScopePartition, '0, 1, 0, 0, 0, ok);
+    if (!ok) begin
+      quiet_ports();
+      return;
+    end
+    expect_rekey_running("CLEAN_INVAL");
+    wait_maint();
+    wait_rekey();
+    quiet_ports();
+    check_memory(lines, "CLEAN_INVAL during a rekey");
+    env.tick(QuiesceCycles);
+    expect_counter(1, CntRegOcc, "OCCUPANCY", 0);
+    expect_counter(1, CntRegWritebacks, "WRITEBACKS", cleaned);
+    expect_refetch(lines, 1, 1, "CLEAN_INVAL during a rekey");
+
+    // REASSIGN of the partition's only cluster during the second rekey
+    dirty_every(lines, 1, 2);
+    cleaned += longint'((lines.size() + 1) / 2);
+    busy_ports(pids);
+    env.tick(300);
+    start_rekey(128'h603deb1015ca71be2b73aef0857d7781, env.cfg.ReserveWays, ok);
+    if (ok) maint(OpReassign, ScopeAddr, '0, 0, 0, 4, 0, ok);
+    if (!ok) begin
+      quiet_ports();
+      return;
+    end
+    expect_rekey_running("REASSIGN");
+    wait_maint();
+    wait_rekey();
+    quiet_ports();
+    env.part_clusters[1] = '0;
+    env.part_clusters[4] = clusters(0, 1);
+    check_memory(lines, "REASSIGN during a rekey");
+    env.reg_read(part_cfg_addr(4, PartClustersLo), value);
+    if (value != 32'h1) fail($sformatf("CLUSTERS_LO of partition 4 is 0x%08h after REASSIGN", value));
+    env.reg_read(part_cfg_addr(1, PartClustersLo), value);
+    if (value != 32'h0) fail($sformatf("CLUSTERS_LO of partition 1 is 0x%08h after REASSIGN", value));
+    env.tick(QuiesceCycles);
+    expect_counter(1, CntRegOcc, "OCCUPANCY", 0);
+    expect_counter(4, CntRegOcc, "OCCUPANCY", 0);
+
+    // An SAE victim is written back without counting in WRITEBACKS
+    read_global(RegSaeCount, saes);
+    env.read_counter(1, CntRegWritebacks, value);
+    if (longint'(value) > cleaned || longint'(value) + longint'(saes) < cleaned) begin
+      fail($sformatf("PART_CNT[1].WRITEBACKS = %0d after %0d dirty lines were cleaned, SAE_COUNT %0d",
+                     value, cleaned, saes));
+    end
+    check_global(RegRekeyCount, 8 + saes, "REKEY_COUNT after two CTRL.REKEY");
+    env.reg_read(RegIrqStatus, value);
+    if (!value[IrqRekeyDone] || !value[IrqMaintDone]) begin
+      fail($sformatf("IRQ_STATUS 0x%08h, REKEY_DONE and MAINT_DONE expected", value));
+    end
+    if (env.sys.irq !== 1'b1) fail("irq_o low with REKEY_DONE and MAINT_DONE enabled and set");
+
+    // the partition now reads through, and the traffic's lines are intact
+    expect_refetch(lines, 1, 1, "REASSIGN during a rekey");
+    pool_lines(pool);
+    env.read_back(pool, 2);
+    env.check_request_counts();
+    figure = $sformatf("%0d dirty lines cleaned during two rekeys, %0d SAEs", cleaned, saes);
+  endtask
+
+  // Review finding P2: single-byte writes, one a cycle, arrive around the
+  // install of a read miss to the same line, so that some write issues right
+  // behind the install. Each byte is written once, so a lost write leaves a
+  // byte that the read check refuses, and CLEAN shows the line stayed dirty.
+  task p2_write_behind_install();
+    bit [41:0] cursor = 42'h6800_0000;
+    bit [41:0] lines[$];
+    int        fewest_before = LineBytes;
+    int        fewest_after = LineBytes;
+    bit        ok;
+    env.bring_up();
+    env.program_part(1, clusters(0, 1));
+    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, 8, cursor, lines);
+    foreach (lines[i]) begin
+      int      slice = slice_of_line(lines[i]);
+      longint  reads = env.mem[slice].reads_seen;
+      cb_burst miss = env.new_read(0, {lines[i], 6'd0}, 1, 0, 6, BurstIncr, i % 8);
+      cb_burst writes[$];
+      int      early = 0;
+      env.send(miss);
+      while (env.mem[slice].reads_seen == reads) env.tick();
+
+      // the window starts well before the fill and ends well after its install
+      env.tick(MemLatency - 32 + i % 8);
+      for (int b = 0; b < LineBytes; b++) begin
+        writes.push_back(env.new_write(1 + b % 3, {lines[i], 6'(b)}, 1, 0, 0, BurstIncr, b % 16, 0, 1));
+        env.send(writes[b]);
+        env.tick();
+      end
+      env.wait_idle();
+      foreach (writes[b]) early += writes[b].t_accept < miss.t_first;
+      if (early < fewest_before) fewest_before = early;
+      if (LineBytes - early < fewest_after) fewest_after = LineBytes - early;
+    end
+    figure = $sformatf("at least %0d writes accepted before each fill's first R beat and %0d after it",
+                       fewest_before, fewest_after);
+    if (fewest_before == 0 || fewest_after == 0) fail("a write window does not straddle its fill");
+    env.read_back(lines, 1);
+    maint_done(OpClean, ScopeAll, '0, 0, ok);
+    if (ok) check_memory(lines, "CLEAN after writes behind installs");
+  endtask
+
+  // A rekey whose new-key sets stay full. With no reserve ways in use, lines
+  // whose candidate sets under KEY_NEXT are set 0 in both skews, half again
+  // as many as those two sets hold, are made resident and dirty in slice 0.
+  // None of them has a set 0 among its sets under the reset key, so none can
+  // keep its way, and from the third pass on a move that finds both new sets
+  // full takes an SAE of its own line. The rekey runs under traffic of two
+  // other partitions.
+  task c_rekey_full_sets();
+    bit [127:0]  next_key = 128'h3ad77bb40d7a3660a89ecaf32466ef97;
+    bit [41:0]   cursor = 42'h6c00_0000;
+    bit [41:0]   crowded[$];
+    bit [41:0]   pool[$];
+    int          pids[$] = '{2, 3};
+    int          share = 2;
+    longint      bound;
+    longint      start;
+    logic [31:0] saes_before, saes, rekeys, value;
+    bit          ok;
+    if (full_size()) begin
+      fail("lines that crowd one set pair are found only at the reduced size");
+      return;
+    end
+    env.bring_up();
+    env.reg_write(RegIrqEnable, 32'h1);
+    env.program_part(1, clusters(0, 1));
+    env.program_part(2, clusters(1, 1));
+    env.program_part(3, clusters(2, 1));
+    env.make_pool(4);
+    while (crowded.size() < 3 * env.cfg.BaseWays) begin
+      bit [41:0] found[$];
+      int        old_sets[2];
+      hot_lines(0, 1, cursor, found, next_key, 1);
+      sets_of(found[0], old_sets);
+      if (old_sets[0] != 0 && old_sets[1] != 0) crowded.push_back(found[0]);
+    end
+    fill(crowded, 1);
+    dirty_every(crowded, 1, 1);
+    read_global(RegSaeCount, saes_before);
+
+    // Four passes at most, each of 2 * TagSets walk-reads and one relocation
+    // per old tag, in the service share of the issue slots
+    bound = longint'(4 * (2 * env.cfg.TagSets + env.cfg.Clusters * env.cfg.LinesPerCluster) * 16) / share;
+    busy_ports(pids);
+    env.tick(300);
+    start_rekey(next_key, 0, ok);
+    if (!ok) begin
+      quiet_ports();
+      return;
+    end
+    start = env.now;
+    do env.reg_read(RegRekeyCount, rekeys); while (rekeys < 4 && env.now - start <= bound);
+    figure = $sformatf("rekey of %0d lines crowding one set pair %s after %0d cycles (bound %0d)",
+                       crowded.size(), rekeys < 4 ? "still running" : "ended", env.now - start, bound);
+    quiet_ports();
+    if (rekeys < 4) begin
+      fail($sformatf("slice 0 still rekeys %0d cycles after CTRL.REKEY, four passes take at most %0d",
+                     env.now - start, bound));
+    end else begin
+      wait_rekey();
+    end
+
+    // every crowded line is still there or written back
+    env.read_back(crowded, 1);
+    pool_lines(pool);
+    env.read_back(pool, 2);
+    if (rekeys < 4) return;
+    read_global(RegSaeCount, saes);
+    figure = $sformatf("%s, %0d SAEs", figure, saes - saes_before);
+    if (saes - saes_before < crowded.size() - 2 * env.cfg.BaseWays) begin
+      fail($sformatf("%0d SAEs while %0d lines moved into two sets of %0d ways", saes - saes_before,
+                     crowded.size(), env.cfg.BaseWays));
+    end
+    check_global(RegRekeyCount, 4 + saes - saes_before, "REKEY_COUNT after one CTRL.REKEY and its SAEs");
+
+    // Partition 1 never reaches capacity, and SAE victims are not counted
+    expect_counter(1, CntRegWritebacks, "WRITEBACKS", 0);
+    env.reg_read(RegIrqStatus, value);
+    if (!value[0]) fail("IRQ_STATUS.SAE not set after relocation SAEs");
+    if (env.sys.irq !== 1'b1) fail("irq_o low with IRQ_STATUS.SAE enabled and set");
+  endtask
+
   // DISPATCH
   virtual task run(string name);
     case (name)
@@ -705,6 +921,9 @@ class cb_service_tests extends cb_random_tests;
       "m_ops": m_ops();
       "m_traffic": m_traffic();
       "m_reset_mid": m_reset_mid();
+      "c_rekey_maint": c_rekey_maint();
+      "p2_write_behind_install": p2_write_behind_install();
+      "c_rekey_full_sets": c_rekey_full_sets();
       default: super.run(name);
     endcase
   endtask
