@@ -77,8 +77,15 @@ module cb_xbar_slice
 
   typedef logic [ReleaseCodeW-1:0] release_code_t;
 
+  // Arrival number within the request's partition. At most
+  // NumPorts * (IngressDepth + 1) requests of one partition wait at once, so a
+  // modular compare of this width orders them.
+  localparam int unsigned ArrivalW = $clog2(NumPorts * (Cfg.IngressDepth + 1)) + 1;
+  typedef logic [ArrivalW-1:0] arrival_t;
+
   typedef struct packed {
     pid_t         pid;
+    arrival_t     arrival;
     queue_entry_t entry;
   } ingress_entry_t;
 
@@ -88,6 +95,9 @@ module cb_xbar_slice
   logic           [NumPorts-1:0] head_valid;
   logic           [NumPorts-1:0] accepted;
   logic           [NumPorts-1:0] enqueued;
+  logic           [NumPorts-1:0] arrives;  // a request reaches the slice
+  logic           [NumPorts-1:0] head_new;  // the head arrived in this cycle
+  arrival_t       [NumPorts-1:0] arrival_in;
   logic           [NumPorts-1:0] wbuf_free;
   wbuf_slot_t     [NumPorts-1:0] wbuf_slot;
   logic           [NumPorts-1:0] wbuf_alloc;
@@ -119,6 +129,7 @@ module cb_xbar_slice
 
     always_comb begin
       ingress_in[port].pid         = lreq_i[port].pid;
+      ingress_in[port].arrival     = arrival_in[port];
       ingress_in[port].entry.line  = lreq_i[port].line;
       ingress_in[port].entry.tag   = lreq_i[port].tag;
       ingress_in[port].entry.wslot = is_write ? wslot_t'(wbuf_slot[port]) : '0;
@@ -161,13 +172,39 @@ module cb_xbar_slice
 
       assign lreq_ready_o[port] = out_of_reset_q && !ingress_full && (!is_write || wbuf_free[port]);
       assign accepted[port] = offered && !ingress_full;
+      assign arrives[port] = accepted[port];
+      assign head_new[port] = ingress_empty && accepted[port];
       assign head[port] = ingress_empty ? ingress_in[port] : ingress_head;
       assign head_valid[port] = !ingress_empty || accepted[port];
     end else begin : g_direct
+      // A request waiting at its port keeps the arrival number it was given
+      // in its first cycle there.
+      logic     waiting_q;
+      arrival_t waiting_arrival_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          waiting_q <= 1'b0;
+        end else begin
+          waiting_q <= offered && !enqueued[port];
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (arrives[port]) begin
+          waiting_arrival_q <= arrival_in[port];
+        end
+      end
+
       assign lreq_ready_o[port] = enqueued[port];
-      assign accepted[port]     = enqueued[port];
-      assign head[port]         = ingress_in[port];
-      assign head_valid[port]   = offered;
+      assign accepted[port] = enqueued[port];
+      assign arrives[port] = offered && !waiting_q;
+      assign head_new[port] = arrives[port];
+      always_comb begin
+        head[port] = ingress_in[port];
+        if (waiting_q) head[port].arrival = waiting_arrival_q;
+      end
+      assign head_valid[port] = offered;
     end
 
     assign wbuf_release[port] = release_valid && (released_entry.port == port_id_t'(port));
@@ -202,6 +239,57 @@ module cb_xbar_slice
 
   assign wd_rd_data_o = wbuf_data[read_port_q];
 
+  // ARRIVAL ORDER
+  // A partition's requests are enqueued in the order they reached the slice,
+  // and those of one cycle in port order. A shared port arbiter would let
+  // other partitions' enqueues reorder them, and the order decides the
+  // partition's own victims and outcomes.
+  arrival_t [NumParts-1:0] arrival_next_q;
+  logic [NumPorts-1:0][NumPorts-1:0] goes_before;  // [i][j]: head i is older than head j
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      arrival_in[port] = arrival_next_q[lreq_i[port].pid];
+      for (int unsigned lower = 0; lower < port; lower++) begin
+        if (arrives[lower] && lreq_i[lower].pid == lreq_i[port].pid) begin
+          arrival_in[port] = arrival_in[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_next_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (arrives[port]) begin
+          arrival_next_q[lreq_i[port].pid] <= arrival_in[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned first = 0; first < NumPorts; first++) begin
+      for (int unsigned second = 0; second < NumPorts; second++) begin
+        arrival_t distance;
+        distance = head[second].arrival - head[first].arrival;
+        if (first == second) begin
+          goes_before[first][second] = 1'b0;
+        end else if (head_new[first] && head_new[second]) begin
+          goes_before[first][second] = first < second;
+        end else if (head_new[second]) begin
+          goes_before[first][second] = 1'b1;
+        end else if (head_new[first]) begin
+          goes_before[first][second] = 1'b0;
+        end else begin
+          goes_before[first][second] = distance != '0 && !distance[ArrivalW-1];
+        end
+      end
+    end
+  end
+
   // ENQUEUE
   // One request a cycle enters the queues, so all entries fit one RAM. The
   // enqueue slot is shared by deficit round robin with the issue weights, so
@@ -214,7 +302,10 @@ module cb_xbar_slice
   logic           [NumPorts-1:0]               enqueue_grant;
   port_id_t                                    enqueue_port;
   logic                                        enqueue_valid;
+  // The arrival number only orders the heads, and leaves with the enqueue.
+  // verilator lint_off UNUSEDSIGNAL
   ingress_entry_t                              enqueue_entry;
+  // verilator lint_on UNUSEDSIGNAL
   queue_row_t                                  enqueue_row;
   logic           [NumParts-1:0]               queue_push;
   logic           [NumParts-1:0][NumPorts-1:0] head_aims;
@@ -252,17 +343,28 @@ module cb_xbar_slice
       .part_grant_idx_o  (enqueue_pid)
   );
 
-  cb_rr_arb #(
-      .N(NumPorts)
-  ) u_enqueue_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (head_aims[enqueue_pid] & {NumPorts{enqueue_part_valid}}),
-      .take_i   (1'b1),
-      .gnt_o    (enqueue_grant),
-      .gnt_idx_o(enqueue_port),
-      .valid_o  (enqueue_valid)
-  );
+  // The oldest head of the granted partition
+  logic [NumPorts-1:0] enqueue_candidates;
+
+  assign enqueue_candidates = head_aims[enqueue_pid] & {NumPorts{enqueue_part_valid}};
+
+  always_comb begin
+    enqueue_grant = '0;
+    enqueue_port  = '0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      logic older_waits;
+      older_waits = 1'b0;
+      for (int unsigned other = 0; other < NumPorts; other++) begin
+        if (enqueue_candidates[other] && goes_before[other][port]) older_waits = 1'b1;
+      end
+      if (enqueue_candidates[port] && !older_waits) begin
+        enqueue_grant[port] = 1'b1;
+        enqueue_port = port_id_t'(port);
+      end
+    end
+  end
+
+  assign enqueue_valid = |enqueue_candidates;
 
   assign enqueued      = enqueue_grant;
   assign enqueue_entry = head[enqueue_port];
@@ -583,6 +685,10 @@ module cb_xbar_slice
   assign issue_valid_o = issue_valid_q;
 
   // ASSERTIONS
+  enqueue_one_oldest_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0(enqueue_grant) && (enqueue_valid == (enqueue_grant != '0)));
+
   issue_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_valid_o && !issue_ready_i |=> issue_valid_o && $stable(
