@@ -336,6 +336,12 @@ module cb_data
   logic       [Clusters-1:0] rptr_double;
   logic       [Clusters-1:0] data_pending;
   logic       [Clusters-1:0] rptr_pending;
+  logic       [Clusters-1:0] d1_data_read_q;
+  logic       [Clusters-1:0] d1_rptr_read_q;
+  (* keep = "true" *)offset_t    [Clusters-1:0] read_offset_q;  // one per bank, not joined
+  (* keep = "true" *)offset_t    [Clusters-1:0] write_offset_q;
+
+  localparam int unsigned DataCopies = LineCodeW / 64;  // one per column of 64-bit tiles
 
   for (genvar c = 0; c < Clusters; c++) begin : g_cluster
     logic       data_read;
@@ -347,8 +353,8 @@ module cb_data
     offset_t    rptr_addr;
     rptr_code_t rptr_wdata;
 
-    assign data_read  = reads_data(d1_q) && cluster_of(read_line(d1_q)) == cluster_t'(c);
-    assign rptr_read  = reads_rptr(d1_q) && cluster_of(read_line(d1_q)) == cluster_t'(c);
+    assign data_read  = d1_data_read_q[c];
+    assign rptr_read  = d1_rptr_read_q[c];
     assign data_write = (data_due && cluster_of(main_line(d3_q)) == cluster_t'(c)) || !init_done_q;
     assign main_here  = main_rptr_due && cluster_of(main_line(d3_q)) == cluster_t'(c);
     assign sae_here   = sae_rptr_due && cluster_of(d3_q.sae_dline) == cluster_t'(c);
@@ -368,16 +374,17 @@ module cb_data
     assign rptr_double[c] = main_here && sae_here;
 
     cb_data_bank #(
-        .Depth(Lines),
-        .Width(LineCodeW)
+        .Depth (Lines),
+        .Width (LineCodeW),
+        .Copies(DataCopies)
     ) u_data_bank (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .advance_i   (advance),
         .read_i      (data_read),
-        .read_addr_i (offset_of(read_line(d1_q))),
+        .read_addr_i (read_offset_q[c]),
         .write_i     (data_write),
-        .write_addr_i(init_done_q ? offset_of(main_line(d3_q)) : walk_q),
+        .write_addr_i(write_offset_q[c]),
         .write_data_i(init_done_q ? write_code : clear_line_code),
         .read_data_o (data_rdata[c]),
         .conflict_o  (data_conflict[c]),
@@ -392,7 +399,7 @@ module cb_data
         .rst_ni      (rst_ni),
         .advance_i   (advance),
         .read_i      (rptr_read),
-        .read_addr_i (offset_of(read_line(d1_q))),
+        .read_addr_i (read_offset_q[c]),
         .write_i     (rptr_write),
         .write_addr_i(rptr_addr),
         .write_data_i(rptr_wdata),
@@ -805,6 +812,32 @@ module cb_data
     end
   end
 
+  // BANK SELECT
+  // Each bank has registers of its own for the D1 read and the D3 write address,
+  // loaded a stage early, so that the array pins hang off registers with few
+  // readers. During the init walk the write address follows walk_q.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_data_read_q <= '0;
+      d1_rptr_read_q <= '0;
+      read_offset_q  <= '0;
+      write_offset_q <= '0;
+    end else begin
+      if (!init_done_q) begin
+        write_offset_q <= {Clusters{walk_q + 1'b1}};
+      end else if (advance) begin
+        write_offset_q <= {Clusters{offset_of(main_line(d2_q))}};
+      end
+      if (advance) begin
+        for (int unsigned c = 0; c < Clusters; c++) begin
+          d1_data_read_q[c] <= reads_data(k_i) && cluster_of(read_line(k_i)) == cluster_t'(c);
+          d1_rptr_read_q[c] <= reads_rptr(k_i) && cluster_of(read_line(k_i)) == cluster_t'(c);
+        end
+        read_offset_q <= {Clusters{offset_of(read_line(k_i))}};
+      end
+    end
+  end
+
   logic data_busy;
   logic rptr_busy;
   logic sae_busy;
@@ -933,6 +966,31 @@ module cb_data
   hit_pointers_agree_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance && hit_op && !d3_rptr_bad_q && d3_rptr_q.valid |-> d3_rptr_q.loc == d3_q.hit_loc);
+
+  // The bank registers follow the D1 and D3 ops.
+  offset_t  d1_offset;
+  cluster_t d1_cluster;
+  logic     d1_reads_data;
+  logic     d1_reads_rptr;
+  offset_t  d3_offset;
+
+  assign d1_offset     = offset_of(read_line(d1_q));
+  assign d1_cluster    = cluster_of(read_line(d1_q));
+  assign d1_reads_data = reads_data(d1_q);
+  assign d1_reads_rptr = reads_rptr(d1_q);
+  assign d3_offset     = offset_of(main_line(d3_q));
+
+  for (genvar c = 0; c < Clusters; c++) begin : g_select_check
+    d1_read_select_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        d1_data_read_q[c] == (d1_reads_data && d1_cluster == cluster_t'(c)) &&
+        d1_rptr_read_q[c] == (d1_reads_rptr && d1_cluster == cluster_t'(c)) &&
+        read_offset_q[c] == d1_offset);
+
+    d3_write_address_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_offset_q[c] == (!init_done_q ? walk_q : d3_q.valid ? d3_offset : write_offset_q[c]));
+  end
 
   // verilator lint_on SYNCASYNCNET
 

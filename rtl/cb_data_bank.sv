@@ -2,13 +2,14 @@
 module cb_data_bank #(
     parameter  int unsigned Depth     = 1024,
     parameter  int unsigned Width     = 576,
+    parameter  int unsigned Copies    = 1,             // drivers of the array's controls
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
     input  logic                 advance_i,     // the D stages move this cycle
     input  logic                 read_i,        // D1 wants a read; done only when advancing
-    input  logic [AddrWidth-1:0] read_addr_i,
+    input  logic [AddrWidth-1:0] read_addr_i,   // from a register, as is write_addr_i
     input  logic                 write_i,       // D3 write not yet done
     input  logic [AddrWidth-1:0] write_addr_i,
     input  logic [    Width-1:0] write_data_i,
@@ -25,50 +26,78 @@ module cb_data_bank #(
   logic [AddrWidth-1:0] pending_addr_q;
   logic [    Width-1:0] pending_data_q;
   logic [AddrWidth-1:0] read_addr_q;
-  logic                 same_line;
+  (* keep = "true" *)logic                 same_line;  // the control copies below start here
+  (* keep = "true" *)logic                 write_wanted;
 
-  assign same_line  = pending_q && (pending_addr_q == write_addr_i);
+  assign write_wanted = write_i;
+  assign same_line = pending_q && (pending_addr_q == write_addr_i);
   assign conflict_o = write_i && read_i && pending_q && !same_line;
-  assign pending_o  = pending_q;
+  assign pending_o = pending_q;
 
-  logic                 ram_req;
-  logic                 ram_we;
-  logic [AddrWidth-1:0] ram_addr;
-  logic [    Width-1:0] ram_wdata;
-  logic                 pending_load;
-  logic                 pending_clear;
+  logic             ram_req;
+  logic             ram_we;
+  logic [Width-1:0] ram_wdata;
+  logic             pending_load;
+  logic             pending_clear;
 
   always_comb begin
     ram_req       = 1'b0;
     ram_we        = 1'b0;
-    ram_addr      = read_addr_i;
     ram_wdata     = write_data_i;
     pending_load  = 1'b0;
     pending_clear = 1'b0;
 
     if (advance_i && read_i) begin
       ram_req      = 1'b1;
-      pending_load = write_i;
-    end else if (advance_i && write_i && pending_q && !same_line) begin
+      pending_load = write_wanted;
+    end else if (advance_i && write_wanted && pending_q && !same_line) begin
       ram_req      = 1'b1;
       ram_we       = 1'b1;
-      ram_addr     = pending_addr_q;
       ram_wdata    = pending_data_q;
       pending_load = 1'b1;
-    end else if (write_i && same_line && !advance_i) begin
+    end else if (write_wanted && same_line && !advance_i) begin
       pending_load = 1'b1;
-    end else if (write_i) begin
+    end else if (write_wanted) begin
       ram_req       = 1'b1;
       ram_we        = 1'b1;
-      ram_addr      = write_addr_i;
       pending_clear = same_line;
     end else if (advance_i && pending_q) begin
       ram_req       = 1'b1;
       ram_we        = 1'b1;
-      ram_addr      = pending_addr_q;
       ram_wdata     = pending_data_q;
       pending_clear = 1'b1;
     end
+  end
+
+  // ARRAY CONTROLS
+  // The address does not wait for write_i or the pending compare. Whenever the array
+  // is used, an advancing cycle without a read writes the pending entry back (its line
+  // is the D3 line when the two match), and a frozen cycle writes the D3 line.
+  logic [AddrWidth-1:0] ram_addr;
+
+  always_comb begin
+    if (!advance_i) begin
+      ram_addr = write_addr_i;
+    end else if (read_i) begin
+      ram_addr = read_addr_i;
+    end else if (pending_q) begin
+      ram_addr = pending_addr_q;
+    end else begin
+      ram_addr = write_addr_i;
+    end
+  end
+
+  // The controls are built once per group of tiles, so that no gate drives the pins of
+  // every tile. dont_touch keeps synthesis from joining the copies again, and the kept
+  // write request and line compare keep the copies small.
+  (* dont_touch = "true" *) logic [Copies-1:0] copy_req;
+  (* dont_touch = "true" *) logic [Copies-1:0] copy_we;
+  (* dont_touch = "true" *) logic [Copies-1:0][AddrWidth-1:0] copy_addr;
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+    assign copy_req[copy]  = ram_req;
+    assign copy_we[copy]   = ram_we;
+    assign copy_addr[copy] = ram_addr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -100,13 +129,14 @@ module cb_data_bank #(
   logic [Width-1:0] ram_rdata;
 
   cb_ram_sp #(
-      .Depth(Depth),
-      .Width(Width)
+      .Depth (Depth),
+      .Width (Width),
+      .Copies(Copies)
   ) u_ram (
       .clk_i  (clk_i),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
+      .req_i  (copy_req),
+      .we_i   (copy_we),
+      .addr_i (copy_addr),
       .wdata_i(ram_wdata),
       .rdata_o(ram_rdata)
   );

@@ -45,21 +45,39 @@ module cb_data_free
   cluster_t [         2:0]            release_cluster;
   line_t    [         2:0]            release_offset;
 
-  assign claim_cluster      = claim_line_i[LineInClusterW+:ClusterW];
-  assign claim_offset       = claim_line_i[LineBits-1:0];
-  assign take_cluster       = take_line_i[LineInClusterW+:ClusterW];
-  assign take_offset        = take_line_i[LineBits-1:0];
-  assign release_cluster[0] = release_line_i[0][LineInClusterW+:ClusterW];
-  assign release_offset[0]  = release_line_i[0][LineBits-1:0];
-  assign release_cluster[1] = release_line_i[1][LineInClusterW+:ClusterW];
-  assign release_offset[1]  = release_line_i[1][LineBits-1:0];
-  assign release_cluster[2] = release_line_i[2][LineInClusterW+:ClusterW];
-  assign release_offset[2]  = release_line_i[2][LineBits-1:0];
+  assign claim_cluster = claim_line_i[LineInClusterW+:ClusterW];
+  assign claim_offset  = claim_line_i[LineBits-1:0];
+  assign take_cluster  = take_line_i[LineInClusterW+:ClusterW];
+  assign take_offset   = take_line_i[LineBits-1:0];
+
+  // RELEASES
+  // A released line is freed a cycle later, from registers, because a release
+  // comes late from D3 and reaches every cluster. A line that a victim takes in
+  // the cycle of its release is not freed.
+  logic      [2:0] release_q;
+  line_idx_t [2:0] release_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q      <= '0;
+      release_line_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < 3; r++) begin
+        release_q[r] <= release_i[r] && !(take_i && take_line_i == release_line_i[r]);
+      end
+      release_line_q <= release_line_i;
+    end
+  end
+
+  for (genvar r = 0; r < 3; r++) begin : g_release
+    assign release_cluster[r] = release_line_q[r][LineInClusterW+:ClusterW];
+    assign release_offset[r]  = release_line_q[r][LineBits-1:0];
+  end
 
   always_comb begin
     free_d = free_q;
     for (int unsigned r = 0; r < 3; r++) begin
-      if (release_i[r] && 32'(release_cluster[r]) < Clusters) begin
+      if (release_q[r] && 32'(release_cluster[r]) < Clusters) begin
         free_d[release_cluster[r]][release_offset[r]] = 1'b1;
       end
     end
@@ -89,9 +107,12 @@ module cb_data_free
   // a cycle: stage 1 takes the first two words with a free bit from the
   // summary, stage 2 the first free bit of those words that is not queued
   // yet. A claim pops the head, so the next line is offered in the following
-  // cycle. A release, or a victim taken from a free line, flushes the queue,
+  // cycle. A release, or a victim taken from the cluster, flushes the queue,
   // and the finder waits one more cycle so that its summary includes the
-  // change, which keeps the order ascending.
+  // change, which keeps the order ascending. A victim flushes whether or not
+  // its line was free, because a look-up of that bit was behind the late
+  // take on 64 selects of 1,024 bits each. The queue of a full cluster is
+  // empty anyway.
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
 
@@ -112,9 +133,9 @@ module cb_data_free
   always_comb begin
     for (int unsigned c = 0; c < Clusters; c++) begin
       pop[c]   = claim_i && (claim_cluster == cluster_t'(c));
-      flush[c] = take_i && (take_cluster == cluster_t'(c)) && free_q[c][take_offset];
+      flush[c] = take_i && (take_cluster == cluster_t'(c));
       for (int unsigned r = 0; r < 3; r++) begin
-        if (release_i[r] && release_cluster[r] == cluster_t'(c)) flush[c] = 1'b1;
+        if (release_q[r] && release_cluster[r] == cluster_t'(c)) flush[c] = 1'b1;
       end
     end
   end
@@ -230,56 +251,87 @@ module cb_data_free
   // candidate, and the miss retries. Falling back to another cluster would
   // make the choice depend on how closely the misses follow each other.
   // Rotating over the clusters spreads a small working set over the banks.
-  logic          [Clusters-1:0] has_free;
-  logic          [Clusters-1:0] head_valid;
-  line_t         [Clusters-1:0] head_line;
-  cb_free_cand_t [NumParts-1:0] cand_q;
-  logic          [NumParts-1:0] any_q;
-  cluster_t      [NumParts-1:0] last_q;
-  cluster_t      [NumParts-1:0] last_d;
+  // The usable clusters of each partition are registered, so that the search
+  // starts at registers and sees the free lines and the ownership of the
+  // previous cycle. A cluster that has just lost its last free line then gives
+  // no candidate for a cycle, and one that has just gained a line is seen a
+  // cycle later. A claim always takes its partition's candidate, so the next
+  // candidate is found both with and without a claim, and the late claim only
+  // chooses between the two.
+  // The clusters after the last claim and after the candidate are kept as
+  // masks, so no cluster number is compared at the start of the search.
+  logic          [NumParts-1:0][Clusters-1:0] usable_q;
+  logic          [NumParts-1:0][Clusters-1:0] after_last_q;
+  logic          [NumParts-1:0][Clusters-1:0] after_cand_q;
+  cb_free_cand_t [NumParts-1:0]               cand_q;
+  logic          [NumParts-1:0]               any_q;
+  logic          [NumParts-1:0]               claimed_by;
+
+  function automatic cluster_t first_cluster(logic [Clusters-1:0] flags);
+    first_cluster = '0;
+    for (int c = Clusters - 1; c >= 0; c--) begin
+      if (flags[c]) first_cluster = cluster_t'(c);
+    end
+  endfunction
+
+  function automatic logic [Clusters-1:0] above(cluster_t cluster);
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      above[c] = cluster_t'(c) > cluster;
+    end
+  endfunction
 
   always_comb begin
-    for (int unsigned c = 0; c < Clusters; c++) begin
-      has_free[c]   = |free_d[c];
-      head_valid[c] = (count_q[c] > queue_count_t'(pop[c])) && !flush[c];
-      head_line[c]  = pop[c] ? queue_q[c][1] : queue_q[c][0];
-    end
-    last_d = last_q;
-    if (claim_i && 32'(claim_cluster) < Clusters && owned_i[claim_cluster]) begin
-      last_d[owner_i[claim_cluster]] = claim_cluster;
+    for (int unsigned p = 0; p < NumParts; p++) begin
+      claimed_by[p] = claim_i && cand_q[p].valid && claim_line_i == cand_q[p].line;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_q <= '0;
-      any_q  <= '0;
-      last_q <= '1;  // the first claim takes the lowest usable cluster
+      usable_q     <= '0;
+      after_last_q <= '0;  // the first claim takes the lowest usable cluster
+      after_cand_q <= '0;
+      cand_q       <= '0;
+      any_q        <= '0;
     end else begin
-      last_q <= last_d;
       for (int unsigned p = 0; p < NumParts; p++) begin
-        logic [Clusters-1:0] mine;
-        logic [Clusters-1:0] usable;
-        logic [Clusters-1:0] later;
-        logic [Clusters-1:0] pick_from;
-        logic                head_ok;
-
         for (int unsigned c = 0; c < Clusters; c++) begin
-          mine[c]   = owned_i[c] && (owner_i[c] == pid_t'(p)) && !draining_i[c];
-          usable[c] = mine[c] && has_free[c];
-          later[c]  = usable[c] && (cluster_t'(c) > last_d[p]);
+          usable_q[p][c] <= owned_i[c] && (owner_i[c] == pid_t'(p)) && !draining_i[c] &&
+              (|free_d[c]);
         end
-        pick_from = (|later) ? later : usable;
-        head_ok   = 1'b0;
+      end
+      for (int unsigned p = 0; p < NumParts; p++) begin
+        logic     [Clusters-1:0] usable;
+        logic     [Clusters-1:0] after_last;
+        logic     [Clusters-1:0] after_claim;
+        cluster_t                claimed;
+        cluster_t                kept;
+        cluster_t                moved;
+        logic                    kept_ok;
+        logic                    moved_ok;
+        line_t                   moved_line;
+
+        usable = usable_q[p];
+        after_last = usable & after_last_q[p];
+        after_claim = usable & after_cand_q[p];
+        claimed = cand_q[p].line[LineInClusterW+:ClusterW];
+        kept = first_cluster((|after_last) ? after_last : usable);
+        moved = first_cluster((|after_claim) ? after_claim : usable);
+        kept_ok = (|usable) && count_q[kept] != '0 && !flush[kept];
+        moved_ok = (|usable) && count_q[moved] > queue_count_t'(moved == claimed) && !flush[moved];
+        moved_line = (moved == claimed) ? queue_q[moved][1] : queue_q[moved][0];
+
         any_q[p] <= |usable;
-        cand_q[p].line <= '0;
-        for (int c = Clusters - 1; c >= 0; c--) begin
-          if (pick_from[c]) begin
-            head_ok = head_valid[c];
-            cand_q[p].line <= line_idx_t'({cluster_t'(c), LineInClusterW'(head_line[c])});
-          end
+        if (claimed_by[p]) begin
+          after_last_q[p] <= after_cand_q[p];
+          after_cand_q[p] <= above(moved);
+          cand_q[p].valid <= moved_ok;
+          cand_q[p].line  <= moved_ok ? line_idx_t'({moved, LineInClusterW'(moved_line)}) : '0;
+        end else begin
+          after_cand_q[p] <= above(kept);
+          cand_q[p].valid <= kept_ok;
+          cand_q[p].line  <= kept_ok ? line_idx_t'({kept, LineInClusterW'(queue_q[kept][0])}) : '0;
         end
-        cand_q[p].valid <= head_ok;
       end
     end
   end
@@ -310,7 +362,7 @@ module cb_data_free
   for (genvar r = 0; r < 3; r++) begin : g_release_check
     released_line_used_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        release_i[r] |-> 32'(release_cluster[r]) < Clusters &&
+        release_q[r] |-> 32'(release_cluster[r]) < Clusters &&
                          !free_q[release_cluster[r]][release_offset[r]]);
   end
 
@@ -319,6 +371,9 @@ module cb_data_free
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         claim_i |-> claim_line_i[LineInClusterW-1:LineBits] == '0);
   end
+
+  claim_is_candidate_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_i |-> $onehot(claimed_by));
 
   claim_is_head_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

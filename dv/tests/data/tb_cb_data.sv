@@ -898,6 +898,8 @@ module tb_cb_data;
       fill_fail_mshr = 6'd4;
       @(negedge clk);
       fill_fail = 1'b0;
+      // A released line reaches the bitmap a cycle after its release
+      @(negedge clk);
       if (!dut.u_free.free_q[line[15:10]][line[4:0]]) fail("failed fill kept its line");
       lines.delete(line);
 
@@ -910,6 +912,7 @@ module tb_cb_data;
       fill_fail_mshr = 6'd4;
       @(negedge clk);
       fill_fail = 1'b0;
+      @(negedge clk);
       if (dut.u_free.free_q[line[15:10]][line[4:0]]) fail("failed fill freed a line taken from it");
       install(4'd2, 6'd5, line, line_addr_t'({$urandom(), $urandom()}), loc_of(next_loc), 1'b0,
               random_line(), 1'b1);
