@@ -74,19 +74,6 @@ Targets not measured or not met
        - Slack
        - Estimate
        - Worst path
-     * - ``cb_port``
-       - -222 ps
-       - +15 ps
-       - Reorder-buffer release: the 64-entry round-robin arbiter, the beat
-         count of the granted entry, then the successor's head bit through
-         ``next_q``. Two fixes moved the free-entry search off this path
-         (from -284 ps).
-     * - ``cb_regs``
-       - -66 ps
-       - +33 ps
-       - APB address decode into the read-time sum of the four slices'
-         occupancy (a ripple of full adders) into ``rdata_q``. A registered
-         per-partition sum would remove it.
      * - ``cb_xbar``
        - -0.3 ps
        - +48 ps
@@ -113,12 +100,15 @@ Targets not measured or not met
          retirements were counted by a chain over all 64 entries into
          ``used_q``.
      * - ``cb_data``
-       - -1,936 ps
-       - +17 ps
-       - From the D1 register ``d1_q`` through the bank's address select onto
-         the address pins of the 36 macro tiles of one data bank. Most of the
-         delay is the unbuffered fan-out of that net (38 and 36 loads), which
-         the estimate buffers.
+       - -160 ps
+       - +1 ps
+       - The free-line candidate of ``cb_data_free``: from the registered
+         usable clusters of a partition through the pick of the next cluster
+         after the last claim (one of 64) and the choice of its queue head
+         into ``cand_q``. The synthesis tool builds the pick as a chain of
+         gates. The data bank's address pins, at -2,138 ps before, are now
+         driven from registers of each bank through one copy of the controls
+         per column of tiles.
      * - ``cb_mem``
        - +186 ps
        - +356 ps
@@ -134,9 +124,12 @@ Targets not measured or not met
   slots (4 per port and slice, below the RAM threshold), their read registers
   and the return queues (``make synth SYNTH_TOP=cb_xbar
   SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced``).
-- The timing of the rekey's four-set tag decode and two T3 selections, and of
-  the maintenance walk's free-bitmap word select (one of 2,048 words at full
-  size), has not been synthesized since those were built.
+- The timing of the rekey's four-set tag decode and two T3 selections has not
+  been synthesized since those were built. The maintenance walk's free-bitmap
+  word select (one of 2,048 words at full size) was timed in a netlist of
+  ``make synth SYNTH_TOP=cb_data`` taken after the bank change and before the
+  candidate changes, at +18 ps from port to port with the port delay on both
+  sides. In the slice both of its ends are registers of ``cb_maint``.
 - CI time. ``.ci/run`` on a clean clone with an empty ``HOME`` ended with 168
   passed, 0 failed and 4 known failures. Pinned to two cores it took 44
   minutes, against an aim of ten and a limit of thirty for this stage; a run

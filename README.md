@@ -79,7 +79,8 @@ of CI.
 Measured by the tests of `make test` at the full-size configuration, in the second simulator, and
 by `make synth` at the slow ASAP7 corner. The whole block did not finish synthesis on the shared machine, so
 each unit ran alone at full size (`make synth SYNTH_TOP=<unit>`); the slack is that of the synthesis report,
-with ideal clocks and wires by fan-out.
+with ideal clocks and wires by fan-out. The port, register and cb_data figures are from `make synth
+SYNTH_TOP=cb_port`, `SYNTH_TOP=cb_regs` and `SYNTH_TOP=cb_data` on the present RTL.
 
 | Target | Figure | Test |
 |---|---|---|
@@ -89,7 +90,7 @@ with ideal clocks and wires by fan-out.
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
-| 400 MHz clock, worst slack per unit (0 ps or more) | crossbar -0.3 ps, port -222 ps, registers -66 ps, cb_mem +186 ps, cb_evict +46 ps, cb_cipher -202 ps, cb_tag -598 ps, cb_mshr -684 ps, cb_data -1,936 ps | `make synth` |
+| 400 MHz clock, worst slack per unit (0 ps or more) | crossbar -0.3 ps, port +8 ps, registers +165 ps, cb_mem +186 ps, cb_evict +46 ps, cb_cipher -202 ps, cb_tag -598 ps, cb_mshr -684 ps, cb_data -160 ps | `make synth` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
 
 The clock is missed in several units, and the whole block and one whole slice have not been synthesized;
