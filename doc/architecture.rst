@@ -81,7 +81,8 @@ every port has an ingress FIFO of ``IngressDepth`` entries and a set of
 write-data slots. Each cycle the slice enqueues one request. A deficit round
 robin over the partitions, with the issue weights, picks a partition that a
 waiting request aims at and whose queue has room, and the ports aiming at that
-partition take turns. A request that meets an empty FIFO can be enqueued in
+partition are taken in the order their requests reached the slice (those of
+one cycle in port order). A request that meets an empty FIFO can be enqueued in
 the cycle it is accepted. With ``IngressDepth`` 0 there is no FIFO, and a
 request is accepted only in the cycle it is enqueued, while its port holds it
 until then.
@@ -101,6 +102,17 @@ enqueued at the same rate, its queue would not fill, and the issue weights
 would have no effect. A partition's enqueue can wait behind other partitions'
 within the same bound as its issue, which makes the enqueue slot a shared
 channel, as timing only, like the ingress FIFOs.
+
+The order within a partition must not depend on that wait, because the
+partition's own order decides its line choices and victims. Each request
+therefore gets an arrival number within its partition when it reaches the
+slice (when it is accepted into the FIFO, or in its first cycle at the port
+without one), and the enqueue takes the granted partition's oldest head. At
+most ``NumPorts * (IngressDepth + 1)`` requests of one partition wait at a
+slice, so a modular compare of ``clog2`` of that plus one bits orders them. A
+port arbiter shared by all partitions reordered a partition's requests from
+different ports with its neighbours' load, and ``s3_noninterference`` saw one
+outcome in 240 change.
 
 Queue storage
 ~~~~~~~~~~~~~

@@ -478,3 +478,68 @@ stores in RAM, before the RTL was built.
        write-tracker entry before it leaves its port, so a port takes every
        response. The description now states the condition.
      - ``rnd_backpressure_s3``
+   * - X8
+     - With one enqueue per slice, a single port arbiter served every
+       partition. When a neighbour's load delayed a partition's enqueue, two
+       of its requests from different ports could wait together and enter its
+       queue in the other order. ``s3_noninterference`` saw one hit or miss
+       outcome in 240 change with a neighbour's load.
+     - High
+     - Fixed. A request gets an arrival number within its partition when it
+       reaches the slice, and the enqueue takes the partition's oldest head.
+     - ``s3_noninterference`` in both simulators
+
+Timing fixes
+------------
+
+These rows come from closing the 400 MHz paths that ``make synth`` reported
+unit by unit at full size. Each fix changed when state is seen, so each row
+names the checks that ran on the result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The data bank address fanned out from ``d1_q`` to the pins of 36
+       macro tiles without a register (-2,138 ps).
+     - High
+     - Per-bank registers loaded at K, an address choice that does not wait
+       for the D3 write, and one copy of the controls per column of tiles.
+     - ``cb_data``, ``cb_data_rand``, mutants M007, M009, M021 and M023
+   * - T2
+     - A reorder-buffer release drove all 64 list entries from the arbiter
+       in the same cycle (-222 ps).
+     - Medium
+     - The release is registered, the released entry is hidden and its
+       successor shown as head in the meantime, so the release rate holds.
+     - ``cb_port.order.alt``, the port_order proof, ``r9_port_bandwidth.alt``
+   * - T3
+     - The memory write arbiter of cb_mshr started from a token flag that
+       cb_mem formed without a register (-684 ps).
+     - Medium
+     - cb_mem registers its token flags from the next bucket values, the
+       arbiter finds its grant by a tree and picks into a register, and the
+       quota's retirement counts are registered.
+     - ``cb_mshr``, ``cb_mem``, ``d_tokens``, ``r1_mshr_max``
+   * - T4
+     - A write could merge into an MSHR whose install had been dropped after
+       its own memory write had left, and was then acknowledged OKAY without
+       reaching memory. This was found while splitting cb_mshr.
+     - High
+     - Such requests retry until the MSHR retires.
+     - ``cb_mshr`` case ``no_line_late_write``
+   * - T5
+     - A rekey whose new sets stay full never ended, because a relocation
+       on the last pass waited for room that never came.
+     - High
+     - From the third pass, such a relocation evicts its own line as an
+       SAE, so a rekey ends within four passes plus one per CLEAN that meets
+       a relocation.
+     - ``d_rekey_sae``, ``c_rekey_full_sets``, the cb_tag unit test,
+       ``r7_rekey_crowding``

@@ -77,11 +77,11 @@ upper bits.
      - Queue entries per partition per slice
    * - ``IngressDepth``
      - 4
-     - 2
+     - 0
      - Ingress FIFO entries per port per slice
    * - ``WdataSlots``
      - 16
-     - 4
+     - 16
      - Write-data slots per port per slice
    * - ``RetQueueDepth``
      - 4
