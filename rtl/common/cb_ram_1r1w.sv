@@ -4,7 +4,7 @@ module cb_ram_1r1w #(
     parameter int unsigned Width = 64
 ) (
     input  logic                     clk_i,
-    input  logic                     rst_ni,  // checks only
+    input  logic                     rst_ni,   // checks only
     input  logic                     we_i,
     input  logic [$clog2(Depth)-1:0] waddr_i,
     input  logic [        Width-1:0] wdata_i,
@@ -154,7 +154,31 @@ module cb_ram_1r1w #(
     logic [Width-1:0] memory_q[Depth];
     logic [Width-1:0] rdata_q;
 
+`ifndef SYNTHESIS
+    // ERROR INJECTION
+    // As in cb_ram_sp: the flip lands at the next clock edge, after any read in
+    // that cycle, and a write to the word in that cycle overwrites it.
+    // verilator lint_off PROCASSINIT
+    int unsigned                 inject_requests = 0;
+    int unsigned                 inject_applied_q = 0;
+    // verilator lint_on PROCASSINIT
+    logic        [AddrWidth-1:0] inject_addr;
+    logic        [    Width-1:0] inject_mask;
+
+    task automatic inject_error(input logic [AddrWidth-1:0] addr, input logic [Width-1:0] mask);
+      inject_addr = addr;
+      inject_mask = mask;
+      inject_requests++;
+    endtask
+`endif
+
     always_ff @(posedge clk_i) begin
+`ifndef SYNTHESIS
+      if (inject_applied_q != inject_requests) begin
+        memory_q[inject_addr] <= memory_q[inject_addr] ^ inject_mask;
+        inject_applied_q <= inject_requests;
+      end
+`endif
       if (we_i) begin
         memory_q[waddr_i] <= wdata_i;
       end
