@@ -442,7 +442,7 @@ class cb_error_tests extends cb_tests;
     int        written_back[$];
     int        corrected = 0;
     int        uncorrectable = 0;
-    cb_burst   b;
+    cb_burst   b, merged;
     env.bring_up();
     env.reg_write(RegIrqEnable, 32'h1 << IrqUncorr);
     env.program_part(1, clusters(1, 1));
@@ -457,13 +457,20 @@ class cb_error_tests extends cb_tests;
     expect_read(1, corrected_line, 1, 0, "hit on a line installed from a corrected fill");
     expect_counts(corrected, uncorrectable, 1, 2, 0, 0, "after a corrected fill word");
 
-    // fill buffer, two bits: the read and every later read get SLVERR
+    // fill buffer, two bits: the read and every later read get SLVERR, and a
+    // write merged into the MSHR away from the bad word keeps its OKAY
     expect_uncorr[poisoned_line] = 1;
     b = env.new_read(0, {poisoned_line, 6'd0}, 1);
+    merged = env.new_write(3, {poisoned_line, 6'd0}, 1);
+    merged.wstrb[0] = 64'hff;
     env.send(b);
+    env.tick(4);
+    env.send(merged);
     inject_fill(1, poisoned_line, 6, 2);
     env.wait_done(b);
+    env.wait_done(merged);
     if (b.error_beats != 1 || b.resp_seen != RespSlvErr) fail("read of a damaged fill without SLVERR");
+    if (merged.resp_seen != RespOkay) fail($sformatf("write merged beside a damaged fill word: B %0d, OKAY expected", merged.resp_seen));
     check_log(KindData, 1, 32'h1 << 10, 32'hffff_fc00, "uncorrectable fill word");
     expect_counts(corrected, uncorrectable, 0, 0, 1, 2, "after an uncorrectable fill word");
     expect_read(2, poisoned_line, 1, 1, "hit on a line installed from a damaged fill");
