@@ -829,8 +829,8 @@ class cb_tests;
     env.bring_up();
     env.program_part(0, clusters(0, clusters_up_to(8)));
     stream_measure(NumPorts, 1, 5000, worst, rates);
-    figure = $sformatf("all-write-hit stream, one 8-cluster partition: %.3f %.3f %.3f %.3f lookups per cycle per slice (target 0.9); port 0: %0d W beats, %0d cycles W refused, %0d cycles W not offered, %0d cycles AW refused, mean AW-to-B %.1f cycles",
-                       rates[0], rates[1], rates[2], rates[3], env.up[0].w_beats,
+    figure = $sformatf("all-write-hit stream, one %0d-cluster partition: %.3f %.3f %.3f %.3f lookups per cycle per slice (target 0.9); port 0: %0d W beats, %0d cycles W refused, %0d cycles W not offered, %0d cycles AW refused, mean AW-to-B %.1f cycles",
+                       clusters_up_to(8), rates[0], rates[1], rates[2], rates[3], env.up[0].w_beats,
                        env.up[0].w_refused, env.up[0].w_unoffered, env.up[0].aw_refused,
                        real'(env.up[0].write_latency_sum) / real'(env.up[0].writes_done));
     // A slot holds its write data until commit, about 20 cycles, so four
