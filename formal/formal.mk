@@ -1,16 +1,26 @@
 # FORMAL PROOFS
 # Each entry is name:sby-file:task, with an empty task for a file without tasks.
-# The RTL is read from a copy whose concurrent assertions are blanked, because
-# the Yosys front end takes no implication. The harnesses restate what they prove.
+# The RTL is read from a copy whose concurrent and deferred assertions are
+# blanked, because the Yosys front end takes no implication. The harnesses
+# restate what they prove. JOBS proofs run at once.
 OUT ?= build
 FORMAL_DIR ?= $(OUT)/formal/proofs
-FORMAL_LIMIT ?= 1200
+FORMAL_LIMIT ?= 2000
 FORMAL_RTL := rtl/cb_pkg.sv rtl/common/cb_fifo.sv rtl/common/cb_rr_arb.sv \
+    rtl/common/cb_secded_enc.sv rtl/common/cb_secded_dec.sv \
+    rtl/common/cb_ram_sp.sv rtl/common/cb_ram_1r1w.sv \
     rtl/cb_issue_arb.sv rtl/cb_part_queue.sv \
-    rtl/cb_mshr.sv rtl/cb_mshr_part.sv rtl/cb_mshr_rsp.sv rtl/cb_mshr_wb.sv \
-    rtl/common/cb_ram_1r1w.sv rtl/cb_mshr_buf.sv rtl/cb_port_order.sv rtl/cb_port_rob.sv rtl/cb_port_wtrack.sv \
-    rtl/cb_port.sv rtl/cb_xbar_ret.sv rtl/cb_xbar_wbuf.sv rtl/cb_xbar_slice.sv
-FORMAL_PROOFS ?= issue_arb_grants:issue_arb_bound:grants \
+    rtl/cb_mshr.sv rtl/cb_mshr_part.sv rtl/cb_mshr_rsp.sv rtl/cb_mshr_wb.sv rtl/cb_mshr_buf.sv \
+    rtl/cb_port_order.sv rtl/cb_port_rob.sv rtl/cb_port_wtrack.sv rtl/cb_port.sv \
+    rtl/cb_xbar_ret.sv rtl/cb_xbar_wbuf.sv rtl/cb_xbar_slice.sv \
+    rtl/cb_tag_bank.sv rtl/cb_tag_sel.sv rtl/cb_tag_wbuf.sv rtl/cb_tag.sv rtl/cb_rekey.sv \
+    rtl/cb_data_bank.sv rtl/cb_data_free.sv rtl/cb_data_resv.sv rtl/cb_data_track.sv \
+    rtl/cb_data_check.sv rtl/cb_data_merge.sv rtl/cb_data.sv \
+    rtl/cb_evict.sv rtl/cb_mem.sv rtl/cb_maint.sv rtl/cb_slice.sv
+# The two whole-slice proofs come first, because they take longest.
+FORMAL_PROOFS ?= noninterference:noninterference:bmc \
+    pointers:pointers:bmc \
+    issue_arb_grants:issue_arb_bound:grants \
     issue_arb_slots:issue_arb_bound:slots \
     issue_arb_grants8:issue_arb_bound:grants8 \
     queue_pointers:queue_pointers: \
@@ -24,24 +34,8 @@ formal:
 	@rm -rf $(FORMAL_DIR)
 	@mkdir -p $(FORMAL_DIR)/harness
 	@python3 formal/strip_asserts.py $(FORMAL_DIR)/rtl $(FORMAL_RTL)
+	@python3 formal/narrow_pkg.py $(FORMAL_DIR)/rtl/cb_pkg.sv $(FORMAL_DIR)/rtl/cb_pkg_narrow.sv
 	@cp formal/*.sv $(FORMAL_DIR)/harness/
 	@cp formal/*.sby $(FORMAL_DIR)/
-	@failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  name=$${proof%%:*}; rest=$${proof#*:}; file=$${rest%%:*}; task=$${rest#*:}; \
-	  log=$(FORMAL_DIR)/$$name.log; \
-	  start=$$(date +%s); rc=0; \
-	  ( cd $(FORMAL_DIR) && timeout $(FORMAL_LIMIT) sby -f $$file.sby $$task ) > $$log 2>&1 || rc=$$?; \
-	  took=$$(( $$(date +%s) - start )); echo "wall time $$took s" >> $$log; \
-	  done_line=$$(grep -o 'DONE ([A-Z]*, rc=[0-9]*)' $$log | tail -n 1 || true); \
-	  if [ $$rc -eq 0 ] && [ "$$done_line" = "DONE (PASS, rc=0)" ]; then \
-	    echo "PASS formal.$$name"; \
-	  else \
-	    failed=1; \
-	    if [ $$rc -eq 124 ]; then reason="no result within $(FORMAL_LIMIT) s"; \
-	    elif [ -n "$$done_line" ]; then reason="sby $$done_line, see $$log"; \
-	    else reason="sby exited with $$rc and no result, see $$log"; fi; \
-	    echo "FAIL formal.$$name: $$reason"; \
-	  fi; \
-	done; \
-	exit $$failed
+	@printf '%s\n' $(FORMAL_PROOFS) | \
+	  xargs -P $(JOBS) -I{} formal/run_proof.sh $(FORMAL_DIR) $(FORMAL_LIMIT) {}

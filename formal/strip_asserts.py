@@ -3,15 +3,16 @@
 
 The Yosys SystemVerilog front end rejects implication and $onehot0 in the
 RTL's own assertions, so the proofs read a copy in which every labelled
-assert property statement is replaced by spaces. Line numbers are kept, and
-every other line is copied unchanged.
+assert property statement and every deferred assert final statement is
+replaced by spaces. Line numbers are kept, and every other line is copied
+unchanged.
 """
 
 import pathlib
 import re
 import sys
 
-STATEMENT = re.compile(r"\b\w+\s*:\s*assert\s+property\s*\(")
+STATEMENT = re.compile(r"\b\w+\s*:\s*assert\s+property\s*\(|\bassert\s+final\s*\(")
 
 
 def blank(text):
@@ -48,8 +49,8 @@ def main():
         source = pathlib.Path(name)
         text = source.read_text()
         stripped = blank(text)
-        if "assert property" in stripped:
-            sys.exit(f"strip_asserts.py: {name}: unlabelled assert property left")
+        if re.search(r"assert\s+(property|final)", stripped):
+            sys.exit(f"strip_asserts.py: {name}: an unlabelled assert property is left")
         (outdir / source.name).write_text(stripped)
 
 

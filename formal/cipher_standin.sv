@@ -1,0 +1,161 @@
+// Proof stand-in for cb_cipher: a short keyed index and keyed draws with free refill.
+module cb_cipher
+  import cb_pkg::*;
+#(
+    parameter cb_cfg_t     Cfg     = CbCfgFull,
+    parameter int unsigned SliceId = 0,
+    parameter int unsigned Stages  = 2
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          hold_front_i,
+    input  logic                          issue_valid_i,
+    input  cb_op_t                        issue_op_i,
+    output cb_pipe_t                      c11_o,
+    input  logic                          key_load_i,
+    input  key_t                          key_i,
+    input  logic                          next_load_i,
+    input  key_t                          next_key_i,
+    input  logic                          rekey_mode_i,
+    input  logic                          rand_key_load_i,
+    input  key_t                          rand_key_i,
+    input  logic         [  NumParts-1:0] stream_en_i,
+    input  cb_rand_pop_t                  rand_pop_i,
+    output logic         [NumStreams-1:0] rand_avail_o,
+    output rand_t        [NumStreams-1:0] rand_head_o,
+    input  logic                          rand_slot_i,
+    output logic                          empty_o,
+    output logic                          key_busy_o
+);
+
+  localparam int unsigned StreamW = $clog2(NumStreams);
+  localparam int unsigned CountW = 8;
+  localparam int unsigned BusyCycles = 2;
+  localparam logic [SetW-1:0] SetMask = SetW'(Cfg.TagSets - 1);
+
+  // KEYS
+  key_t key_current_q;
+  key_t key_next_q;
+  key_t key_rand_q;
+  logic [1:0] current_busy_q;
+  logic [1:0] next_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_current_q  <= '0;
+      key_next_q     <= '0;
+      key_rand_q     <= '0;
+      current_busy_q <= 2'(BusyCycles);
+      next_busy_q    <= 2'(BusyCycles);
+    end else begin
+      if (key_load_i) begin
+        key_current_q  <= key_i;
+        current_busy_q <= 2'(BusyCycles);
+      end else if (current_busy_q != '0) begin
+        current_busy_q <= current_busy_q - 1'b1;
+      end
+      if (next_load_i) begin
+        key_next_q  <= next_key_i;
+        next_busy_q <= 2'(BusyCycles);
+      end else if (next_busy_q != '0) begin
+        next_busy_q <= next_busy_q - 1'b1;
+      end
+      if (rand_key_load_i) key_rand_q <= rand_key_i;
+    end
+  end
+
+  assign key_busy_o = key_load_i || next_load_i || current_busy_q != '0 || next_busy_q != '0;
+
+  // The index of each skew is a fold of the line address with a key word. Any
+  // key gives a set mapping, so the solver chooses where lines meet.
+  function automatic set_t fold_index(key_t key, line_addr_t line, int unsigned skew);
+    set_t folded;
+    folded = key[SetW*skew+:SetW];
+    for (int unsigned bit_index = 0; bit_index < LineAddrW; bit_index += SetW) begin
+      folded ^= SetW'(line >> bit_index) ^ SetW'(line >> (bit_index + skew + 1));
+    end
+    return folded & SetMask;
+  endfunction
+
+  // FRONT PIPELINE
+  cb_pipe_t [Stages:1] pipe_q;
+  logic     [Stages:1] pipe_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= '0;
+    end else if (!hold_front_i) begin
+      pipe_valid_q <= {pipe_valid_q[Stages-1:1], issue_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!hold_front_i) begin
+      pipe_q[1] <= '0;
+      pipe_q[1].op <= issue_op_i;
+      for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+        pipe_q[1].idx[skew] <= fold_index(key_current_q, issue_op_i.line, skew);
+        pipe_q[1].nidx[skew] <= rekey_mode_i ? fold_index(key_next_q, issue_op_i.line, skew) : '0;
+      end
+      for (int unsigned stage = 2; stage <= Stages; stage++) begin
+        pipe_q[stage] <= pipe_q[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    c11_o = pipe_q[Stages];
+    c11_o.valid = pipe_valid_q[Stages];
+    if (pipe_q[Stages].op.kind == OpReloc) begin
+      c11_o.op.tie = ^pipe_q[Stages].nidx ^ key_next_q[KeyW-1];
+    end
+  end
+
+  assign empty_o = pipe_valid_q == '0;
+
+  // RANDOM STREAMS
+  // Draw n of a stream is word n mod 4 of the random key, mixed with the stream
+  // number. Refill is free in each copy, because the real refill order is fixed
+  // by the rotation and never by demand.
+  (* anyseq *) logic [NumStreams-1:0] refill;
+  logic [NumStreams-1:0] pop;
+  logic [NumStreams-1:0] stored_q;
+  logic [NumStreams-1:0][CountW-1:0] count_q;
+
+  always_comb begin
+    pop = '0;
+    if (rand_pop_i.part_pop) pop[StreamW'(rand_pop_i.part_pid)] = 1'b1;
+    if (rand_pop_i.sys_pop) pop[SysStream] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_q <= '0;
+      count_q  <= '0;
+    end else if (rand_key_load_i) begin
+      stored_q <= '0;
+      count_q  <= '0;
+    end else begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        if (pop[stream]) begin
+          stored_q[stream] <= 1'b0;
+          count_q[stream]  <= count_q[stream] + 1'b1;
+        end else if (refill[stream] && (stream == SysStream || stream_en_i[stream])) begin
+          stored_q[stream] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_head
+    assign rand_avail_o[stream] = stored_q[stream];
+    assign rand_head_o[stream] = key_rand_q[RandW*count_q[stream][1:0]+:RandW] ^
+        RandW'(stream * 32'h9e37_79b9);
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused;
+  assign unused = rand_slot_i ^ SliceId[0];
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

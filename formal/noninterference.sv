@@ -1,0 +1,243 @@
+// Two slices fed the same requests of one partition and free traffic of the others.
+module noninterference
+  import cb_pkg::*;
+#(
+    parameter int unsigned Requests = 4,
+    parameter int unsigned Clusters = 2,
+    parameter int unsigned Reads = 4
+) (
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                rand_key_load_i,  // both copies
+    input logic  [     1:0]                    part_valid_i,
+    input logic  [     1:0][NumPorts-1:1]      other_valid_i,
+    input cb_lreq_t [1:0][NumPorts-1:1]        other_i,
+    input line_t [     1:0][NumPorts-1:1]      other_data_i,
+    input logic  [     1:0]                    rd_ready_i,
+    input logic  [     1:0]                    wr_ready_i,
+    // memory timing of each copy
+    input logic  [     1:0]                    ar_accept_i,
+    input logic  [     1:0]                    aw_accept_i,
+    input logic  [     1:0]                    w_accept_i,
+    input logic  [     1:0]                    r_answer_i,
+    input logic  [     1:0][$clog2(Reads)-1:0] r_pick_i,
+    input logic  [     1:0]                    b_answer_i
+);
+
+  localparam cb_cfg_t Cfg = proof_pkg::slice_cfg(Clusters);
+  localparam int unsigned Copies = 2;
+  localparam int unsigned IndexW = $clog2(Requests + 1);
+  localparam int unsigned PartPort = 0;
+  localparam int unsigned LineBits = 6;  // low line-address bits that may differ
+  localparam int unsigned DataBits = 4;  // low data bits of other partitions' writes
+
+  typedef struct packed {
+    logic       write;
+    logic       stash;
+    line_addr_t line;
+    strb_t      mask;
+    line_t      data;
+  } request_t;
+
+  // SHARED SETTINGS
+  // Held from reset and equal in both copies.
+  (* anyconst *) pid_t                        part;
+  (* anyconst *) cb_cfg_regs_t                settings;
+  (* anyconst *) line_t                       image;
+  (* anyconst *) request_t     [Requests-1:0] request;
+
+  cb_cfg_regs_t cfg_regs;
+
+  always_comb begin
+    cfg_regs = settings;
+    cfg_regs.rand_key_load = rand_key_load_i;
+    cfg_regs.rekey_start = 1'b0;
+    cfg_regs.draining = '0;
+  end
+
+  // COPIES
+  logic          [Copies-1:0][NumPorts-1:0] lreq_valid;
+  cb_lreq_t      [Copies-1:0][NumPorts-1:0] lreq;
+  line_t         [Copies-1:0][NumPorts-1:0] lreq_data;
+  logic          [Copies-1:0][NumPorts-1:0] lreq_ready;
+  logic          [Copies-1:0]               rsp_rd_valid;
+  cb_slc_rdrsp_t [Copies-1:0]               rsp_rd;
+  logic          [Copies-1:0]               rsp_wr_valid;
+  cb_slc_wrack_t [Copies-1:0]               rsp_wr;
+  cb_commit_t    [Copies-1:0]               commit;
+  cb_slice_evt_t [Copies-1:0]               evt;
+  logic          [Copies-1:0]               memory_full;
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+    // verilator lint_off UNUSEDSIGNAL
+    cb_slice_status_t status;
+    // verilator lint_on UNUSEDSIGNAL
+
+    slice_copy #(
+        .Cfg  (Cfg),
+        .Reads(Reads)
+    ) u_copy (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .lreq_valid_i  (lreq_valid[copy]),
+        .lreq_i        (lreq[copy]),
+        .lreq_data_i   (lreq_data[copy]),
+        .lreq_ready_o  (lreq_ready[copy]),
+        .cfg_i         (cfg_regs),
+        .rsp_rd_valid_o(rsp_rd_valid[copy]),
+        .rsp_rd_o      (rsp_rd[copy]),
+        .rsp_rd_ready_i(rd_ready_i[copy]),
+        .rsp_wr_valid_o(rsp_wr_valid[copy]),
+        .rsp_wr_o      (rsp_wr[copy]),
+        .rsp_wr_ready_i(wr_ready_i[copy]),
+        .commit_o      (commit[copy]),
+        .evt_o         (evt[copy]),
+        .maint_i       ('0),
+        .status_o      (status),
+          .image_i       (image),
+        .ar_accept_i   (ar_accept_i[copy]),
+        .aw_accept_i   (aw_accept_i[copy]),
+        .w_accept_i    (w_accept_i[copy]),
+        .r_answer_i    (r_answer_i[copy]),
+        .r_pick_i      (r_pick_i[copy]),
+        .b_answer_i    (b_answer_i[copy]),
+        .memory_full_o (memory_full[copy])
+    );
+  end
+
+  // REQUESTS OF THE WATCHED PARTITION
+  // Each copy sends the same list in order on port 0, at its own pace. The
+  // request index is the tag, so every answer names its request.
+  logic [Copies-1:0][IndexW-1:0] sent_q;
+  logic [Copies-1:0] part_send;
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_send
+    request_t next;
+
+    assign next = request[sent_q[copy][$clog2(Requests)-1:0]];
+    assign part_send[copy] = lreq_valid[copy][PartPort] && lreq_ready[copy][PartPort];
+
+    // A write waits until every earlier read of its line is answered. A read
+    // and a younger write in flight together may see the write or not, and
+    // memory timing, which each copy has on its own, decides.
+    logic write_waits;
+
+    always_comb begin
+      write_waits = 1'b0;
+      for (int unsigned index = 0; index < Requests; index++) begin
+        if (32'(index) < 32'(sent_q[copy]) && !request[index].write &&
+            request[index].line == next.line && !u_check.read_seen_q[copy][index]) begin
+          write_waits = next.write;
+        end
+      end
+    end
+
+    always_comb begin
+      lreq_valid[copy][PartPort] = part_valid_i[copy] && (32'(sent_q[copy]) < Requests) &&
+          !write_waits;
+      lreq[copy][PartPort] = '0;
+      lreq[copy][PartPort].write = next.write;
+      lreq[copy][PartPort].stash = next.write && next.stash;
+      lreq[copy][PartPort].pid = part;
+      lreq[copy][PartPort].line = next.line;
+      lreq[copy][PartPort].mask = next.write ? next.mask : '0;
+      lreq[copy][PartPort].tag = rob_tag_t'(sent_q[copy]);
+      lreq_data[copy][PartPort] = next.data;
+      for (int unsigned port = 1; port < NumPorts; port++) begin
+        lreq_valid[copy][port] = other_valid_i[copy][port];
+        lreq[copy][port] = other_i[copy][port];
+        lreq_data[copy][port] = other_data_i[copy][port];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) sent_q[copy] <= '0;
+      else if (part_send[copy]) sent_q[copy] <= sent_q[copy] + 1'b1;
+    end
+  end
+
+  // INPUT CONTRACT
+  // Every line hashes to this slice. The watched partition owns its clusters
+  // alone, and the other partitions use line addresses with the top bit set,
+  // which the watched one never does. Only the low LineBits of an address and
+  // the low DataBits of another partition's write data are free, which leaves
+  // 16 lines that hash here on each side and keeps a leak of foreign data
+  // visible.
+  // No maintenance, rekey or REASSIGN runs, no SAE occurs in either copy, and
+  // memory keeps every line written.
+  logic first_q = 1'b1;  // formal start only
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  settings_contract #(
+      .Cfg(Cfg)
+  ) u_settings (
+      .part_cfg_i   (settings.part),
+      .rsv_ways_i   (settings.rsv_ways),
+      .rekey_share_i(settings.rekey_share)
+  );
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_contract
+    request_contract u_requests (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .lreq_valid_i(lreq_valid[copy]),
+        .lreq_i      (lreq[copy]),
+        .lreq_data_i (lreq_data[copy]),
+        .lreq_ready_i(lreq_ready[copy])
+    );
+  end
+
+  always_comb begin
+    assume (rst_ni == !first_q);
+    assume (32'(part) < NumParts);
+    for (int unsigned index = 0; index < Requests; index++) begin
+      assume (!request[index].line[LineAddrW-1]);
+      assume (request[index].line[LineAddrW-2:LineBits] == '0);
+    end
+    for (int unsigned copy = 0; copy < Copies; copy++) begin
+      for (int unsigned port = 1; port < NumPorts; port++) begin
+        assume (other_i[copy][port].pid != part);
+        assume (other_i[copy][port].line[LineAddrW-1]);
+        assume (other_i[copy][port].line[LineAddrW-2:LineBits] == '0);
+        assume (other_data_i[copy][port][DataW-1:DataBits] == '0);
+      end
+      assume (!evt[copy].sae);
+      assume (!memory_full[copy]);
+    end
+  end
+
+  // CHECKS
+  logic [Requests-1:0] request_write;
+
+  for (genvar index = 0; index < Requests; index++) begin : g_kind
+    assign request_write[index] = request[index].write;
+  end
+
+  ni_check #(
+      .Requests(Requests),
+      .PartPort(PartPort)
+  ) u_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .part_i   (part),
+      .write_i  (request_write),
+      .send_i   (part_send),
+      .commit_i (commit),
+      .evt_i    (evt),
+      .rd_fire_i(rsp_rd_valid & rd_ready_i),
+      .rd_i     (rsp_rd),
+      .wr_fire_i(rsp_wr_valid & wr_ready_i),
+      .wr_i     (rsp_wr)
+  );
+
+  // REACHABILITY
+  always_comb begin
+    if (rst_ni) begin
+      cover (u_check.read_seen_q[0][0]);
+      cover (u_check.read_seen_q[0][0] && u_check.read_seen_q[0][1] && u_check.outcome_q[0][1].hit);
+      cover (u_check.read_seen_q[0] == '1 && u_check.read_seen_q[1] == '1);
+    end
+  end
+
+endmodule

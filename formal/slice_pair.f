@@ -1,0 +1,41 @@
+rtl/cb_pkg.sv
+rtl/cb_aes_pkg.sv
+rtl/common/cb_secded_enc.sv
+rtl/common/cb_secded_dec.sv
+rtl/common/cb_fifo.sv
+rtl/common/cb_rr_arb.sv
+rtl/common/cb_ram_sp.sv
+rtl/common/cb_ram_1r1w.sv
+rtl/cb_part_queue.sv
+rtl/cb_issue_arb.sv
+rtl/cb_xbar_wbuf.sv
+rtl/cb_xbar_slice.sv
+rtl/cb_aes_keyexp.sv
+rtl/cb_cipher.sv
+rtl/cb_tag_bank.sv
+rtl/cb_tag_sel.sv
+rtl/cb_tag_wbuf.sv
+rtl/cb_tag.sv
+rtl/cb_rekey.sv
+rtl/cb_data_bank.sv
+rtl/cb_data_free.sv
+rtl/cb_data_resv.sv
+rtl/cb_data_track.sv
+rtl/cb_data_check.sv
+rtl/cb_data_merge.sv
+rtl/cb_data.sv
+rtl/cb_evict.sv
+rtl/cb_mem.sv
+rtl/cb_mshr_wb.sv
+rtl/cb_mshr_buf.sv
+rtl/cb_mshr_rsp.sv
+rtl/cb_mshr_part.sv
+rtl/cb_mshr.sv
+rtl/cb_maint.sv
+rtl/cb_slice.sv
+formal/mem_model.sv
+formal/slice_copy.sv
+formal/ni_check.sv
+formal/pointer_check.sv
+formal/pointer_bind.sv
+formal/tb_slice_pair.sv
