@@ -15,7 +15,10 @@ module mem_model
     input  logic                     r_answer_i,
     input  logic [$clog2(Reads)-1:0] r_pick_i,
     input  logic                     b_answer_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the handshakes, IDs, addresses, W data and strobes are read.
     input  cb_mem_req_t              axi_req_i,
+    // verilator lint_on UNUSEDSIGNAL
     output cb_mem_rsp_t              axi_rsp_o,
     output logic                     full_o     // a write found no room to keep its line
 );

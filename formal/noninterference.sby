@@ -10,7 +10,7 @@ cover: depth 40
 timeout 1800
 
 [engines]
-bmc: smtbmc bitwuzla
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -117,24 +117,26 @@ module noninterference
     assign next = request[sent_q[copy][$clog2(Requests)-1:0]];
     assign part_send[copy] = lreq_valid[copy][PartPort] && lreq_ready[copy][PartPort];
 
-    // A write waits until every earlier read of its line is answered. A read
-    // and a younger write in flight together may see the write or not, and
-    // memory timing, which each copy has on its own, decides.
-    logic write_waits;
+    // A request waits until every earlier request of the other channel to its
+    // line is answered. A read and a write in flight together may or may not
+    // see each other, and memory timing, which each copy has on its own,
+    // decides.
+    logic next_waits;
 
     always_comb begin
-      write_waits = 1'b0;
+      next_waits = 1'b0;
       for (int unsigned index = 0; index < Requests; index++) begin
-        if (32'(index) < 32'(sent_q[copy]) && !request[index].write &&
-            request[index].line == next.line && !u_check.read_seen_q[copy][index]) begin
-          write_waits = next.write;
+        if (32'(index) < 32'(sent_q[copy]) && request[index].write != next.write &&
+            request[index].line == next.line && !u_check.read_seen_q[copy][index] &&
+            !u_check.write_seen_q[copy][index]) begin
+          next_waits = 1'b1;
         end
       end
     end
 
     always_comb begin
       lreq_valid[copy][PartPort] = part_valid_i[copy] && (32'(sent_q[copy]) < Requests) &&
-          !write_waits;
+          !next_waits;
       lreq[copy][PartPort] = '0;
       lreq[copy][PartPort].write = next.write;
       lreq[copy][PartPort].stash = next.write && next.stash;

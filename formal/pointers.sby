@@ -10,7 +10,7 @@ cover: depth 80
 timeout 1800
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

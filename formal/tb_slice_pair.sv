@@ -2,23 +2,36 @@
 module tb_slice_pair;
   import cb_pkg::*;
 
-  localparam cb_cfg_t Cfg = CbCfgReduced;
+  // Eight lines per cluster, so the watched partition evicts often, and short
+  // partition queues, so a pause in the traffic drains them
+  function automatic cb_cfg_t pair_cfg();
+    cb_cfg_t cfg;
+    cfg = CbCfgReduced;
+    cfg.LinesPerCluster = 8;
+    cfg.PartQueueDepth = 4;
+    return cfg;
+  endfunction
+
+  localparam cb_cfg_t Cfg = pair_cfg();
   localparam int unsigned Copies = 2;
   localparam int unsigned Requests = 64;
   localparam int unsigned Reads = 8;
   localparam int unsigned Kept = 256;
   localparam int unsigned PartPort = 0;
-  localparam int unsigned PartLines = 40;  // more than the partition's one cluster holds
+  localparam int unsigned PartLines = 24;  // three times the partition's one cluster
   localparam int unsigned OtherLines = 96;
   localparam int unsigned CycleLimit = 60000;
   localparam int unsigned IdleEvery = 500;
-  localparam int unsigned IdleFor = 60;
+  localparam int unsigned IdleFor = 150;
   localparam pid_t Part = 4'd0;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
 
-  always #1 clk = !clk;
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
 
   // SETTINGS
   // Partition 0 is watched and owns cluster 0. Partitions 1 to 3 own one
@@ -114,14 +127,16 @@ module tb_slice_pair;
     end
   end
 
-  // A write waits until every earlier read of its line is answered, because a
-  // read and a younger write in flight together may see the write or not.
-  function automatic logic write_waits(int unsigned copy, int unsigned next);
-    write_waits = 1'b0;
+  // A request waits until every earlier request of the other channel to its
+  // line is answered, because a read and a write in flight together may or
+  // may not see each other.
+  function automatic logic next_waits(int unsigned copy, int unsigned next);
+    next_waits = 1'b0;
     for (int unsigned index = 0; index < next; index++) begin
-      if (request[next].write && !request[index].write &&
-          request[index].line == request[next].line && !u_check.read_seen_q[copy][index]) begin
-        write_waits = 1'b1;
+      if (request[index].write != request[next].write &&
+          request[index].line == request[next].line && !u_check.read_seen_q[copy][index] &&
+          !u_check.write_seen_q[copy][index]) begin
+        next_waits = 1'b1;
       end
     end
   endfunction
@@ -219,7 +234,7 @@ module tb_slice_pair;
             lreq_valid[copy][port] <= 1'b0;
             if (port == PartPort) begin
               automatic int unsigned next = 32'(sent[copy]) + 32'(part_send[copy]);
-              if (!idle && next < Requests && !write_waits(copy, next) &&
+              if (!idle && next < Requests && !next_waits(copy, next) &&
                   (alone ? answered_all(copy, next) : $urandom_range(0, 3) != 0)) begin
                 lreq_valid[copy][port] <= 1'b1;
                 lreq[copy][port] <= '{
@@ -232,7 +247,7 @@ module tb_slice_pair;
                 };
                 lreq_data[copy][port] <= request[next].data;
               end
-            end else if (!idle && !alone && $urandom_range(0, 1) == 0) begin
+            end else if (!idle && !alone && $urandom_range(0, 2) == 0) begin
               automatic logic write = $urandom_range(0, 2) == 0;
               lreq_valid[copy][port] <= 1'b1;
               lreq[copy][port] <= '{
@@ -253,8 +268,9 @@ module tb_slice_pair;
     always_ff @(posedge clk) begin
       rd_ready[copy] <= idle || alone || $urandom_range(0, 4) != 0;
       wr_ready[copy] <= idle || alone || $urandom_range(0, 4) != 0;
-      memory_choice[copy] <= alone ? 8'hff : 8'($urandom);
-      read_pick[copy] <= alone ? '0 : ($clog2(Reads))'($urandom);
+      // In a pause memory answers every read within Reads cycles
+      memory_choice[copy] <= (alone || idle) ? 8'hff : 8'($urandom);
+      read_pick[copy] <= alone ? '0 : idle ? ($clog2(Reads))'(cycle) : ($clog2(Reads))'($urandom);
     end
 
     // REKEYS AND MAINTENANCE
@@ -269,8 +285,10 @@ module tb_slice_pair;
         copy_cfg[copy].rand_key_load <= cycle == 2;
         copy_cfg[copy].rekey_start <= rekeys && cycle == rekey_at[copy];
         maint[copy] <= '0;
+        // Commands start only in the first half of each period, so that the
+        // pause at its end finds the slice quiet.
         if (maintenance && !status[copy].maint.busy && !maint[copy].start &&
-            $urandom_range(0, 299) == 0) begin
+            (cycle % IdleEvery) < IdleEvery / 2 && $urandom_range(0, 149) == 0) begin
           maint[copy].start <= 1'b1;
           maint[copy].op <= maint_op_e'($urandom_range(0, 2));
           maint[copy].scope <= ($urandom_range(0, 1) == 0) ? ScopeAddr : ScopePart;
@@ -302,35 +320,45 @@ module tb_slice_pair;
   // LATENCY
   // From the request handshake to its answer, for reads of partition 0 in copy 0
   int unsigned sent_at[Requests];
-  int unsigned hit_latency[2] = '{32'hffff_ffff, 0};
-  int unsigned miss_latency[2] = '{32'hffff_ffff, 0};
+  int unsigned hit_latency[2];
+  int unsigned miss_latency[2];
 
-  always_ff @(posedge clk) begin
-    if (part_send[0]) sent_at[sent[0]] <= cycle;
-    if (u_check.part_read[0]) begin
-      automatic int unsigned took = cycle - sent_at[rsp_rd[0].tag];
-      if (u_check.outcome_q[0][rsp_rd[0].tag].hit) begin
-        if (took < hit_latency[0]) hit_latency[0] <= took;
-        if (took > hit_latency[1]) hit_latency[1] <= took;
-      end else begin
-        if (took < miss_latency[0]) miss_latency[0] <= took;
-        if (took > miss_latency[1]) miss_latency[1] <= took;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_latency <= '{32'hffff_ffff, 0};
+      miss_latency <= '{32'hffff_ffff, 0};
+    end else begin
+      if (part_send[0]) sent_at[sent[0][5:0]] <= cycle;
+      if (u_check.part_read[0]) begin
+        automatic int unsigned took = cycle - sent_at[rsp_rd[0].tag];
+        if (u_check.outcome_q[0][rsp_rd[0].tag].hit) begin
+          if (took < hit_latency[0]) hit_latency[0] <= took;
+          if (took > hit_latency[1]) hit_latency[1] <= took;
+        end else begin
+          if (took < miss_latency[0]) miss_latency[0] <= took;
+          if (took > miss_latency[1]) miss_latency[1] <= took;
+        end
       end
     end
   end
 
   // RUN
   logic [Copies-1:0] answered;
-  int unsigned quiet_checks = 0;
-  int unsigned rekeys_done = 0;
+  int unsigned quiet_checks;
+  int unsigned rekeys_done;
 
   for (genvar copy = 0; copy < Copies; copy++) begin : g_done
     assign answered[copy] = (u_check.read_seen_q[copy] | u_check.write_seen_q[copy]) == '1;
   end
 
-  always_ff @(posedge clk) begin
-    if (g_copy[0].u_copy.u_slice.u_pointer_taps.quiet) quiet_checks <= quiet_checks + 1;
-    rekeys_done <= rekeys_done + 32'(evt[0].rekey_done) + 32'(evt[1].rekey_done);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_checks <= 0;
+      rekeys_done <= 0;
+    end else begin
+      if (g_copy[0].u_copy.u_slice.u_pointer_taps.quiet) quiet_checks <= quiet_checks + 1;
+      rekeys_done <= rekeys_done + 32'(evt[0].rekey_done) + 32'(evt[1].rekey_done);
+    end
   end
 
   assign idle = (cycle % IdleEvery) >= (IdleEvery - IdleFor);
