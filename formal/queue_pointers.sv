@@ -42,30 +42,44 @@ module queue_pointers #(
       .count_o(fifo_count)
   );
 
+  localparam int unsigned PtrW = $clog2(Depth);
+
   logic               queue_full;
   logic               queue_ready;
-  data_t              queue_issue_entry;
-  data_t              queue_commit_entry;
   cb_pkg::gen_t       queue_gen;
+  logic [PtrW-1:0]    queue_write_ptr;
+  logic [PtrW-1:0]    queue_issue_ptr;
+  logic [PtrW-1:0]    queue_commit_ptr;
 
   cb_part_queue #(
-      .entry_t(data_t),
-      .Depth  (Depth)
+      .Depth(Depth)
   ) u_queue (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .push_i        (queue_push_i),
-      .push_entry_i  (queue_entry_i),
-      .full_o        (queue_full),
-      .ready_o       (queue_ready),
-      .issue_entry_o (queue_issue_entry),
-      .issue_i       (queue_issue_i),
-      .commit_i      (queue_commit_i),
-      .retry_i       (queue_retry_i),
-      .commit_entry_o(queue_commit_entry),
-      .wake_i        (queue_wake_i),
-      .gen_o         (queue_gen)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (queue_push_i),
+      .full_o      (queue_full),
+      .ready_o     (queue_ready),
+      .issue_i     (queue_issue_i),
+      .commit_i    (queue_commit_i),
+      .retry_i     (queue_retry_i),
+      .wake_i      (queue_wake_i),
+      .gen_o       (queue_gen),
+      .write_ptr_o (queue_write_ptr),
+      .issue_ptr_o (queue_issue_ptr),
+      .commit_ptr_o(queue_commit_ptr)
   );
+
+  // The entries sit outside the queue, as in the crossbar's queue RAM
+  data_t [Depth-1:0]  queue_store_q;
+  data_t              queue_issue_entry;
+  data_t              queue_commit_entry;
+
+  always_ff @(posedge clk_i) begin
+    if (queue_push_i) queue_store_q[queue_write_ptr] <= queue_entry_i;
+  end
+
+  assign queue_issue_entry  = queue_store_q[queue_issue_ptr];
+  assign queue_commit_entry = queue_store_q[queue_commit_ptr];
 
   // REFERENCE QUEUES
   // Shift-register models: entry 0 is the oldest. The partition queue model
@@ -171,17 +185,13 @@ module queue_pointers #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       int'(u_fifo.write_ptr_q) == ring_add(u_fifo.read_ptr_q, u_fifo.count_q));
 
-  queue_count_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (u_queue.issued_q <= u_queue.count_q) && (u_queue.count_q <= CountW'(Depth)));
-
   queue_issue_pointer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(u_queue.issue_ptr_q) == ring_add(u_queue.commit_ptr_q, u_queue.issued_q));
+      int'(queue_issue_ptr) == ring_add(queue_commit_ptr, queue_model_issued_q));
 
   queue_write_pointer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(u_queue.write_ptr_q) == ring_add(u_queue.commit_ptr_q, u_queue.count_q));
+      int'(queue_write_ptr) == ring_add(queue_commit_ptr, queue_model_count_q));
 
   // FIFO PROPERTIES
   fifo_count_a :

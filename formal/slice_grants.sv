@@ -72,7 +72,8 @@ module slice_grants
   logic [NumParts-1:0] issued_any;
 
   for (genvar part = 0; part < NumParts; part++) begin : g_part
-    assign issued_any[part] = (u_slice.g_part[part].u_queue.issued_q != '0);
+    assign issued_any[part] =
+        (u_slice.g_part[part].u_queue.issue_q != u_slice.g_part[part].u_queue.commit_q);
   end
 
   // INPUT CONTRACT
