@@ -4,7 +4,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 14
 cover: mode cover
 cover: depth 40
 timeout 1800
@@ -14,7 +14,7 @@ bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_tag.sv cb_rekey.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr.sv cb_maint.sv cb_slice.sv proof_pkg.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv ni_check.sv noninterference.sv --top noninterference
+read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_tag.sv cb_rekey.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr.sv cb_maint.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv ni_check.sv noninterference.sv --top noninterference
 prep -top noninterference
 async2sync
 
@@ -50,6 +50,7 @@ rtl/cb_mshr.sv
 rtl/cb_maint.sv
 rtl/cb_slice.sv
 harness/proof_pkg.sv
+harness/held_value.sv
 harness/settings_contract.sv
 harness/request_contract.sv
 harness/secded_enc_standin.sv

@@ -8,6 +8,11 @@ module noninterference
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
+    // both copies, held from the first cycle
+    input pid_t                                part_i,
+    input cb_cfg_regs_t                        settings_i,
+    input line_t                               image_i,
+    input logic  [Requests*(2+LineAddrW+StrbW+DataW)-1:0] request_i,
     input logic                                rand_key_load_i,  // both copies
     input logic  [     1:0]                    part_valid_i,
     input logic  [     1:0][NumPorts-1:1]      other_valid_i,
@@ -40,11 +45,36 @@ module noninterference
   } request_t;
 
   // SHARED SETTINGS
-  // Held from reset and equal in both copies.
-  (* anyconst *) pid_t                        part;
-  (* anyconst *) cb_cfg_regs_t                settings;
-  (* anyconst *) line_t                       image;
-  (* anyconst *) request_t     [Requests-1:0] request;
+  // Held from the first cycle and equal in both copies.
+  pid_t                        part;
+  cb_cfg_regs_t                settings;
+  line_t                       image;
+  request_t     [Requests-1:0] request;
+
+  assign part     = part_i;
+  assign settings = settings_i;
+  assign image    = image_i;
+  assign request  = request_i;
+
+  held_value #(.T(pid_t)) u_part_held (
+      .clk_i  (clk_i),
+      .value_i(part_i)
+  );
+
+  held_value #(.T(cb_cfg_regs_t)) u_settings_held (
+      .clk_i  (clk_i),
+      .value_i(settings_i)
+  );
+
+  held_value #(.T(line_t)) u_image_held (
+      .clk_i  (clk_i),
+      .value_i(image_i)
+  );
+
+  held_value #(.T(logic [Requests*$bits(request_t)-1:0])) u_request_held (
+      .clk_i  (clk_i),
+      .value_i(request_i)
+  );
 
   cb_cfg_regs_t cfg_regs;
 

@@ -9,6 +9,9 @@ module pointers
 ) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
+    // held from the first cycle
+    input cb_cfg_regs_t                             settings_i,
+    input line_t                                    image_i,
     input logic                                     rand_key_load_i,
     input logic                                     rekey_start_i,
     input cb_maint_cmd_t                            maint_i,
@@ -26,8 +29,21 @@ module pointers
   localparam cb_cfg_t Cfg = proof_pkg::slice_cfg(Clusters);
 
   // SETTINGS
-  (* anyconst *) cb_cfg_regs_t settings;
-  (* anyconst *) line_t        image;
+  cb_cfg_regs_t settings;
+  line_t        image;
+
+  assign settings = settings_i;
+  assign image    = image_i;
+
+  held_value #(.T(cb_cfg_regs_t)) u_settings_held (
+      .clk_i  (clk_i),
+      .value_i(settings_i)
+  );
+
+  held_value #(.T(line_t)) u_image_held (
+      .clk_i  (clk_i),
+      .value_i(image_i)
+  );
 
   cb_cfg_regs_t cfg_regs;
 
