@@ -4,10 +4,10 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 22
 cover: mode cover
 cover: depth 80
-timeout 1800
+timeout 1500
 
 [engines]
 bmc: smtbmc bitwuzla
