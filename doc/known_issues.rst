@@ -15,24 +15,29 @@ Not built
   sets are both full stays in place when its old set is one of them, and
   otherwise waits for the next pass, so a rekey whose new sets stay full does
   not end. No test reaches this case.
-- The pointer-bijection and no-line-resident-twice proof, across a rekey and
-  across maintenance, and the bounded noninterference proof are not written.
-  Same-ID order (depth 12) and the MSHR properties (depth 20, tag misses
-  only) are proved to a bounded depth. The arbiter's grant bound is proved
-  at 4 and 8 partitions, and its induction at the slice's 16 timed out. See
-  *Cutbank-SLC proofs*.
+- The noninterference proof of two slices and the pointer proof of one slice
+  are bounded at depths 14 and 22 from reset, at two partitions and 64-bit
+  lines, with stand-ins for the cipher and the SECDED coders. The first depth
+  ends before any request of the watched partition is answered, and neither
+  reaches an install. Across rekeys and maintenance both properties are
+  checked in simulation only (``slice_pair.alt``, ``slice_pair.rekey.alt``).
+  Same-ID order (depth 12) and the MSHR properties (depth 20, tag misses only)
+  are also bounded. The arbiter's grant count is proved at 4 and 8 partitions,
+  and at the slice's 16 only with 1-bit weights. See *Cutbank-SLC proofs*.
 - ``make pnr`` has no target, so no layout figure is claimed.
 - ``make synth`` of the whole block did not finish: the run was stopped in
   mapping after 52 minutes at 6.4 GB on a shared machine, and a run of one
   ``cb_slice`` was stopped the same way. The units were synthesized one at a
   time (see below).
 - ``make coverage`` and ``make formal`` exist but are not in CI. The last
-  ``make formal`` run (8 proofs, all passed, about 9 minutes) was made before
-  the MSHR buffers moved to RAM and the rekey and maintenance engines were
-  merged, and has not been repeated on the final RTL. The coverage model with
-  the Verilator runs of ``dv/tests/top.list`` gave 95.9% of lines and 97.1% of
-  branches of ``rtl/`` (39 files), also before those merges. The unit runs
-  have not been added to that figure, and the testbench's cover points are
+  ``make formal JOBS=2`` run (10 proofs, about 22 minutes) passed 9 and failed
+  ``slice_persist``, which gave no answer within 1,100 s on the crossbar slice
+  with a single queue RAM. It ran on the formal branch with the crossbar
+  merged and the other designers' work of this round not merged. The coverage
+  model with the Verilator runs of ``dv/tests/top.list`` gave 95.9% of lines
+  and 97.1% of branches of ``rtl/`` (39 files), before the MSHR buffers moved
+  to RAM and the rekey and maintenance engines were merged. The unit runs have
+  not been added to that figure, and the testbench's cover points are
   collected but not reported.
 
 Tests not yet written or not run

@@ -2,33 +2,37 @@ Cutbank-SLC proofs
 ==================
 
 SymbiYosys proves the issue arbiter, the queues and the slice issue stage at
-small sizes, and checks the MSHR file and the same-ID order of an upstream
-port to a bounded depth. Every harness in ``formal/`` instantiates the units
-unchanged, drives their inputs freely within the contract stated by
-``assume``, and states each property as a clocked ``assert property`` of one
-expression. ``make formal`` runs every proof and prints ``PASS formal.<name>``
-or ``FAIL formal.<name>: <reason>`` for each. A proof that times out, ends
-without a result or is undecided is a failure. Every proof must finish within
-``FORMAL_LIMIT`` of ``formal/formal.mk`` (1,200 s). The target is not part of
-the per-landing CI yet.
+small sizes. It checks the MSHR file, the same-ID order of an upstream port,
+the noninterference of one partition between two slices and the pointers of a
+slice to a bounded depth. Every harness in ``formal/`` drives the units'
+inputs freely within the contract stated by ``assume``, and states each
+property as a clocked ``assert property`` of one expression or as an immediate
+assertion. ``make formal`` runs ``JOBS`` proofs at once and prints
+``PASS formal.<name> (<seconds> s)`` or ``FAIL formal.<name>: <reason>`` for
+each. A proof that times out, ends without a result or is undecided is a
+failure. Every proof must finish within ``FORMAL_LIMIT`` of
+``formal/formal.mk`` (2,000 s). The target is not part of the per-landing CI.
 
 The proof front end rejects the implication and ``$onehot0`` in the RTL's own
 assertions, so the flow reads a build copy of each RTL file in which every
-labelled ``assert property`` statement is blanked, with line numbers kept and
-the logic unchanged. The harnesses restate what they prove.
+labelled ``assert property`` statement and every ``assert final`` statement is
+blanked, with line numbers kept and the logic unchanged. The harnesses
+restate what they prove.
 
 Where a property is also wanted in simulation, it lives in a checker module of
 its own (``formal/*_check.sv``). The proof harness instantiates the checker on
 the unit, and a bind file (``formal/*_bind.sv``) attaches the same checker to
-every instance of the unit in its unit testbench. Those runs are in
-``dv/tests/tests.list`` and use the second simulator.
+every instance of the unit in its unit testbench. Those runs use the second
+simulator. The whole-slice checkers run in ``formal/tb_slice_pair.sv``, which
+is described below.
 
 Results
 -------
 
-Run times are wall times of one proof under ``make formal`` on the shared
-development machine, which other jobs kept loaded, and include reading the
-RTL. The whole target took 9 minutes in its last run.
+Run times are wall times of one proof in the last ``make formal JOBS=2`` run
+on the shared development machine, which other jobs kept loaded, and include
+reading the RTL. The whole target took 22 minutes in that run, and ``slice_persist`` failed
+in it.
 
 .. list-table::
    :header-rows: 1
@@ -47,7 +51,7 @@ RTL. The whole target took 9 minutes in its last run.
        grant per cycle at most, only in an issue slot, only to an eligible
        partition, and a slot with any work is never idle.
      - abc pdr, unbounded
-     - 2 to 5 s
+     - 3 s
      - not run
    * - ``issue_arb_slots``
      - as above
@@ -56,23 +60,31 @@ RTL. The whole target took 9 minutes in its last run.
        slots, the bound of *Cutbank-SLC interface specification*, section
        Issue and memory rates.
      - smtbmc with bitwuzla, k-induction of length 4
-     - 17 to 48 s
+     - 13 s
      - not run
    * - ``issue_arb_grants8``
      - cb_issue_arb, 8 partitions, 2-bit weights
      - The grant count of ``issue_arb_grants`` for a partition that the
        solver picks, with the rotation lemmas below.
      - smtbmc with bitwuzla, k-induction of length 1
-     - 23 to 38 s
+     - 21 s
+     - not run
+   * - ``issue_arb_grants16``
+     - cb_issue_arb, 16 partitions, 1-bit weights
+     - The grant count of ``issue_arb_grants8`` at the slice's partition
+       count, where every quantum is one grant.
+     - smtbmc with bitwuzla, k-induction of length 1
+     - 3 s
      - not run
    * - ``queue_pointers``
      - cb_fifo and cb_part_queue, depth 3
      - Count within depth, commit <= issue <= write on the ring, and both
-       units match a shift-register reference queue through any mix of push,
+       units (the queue's entries kept beside it, as in the crossbar) match a
+       shift-register reference queue through any mix of push,
        issue, commit, retry and wake, so nothing is lost, duplicated or
        reordered across a rewind.
      - abc pdr, unbounded
-     - 3 s
+     - 5 s
      - not run
    * - ``mshr_lines``
      - cb_mshr, 2 MSHRs, 2 targets each
@@ -82,7 +94,7 @@ RTL. The whole target took 9 minutes in its last run.
        slot that holds a request and has not been answered, and an MSHR
        retires only after each of its targets was due and answered.
      - abc bmc3, bounded, depth 20 from reset
-     - 264 to 500 s
+     - 91 s
      - ``cb_mshr.lines.alt``
    * - ``port_order``
      - cb_port and cb_xbar_ret, 4 reorder-buffer and write-tracker entries,
@@ -93,8 +105,30 @@ RTL. The whole target took 9 minutes in its last run.
        order with RLAST on beat LEN, and its B carries the response of its own
        line.
      - abc bmc3, bounded, depth 12 from reset
-     - 134 to 219 s
+     - 63 s
      - ``cb_port.order.alt``
+   * - ``noninterference``
+     - Two copies of cb_xbar_slice and cb_slice with their memories, the
+       proof configuration below
+     - Partition p sends the same list of four requests into both copies, and
+       the other partition sends free requests into each. In both copies the
+       n-th request of p to leave K without a retry has the same outcome (hit
+       or miss), and each read of p gets the same response and data, each
+       write the same response. In each copy every answer on p's port names a
+       request of p of its own kind that was sent, and none is answered twice.
+     - smtbmc with yices, bounded, depth 14 from reset
+     - 382 s
+     - ``slice_pair.alt``, ``slice_pair.rekey.alt``
+   * - ``pointers``
+     - cb_xbar_slice and cb_slice with its memory, the proof configuration
+       below, rekey and maintenance engines live
+     - Whenever no op or pointer write is in flight, every valid tag's forward
+       pointer names a data line whose reverse pointer is valid and names the
+       tag, every valid reverse pointer names a valid tag that points back,
+       and no two valid tags of either epoch hold the same line.
+     - smtbmc with bitwuzla, bounded, depth 22 from reset
+     - 527 s
+     - ``slice_pair.alt``, ``slice_pair.rekey.alt``
    * - ``slice_persist``
      - cb_xbar_slice, 16 partitions, queues of depth 2, 2 ingress entries and
        2 write slots per port
@@ -103,8 +137,176 @@ RTL. The whole target took 9 minutes in its last run.
        its own request is retried, and its grant always takes its install or
        its oldest unissued request.
      - abc pdr, unbounded
-     - 92 to 266 s
+     - no result within 1,100 s (failed)
      - ``cb_xbar.grants.alt``
+
+Whole-slice proofs
+------------------
+
+The two whole-slice proofs run cb_xbar_slice and cb_slice, fed by line
+requests at the four ports, with a memory model on the slice's AXI port. The
+crossbar slice is included because retries, rewinds and installs pass through
+its queues. Both proofs use one configuration, set in ``formal/proof_pkg.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Field
+     - Value
+     - Note
+   * - ``Clusters``, ``LinesPerCluster``
+     - 2, 2
+     - One cluster for each of the two partitions
+   * - ``TagSets``, ``TagBanks``
+     - 4, 2
+     - Two rows per bank, the smallest that cb_tag builds
+   * - ``BaseWays``, ``ReserveWays``
+     - 1, 1
+     - 16 tag entries over both skews
+   * - ``NumMshr``, ``MshrTargets``, ``NumWb``
+     - 2, 2, 2
+     -
+   * - ``PartQueueDepth``, ``IngressDepth``, ``WdataSlots``
+     - 2, 2, 2
+     -
+   * - ``RandFifoBlocks``
+     - 1
+     - Not read by the cipher stand-in
+
+We read the RTL with four changes, each in a file of its own under
+``formal/``. None of them touches the logic that the properties are about.
+
+- ``narrow_pkg.py`` writes a copy of ``cb_pkg`` with 2 partitions instead of
+  16 and a 64-bit line of one SECDED word instead of 512 bits of eight. Every
+  width and loop bound of the units follows from the package, so the same
+  code elaborates smaller. The properties compare one partition against one
+  other, and data bits travel through the slice alike, so the narrower word
+  still shows any data that goes to the wrong place. With the full package
+  the noninterference proof was stopped at step 11 after 13 minutes, and the
+  pointer proof reached step 17 in 17 minutes.
+- ``cipher_standin.sv`` replaces cb_cipher. The set index of each skew is the
+  line address folded to the set width and XORed with a word of the key, so
+  the solver picks where lines meet by picking the key. Draw n of a stream is
+  word n mod 4 of the random key, XORed with a constant of the stream. A
+  stream refills at any time the solver chooses, in each copy on its own. The
+  real refill order is fixed by the rotation and never by demand, so free
+  refill covers it. The front pipeline is 2 stages instead of 11. It is a
+  delay line under one hold, so its length moves ops in time without changing
+  their order or spacing. Neither property relies on the strength of AES, and
+  both copies use the same keys.
+- ``secded_enc_standin.sv`` and ``secded_dec_standin.sv`` replace the SECDED
+  coders with check bits of zero and a decoder that passes the data and never
+  flags an error. No error is injected in either proof, and without errors
+  the real coders are the identity on data and never flag.
+- ``mem_model.sv`` answers reads in any order and after any delay the solver
+  chooses, holds a read while another of its ID is out, and answers writes in
+  order. A line reads as the image XORed with its address until it is
+  written, and keeps the last data written afterwards. It keeps up to four
+  written lines, and the harness assumes no fifth is written.
+
+Noninterference
+~~~~~~~~~~~~~~~
+
+Both copies get the same settings, keys and memory image, held from the first
+cycle. Partition p, picked by the solver, sends the same list of four
+requests, of any kind, line, mask and data, on port 0 of each copy, at a pace
+that each copy chooses on its own. The other partition sends free requests on
+ports 1 to 3 of each copy, independently. The harness assumes:
+
+- Every line hashes to the slice, p owns its cluster alone, and the other
+  partition's lines have the top address bit set while p's have it clear.
+  Only the low six address bits and the low four bits of the other
+  partition's write data are free, which leaves 16 lines on each side that
+  hash to the slice.
+- A request of p waits until every earlier request of the other channel to
+  its line is answered. A read and a write to one line in flight together have
+  no order (*Cutbank-SLC interface specification*, section Ordering), so the
+  read may return the line with or without the write's bytes, and the memory
+  timing of each copy decides.
+- No SAE occurs in either copy, and no rekey, maintenance or REASSIGN runs.
+  Memory answers OKAY.
+
+The outcomes of p are compared in commit order, which is p's request order,
+and its answers by tag, which is the index of the request in the list.
+Response order between different requests of p is not compared, because the
+memory timing of each copy is free and a miss may be answered after a later
+hit. Same-ID order is restored by the port and proved by ``port_order``.
+
+The proof is bounded at depth 14 cycles from reset (steps 0 to 13). In a run
+to depth 30 on the loaded machine, step 14 had not finished after 5 minutes,
+14 minutes into the run, when the run was stopped to make room for the final
+``make formal``. The 30-minute budget of two cores was therefore not searched
+to its end, and a deeper bound may fit in it. Without back-pressure and with
+memory answering in the next cycle, a hit of p is answered 12 to 13 cycles
+after its request handshake and a miss 13 to 26 cycles after it. These figures
+are the simulation's with ``+alone`` (below) less the nine cipher stages that
+the stand-in does not have. The proof's first request can be sent two cycles
+after reset, and the cache is empty then, so a hit needs an earlier miss of
+the same line to have been installed. By these figures the depth holds up to
+four requests of p accepted and outstanding together, with the first of them
+leaving K in both copies, but no complete request, because the earliest miss
+answer falls at step 15. Both proof files have a cover task with reachability
+targets, which is not part of ``make formal`` and was not run to the end, so
+no trace confirms which of these the solver reached.
+
+Pointers
+~~~~~~~~
+
+One copy gets free requests of both partitions on all four ports, rekeys by
+``CTRL.REKEY`` at any time, and maintenance commands (CLEAN, INVAL and
+CLEAN_INVAL, by address, partition or all) whenever the engine is idle. SAEs
+may occur and start rekeys. REASSIGN is left out, because its map change is
+made by the register block. The checker reads the tag RAMs and the
+reverse-pointer RAMs at quiet points: nothing has issued for two cycles, every
+stage from C1 to D3 is empty, no tag invalidation is between D3 and the tag
+write buffer, and the tag write buffer and the reverse-pointer banks have no
+write pending. The checker is bound into cb_slice, so the same module runs in
+simulation.
+
+The proof is bounded at depth 22 cycles from reset (steps 0 to 21). In a run
+to depth 30 the solver had finished steps 0 to 23 after 17 minutes, and
+``make formal`` stops at 22 so that the whole target ends within half an hour on two
+cores. A tag is written only by an install, which needs a miss, its fill and
+an install op through the whole pipeline again, about 25 cycles after the
+first request at the latency above. The depth therefore checks that reset
+leaves the tag and reverse-pointer RAMs consistent and that no op before the
+first install breaks them, and it does not reach a rekey or a maintenance
+command that finds a line. Induction was not tried, because the property holds
+only at quiet points and needs invariants on every write in flight.
+
+In simulation
+~~~~~~~~~~~~~
+
+``formal/tb_slice_pair.sv`` builds two copies at ``CbCfgReduced`` with eight
+lines per cluster and partition queues of four, the real cipher and coders and
+the same memory model, and binds the pointer checker into both slices.
+Partition 0 owns cluster 0 and sends a list of 64 requests over 24 lines,
+three times what its cluster holds, under the same ordering rule as the proof.
+Partitions 1 to 4 send random requests on ports 1 to 3 (partition 4 owns no
+cluster and reads through). Every 500 cycles the traffic stops for 150 and
+memory answers quickly, so quiet points occur. Besides the comparisons of
+``ni_check``, each read of partition 0 must return the image of its line with
+every earlier write of the list applied. With ``+maint`` each copy starts
+maintenance of partitions 1 to 3 at times of its own, and with ``+rekey`` each
+copy rekeys once at a time of its own, so both properties are checked across
+rekeys and maintenance, which the proofs do not reach. ``+alone`` leaves
+partition 0 alone, one request at a time, without back-pressure and with
+memory answering at once, which gives the latencies quoted above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Test
+     - List
+     - Options
+   * - ``slice_pair.alt``
+     - ``tests.list``
+     - ``+maint``, about 30 s
+   * - ``slice_pair.rekey.alt``
+     - ``tests.list``
+     - ``+rekey +maint``, about 40 s
 
 Contracts and limits
 --------------------
@@ -134,6 +336,11 @@ Contracts and limits
   picks. In simulation the checker sees every burst type and size of the
   unit testbench, but compares only IDs, counts and RLAST, because the
   testbench's responder does not return the line address.
+- ``slice_persist`` passed in 92 to 266 s on the crossbar slice with one
+  ingress FIFO per port. On the crossbar slice with one enqueue per slice and
+  a single queue RAM, abc pdr ended without an answer at its 1,100 s limit,
+  so the property is not proved on the current RTL. Its simulation twin
+  ``cb_xbar.grants.alt`` still runs.
 - The slice proof takes commits and retries only for a partition with an
   issued request, keeps an install offer until it is taken and a line request
   until it is accepted, and leaves weights, wakes, issue slots and service
@@ -148,7 +355,12 @@ Contracts and limits
   7 minutes. ``issue_arb_grants8`` holds the grants to others, plus the
   credit and quanta still ahead of the partition in the rotation, to at most
   S. With these lemmas the induction closes in one step at 8 partitions,
-  while at 16 partitions it timed out after 18 minutes. The number of issue
+  while at 16 partitions with 2-bit weights it timed out after 18 minutes.
+  With the same lemmas, abc pdr at 16 partitions and 2-bit weights was
+  stopped without an answer after 12 minutes. ``issue_arb_grants16`` proves the same count at the slice's 16
+  partitions with 1-bit weights, where every quantum is one grant and the
+  arbiter is a plain rotation, and closes in one step in seconds. The credit
+  logic of larger quanta is proved at 8 partitions only. The number of issue
   slots follows from ``issue_arb_slots``, which is proved at 4 partitions
   only.
 - The time a retried partition waits for its wake is outside the bound,
@@ -190,12 +402,26 @@ test named failed on its fault.
    * - ``cb_mshr.lines.alt``
      - The same fault as ``mshr_lines``.
      - ``read_answer_once_a`` fails
+   * - ``slice_pair.alt``
+     - cb_tag never writes a tag invalidation.
+     - ``forward_pointer_a`` fails
+   * - ``slice_pair.alt``
+     - An allocating miss takes its draw from another partition's stream (the
+       partition number with bit 0 flipped).
+     - ``same_outcome_a`` fails
 
 Not proved
 ----------
 
-- The pointer bijection and no line resident twice, across a rekey, are not
-  written. The rekey and maintenance engines are not merged into this work.
-- The bounded noninterference proof of two slices is not written.
+- Noninterference and the pointers are proved only to the depths above, which
+  contain no complete request of p and no install, so neither reaches a state
+  with a resident line. Across rekeys and maintenance both are checked only in
+  simulation (``slice_pair.alt``, ``slice_pair.rekey.alt``).
+- Noninterference after an SAE or a memory error is not claimed by the
+  specification and not checked.
+- ``slice_persist`` gives no answer on the crossbar slice with a single queue
+  RAM, so eligibility persistence at the slice is checked in simulation only.
+- No fault was planted for the whole-slice proofs themselves. The two faults
+  above were run against their simulation twin only.
 - ``make formal`` is not in CI, and the arbiter and queue harnesses are not
   run in a simulator.

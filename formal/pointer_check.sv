@@ -52,6 +52,8 @@ module pointer_check
         32'(line[LineInClusterW-1:0]) < Lines;
   endfunction
 
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the cluster and the offset bits that a cluster holds are read.
   function automatic int unsigned data_index(line_idx_t line);
     return 32'(line[LineIdxW-1:LineInClusterW]) * Lines + 32'(line[OffsetW-1:0]);
   endfunction
@@ -63,6 +65,7 @@ module pointer_check
   function automatic logic loc_in_range(cb_tag_loc_t loc);
     return 32'(loc.set) < Sets && 32'(loc.way) < Ways;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // FORWARD POINTERS
   // A valid tag points at a line whose reverse pointer names the tag.
