@@ -1587,8 +1587,13 @@ of its own hit and miss outcomes.
   A request at the head of a port's ingress FIFO whose partition queue is full
   holds back that port's later requests for other partitions.
 - The per-port ingress FIFOs and write-data slots at each slice.
-- The return path: the per-port return queues, the 4:1 response arbiters, and
-  the stall of a whole slice pipeline when a destination return queue is full.
+- The enqueue slot of each slice, which takes one request per cycle by
+  deficit round robin over the partitions with the issue weights. A
+  partition's own requests are enqueued in their order of arrival at the
+  slice, so the wait changes only their timing.
+- The return path: the per-port return queues, the matching of slices to
+  ports, and the stall of a whole slice pipeline when a destination return
+  queue is full.
 - The work-conserving issue arbiter. Slots a partition does not use go to
   others, so a partition's latency reflects how busy the others are, within
   the weight bound.

@@ -165,19 +165,26 @@ module cb_rekey
         pass_q <= pass_q + 1'b1;
       end
 
-      if (take_reloc) begin
-        buf_q[head_q].ways <= head_left;
-        if (head_left == '0) begin
-          buf_valid_q[head_q] <= 1'b0;
-          head_q <= !head_q;
-        end
+      if (take_reloc && head_left == '0) begin
+        buf_valid_q[head_q] <= 1'b0;
+        head_q <= !head_q;
       end
       if (walk_rsp_i.valid && walk_rsp_i.ways != '0) begin
         found_q <= 1'b1;
         buf_valid_q[tail_q] <= 1'b1;
-        buf_q[tail_q] <= walk_rsp_i;
         tail_q <= !tail_q;
       end
+    end
+  end
+
+  // The answers are data, kept out of the reset block so that reset does not
+  // gate their enables.
+  always_ff @(posedge clk_i) begin
+    if (take_reloc) begin
+      buf_q[head_q].ways <= head_left;
+    end
+    if (walk_rsp_i.valid && walk_rsp_i.ways != '0) begin
+      buf_q[tail_q] <= walk_rsp_i;
     end
   end
 
