@@ -52,6 +52,23 @@ MUTANT_TABLE ?= dv/mutants/mutants.tsv
 CI_MUTANT_UNITS ?= cb_port cb_mem cb_data cb_mshr cb_regs
 RUN_LIST := dv/run_list.sh
 
+# SYNTHESIS
+# make synth builds the full-size block, and make synth SYNTH_TOP=<unit> one unit.
+# Every module of SYNTH_PARTS is synthesized once for each parameter set it is used
+# with (the four slices are copies but for their SliceId), and the top is composed
+# of those netlists. cb_port and cb_regs take type parameters, which a netlist
+# cannot pass to a separate module, so they are built within the top.
+SYNTH_TOP ?= cb_top
+SYNTH_FLIST ?= rtl/cb_top.f
+SYNTH_PARAMS ?=
+SYNTH_SDC ?= syn/cb_top.sdc
+SYNTH_PARTS ?= cb_xbar cb_slice cb_rekey cb_maint cb_cipher cb_tag cb_mshr cb_data cb_evict cb_mem
+# The worst path into each unit instance is reported as unit=instance.
+SLICE_UNITS := rekey maint cipher tag mshr data evict mem
+TOP_UNITS := regs=u_regs xbar=u_xbar $(foreach port,0 1 2 3,port$(port)=g_port[$(port)].u_port) \
+  $(foreach slice,0 1 2 3,$(foreach unit,$(SLICE_UNITS),$(unit)$(slice)=g_slice[$(slice)].u_slice.u_$(unit)))
+SYNTH_UNITS ?= $(if $(filter cb_top,$(SYNTH_TOP)),$(TOP_UNITS),$(SYNTH_TOP)=)
+
 include tools/tools.mk
 
 .PHONY: lint test elab model mutants coverage ci file-lists
