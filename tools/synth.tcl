@@ -21,54 +21,69 @@ proc list_files {flist} {
 }
 
 # SETTINGS
-# The synth target of tools.mk passes every setting in SYN_* variables.
+# The synth targets of tools.mk pass every setting in SYN_* variables. With
+# SYN_NETLIST the script times a composed netlist instead of building one.
 set top [env_or SYN_TOP cb_top]
 set out [env_or SYN_OUT build/synth]
+set netlist [env_or SYN_NETLIST ""]
 file mkdir $out
 
 # LIBRARIES
 foreach lib [env_or SYN_LIBS ""] {
   read_liberty $lib
 }
-set_dont_use [env_or SYN_DONT_USE ""]
 set_thread_count [env_or SYN_THREADS 2]
 
-# SOURCES
-set rtl_args [list -top $top]
-foreach define [env_or SYN_DEFINES ""] {
-  lappend rtl_args -define $define
-}
-foreach param [env_or SYN_PARAMS ""] {
-  lappend rtl_args -parameter $param
-}
-set sources {}
-foreach flist [env_or SYN_FLISTS ""] {
-  set sources [concat $sources [list_files $flist]]
-}
-read_rtl {*}$rtl_args -ignore_assertions {*}$sources
-set_design_rules -same_polarity
+if {$netlist eq ""} {
+  # SOURCES
+  # Every part named in SYN_BOXES stays an instance of its own, and the top is
+  # built even when it is one of them.
+  set_dont_use [env_or SYN_DONT_USE ""]
+  set rtl_args [list -top $top]
+  foreach define [env_or SYN_DEFINES ""] {
+    lappend rtl_args -define $define
+  }
+  foreach param [env_or SYN_PARAMS ""] {
+    lappend rtl_args -parameter $param
+  }
+  foreach box [env_or SYN_BOXES ""] {
+    lappend rtl_args -blackbox $box
+  }
+  set sources {}
+  foreach flist [env_or SYN_FLISTS ""] {
+    set sources [concat $sources [list_files $flist]]
+  }
+  read_rtl {*}$rtl_args -ignore_assertions {*}$sources
+  set_design_rules -same_polarity
 
-read_sdc [env_or SYN_SDC syn/cb_top.sdc]
-synthesize
-write_netlist $out/$top.v
+  # The block is timed from the written part netlists, joined port to port,
+  # so each build buffers its own port nets and its nets to many register and
+  # macro pins instead of leaving them to layout. Left to layout, a net of 449
+  # tag RAM pins in cb_tag took 67 ns in the written netlist.
+  set_layout_estimate -no_port_buffers -figures {pin_trees 8 hand_over 0}
+
+  read_sdc [env_or SYN_SDC syn/cb_top.sdc]
+  synthesize
+  write_netlist $out/$top.v
+  report_cell_usage > $out/cells.txt
+  report_memories > $out/memories.txt
+} else {
+  # COMPOSED NETLIST
+  read_rtl -top $top $netlist
+  link_design -as_written $top
+  read_sdc [env_or SYN_SDC syn/cb_top.sdc]
+}
 
 # REPORTS
 report_results > $out/results.txt
-report_cell_usage > $out/cells.txt
-report_memories > $out/memories.txt
 report_checks -path_count 20 -format end > $out/worst_endpoints.txt
 
-# One full path per unit, ending at a cell of that unit's instance.
-set summary [open $out/units.txt w]
-foreach pair [env_or SYN_UNITS ""] {
-  lassign [split $pair =] unit pattern
-  set cells [get_cells -quiet $pattern]
-  if {[llength $cells] == 0} {
-    puts $summary "$unit NO_CELLS $pattern"
-    continue
-  }
-  report_checks -to $cells -path_count 1 > $out/path_$unit.txt
-  report_checks -to $cells -path_count 5 -format end >> $out/path_$unit.txt
-  puts $summary "$unit $pattern [llength $cells]"
+# ENDPOINTS OF THE COMPOSED NETLIST
+# Every endpoint is listed once, worst first, for the summary to pick the worst
+# path into each unit. A report per unit with -to took minutes each on the
+# whole block. Nets carry their pin loads alone, because wires estimated from
+# the area of the whole block gave a net of three loads a slew of 137 ns.
+if {[env_or SYN_ENDPOINTS 0]} {
+  report_checks -path_count 1 -no_wires > $out/worst_path.txt
+  report_checks -path_count [env_or SYN_ENDPOINTS 0] -format end -no_wires > $out/endpoints.txt
 }
-close $summary

@@ -132,9 +132,10 @@ coverage-report:
 	  $(OUT)/summary.txt
 
 # SYNTHESIS
-# make synth: the synthesis view of one top at the slow ASAP7 corner, RVT cells, with
-# the worst path into every unit instance. SYNTH_TOP, SYNTH_FLIST and SYNTH_UNITS pick
-# a unit run (e.g. SYNTH_TOP=cb_xbar SYNTH_FLIST=rtl/cb_top.f SYNTH_UNITS=xbar=*).
+# make synth: the synthesis view of one top at the slow ASAP7 corner, RVT cells. Each
+# module of SYNTH_PARTS is built once for every parameter set it is used with, the
+# rest of the top is built around them as black boxes, and the composed netlist is
+# timed as a whole with the worst path into every unit instance of SYNTH_UNITS.
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
@@ -144,15 +145,11 @@ ASAP7_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(MACRO_NAMES)
 # The platform's own list of cells that the layout cannot use.
 ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-SYNTH_TOP ?= cb_top
-SYNTH_FLIST ?= rtl/cb_top.f
-SYNTH_PARAMS ?=
-SYNTH_SDC ?= syn/cb_top.sdc
 SYNTH_OUT ?= $(OUT)/synth/$(SYNTH_TOP)
-SYNTH_UNITS ?= regs=u_regs.* port0=g_port[0].u_port.* xbar=u_xbar.* \
-  cipher0=g_slice[0].u_slice.u_cipher.* tag0=g_slice[0].u_slice.u_tag.* \
-  mshr0=g_slice[0].u_slice.u_mshr.* data0=g_slice[0].u_slice.u_data.* \
-  evict0=g_slice[0].u_slice.u_evict.* mem0=g_slice[0].u_slice.u_mem.*
+# Wall-clock limit of each build and of the timing run
+SYNTH_TIMEOUT ?= 2400
+# Bound of the endpoint list, which a full list must stay under
+SYNTH_ENDPOINTS ?= 100000000
 
 .PHONY: synth
 synth:
@@ -161,9 +158,9 @@ synth:
 	  test -f $$lib || { echo "FAIL synth: library $$lib is missing"; exit 1; }; \
 	done
 	@SYN_TOP=$(SYNTH_TOP) SYN_FLISTS="$(SYNTH_FLIST) $(MACRO_FLIST)" SYN_DEFINES=$(MACRO_DEFINE) \
-	  SYN_PARAMS="$(SYNTH_PARAMS)" SYN_SDC=$(SYNTH_SDC) SYN_OUT=$(SYNTH_OUT) \
-	  SYN_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" SYN_DONT_USE="$(ASAP7_DONT_USE)" \
-	  SYN_UNITS="$(SYNTH_UNITS)" SYN_THREADS=$(JOBS) TMPDIR=/tmp \
-	  $(GATESYN) tools/synth.tcl > $(SYNTH_OUT)/synth.log 2>&1 \
-	  || { tail -20 $(SYNTH_OUT)/synth.log; echo "FAIL synth: $(SYNTH_TOP)"; exit 1; }
-	@tools/synth_summary.sh $(SYNTH_OUT)
+	  SYN_PARAMS="$(SYNTH_PARAMS)" SYN_PARTS="$(SYNTH_PARTS)" SYN_SDC=$(SYNTH_SDC) \
+	  SYN_OUT=$(SYNTH_OUT) SYN_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" \
+	  SYN_DONT_USE="$(ASAP7_DONT_USE)" SYN_THREADS=$(JOBS) \
+	  SYN_TIMEOUT=$(SYNTH_TIMEOUT) SYN_ENDPOINTS=$(SYNTH_ENDPOINTS) GATESYN=$(GATESYN) TMPDIR=/tmp \
+	  tools/synth_parts.sh
+	@tools/synth_summary.sh $(SYNTH_OUT) "$(SYNTH_UNITS)" $(SYNTH_ENDPOINTS)

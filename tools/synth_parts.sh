@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+out=$SYN_OUT
+parts=$out/parts
+rm -rf "$parts"
+mkdir -p "$parts"
+: > "$parts/list"
+
+fail() {
+  echo "FAIL synth: $*"
+  exit 1
+}
+
+# BUILD ONE PART
+# $1 folder, $2 module, $3 parameters. Every part named in SYN_PARTS below the
+# module stays a black box, and each distinct box with its parameters is queued.
+build() {
+  local dir=$parts/$1 start
+  mkdir -p "$dir"
+  echo "$2" > "$dir/module"
+  echo "$3" > "$dir/params"
+  start=$(date +%s)
+  SYN_TOP=$2 SYN_PARAMS=$3 SYN_OUT=$dir SYN_BOXES=$SYN_PARTS SYN_ENDPOINTS=0 \
+    timeout "$SYN_TIMEOUT" "$GATESYN" tools/synth.tcl > "$dir/synth.log" 2>&1 \
+    || { tail -20 "$dir/synth.log"; fail "part $1 ($2) did not build"; }
+  echo $(( $(date +%s) - start )) > "$dir/seconds"
+  [[ -s $dir/$2.v && -s $dir/results.txt ]] || fail "part $1 wrote no netlist or results"
+  python3 tools/synth_compose.py boxes "$dir/$2.v" $SYN_PARTS > "$dir/boxes" \
+    || fail "boxes of part $1 not read"
+  while IFS=$'\t' read -r module params; do
+    if ! cut -f2,3 "$parts/list" | grep -qxF "$module"$'\t'"$params"; then
+      count=$(cut -f2 "$parts/list" | grep -cxF "$module")
+      printf '%s\t%s\t%s\n' "${module}_$count" "$module" "$params" >> "$parts/list"
+    fi
+  done < "$dir/boxes"
+  echo "part $1 ($2): $(cat "$dir/seconds") s"
+}
+
+# PARTS
+printf '%s\t%s\t%s\n' "$SYN_TOP" "$SYN_TOP" "$SYN_PARAMS" >> "$parts/list"
+done_count=0
+while (( done_count < $(wc -l < "$parts/list") )); do
+  done_count=$(( done_count + 1 ))
+  IFS=$'\t' read -r name module params < <(sed -n "${done_count}p" "$parts/list")
+  build "$name" "$module" "$params"
+done
+
+# COMPOSE AND TIME
+folders=$(cut -f1 "$parts/list" | sed "s|^|$parts/|")
+python3 tools/synth_compose.py compose --out "$out/$SYN_TOP.v" --parts "$SYN_PARTS" $folders \
+  || fail "netlists not composed"
+start=$(date +%s)
+SYN_NETLIST=$out/$SYN_TOP.v SYN_ENDPOINTS=$SYN_ENDPOINTS timeout "$SYN_TIMEOUT" "$GATESYN" tools/synth.tcl > "$out/synth.log" 2>&1 \
+  || { tail -20 "$out/synth.log"; fail "timing of $SYN_TOP did not finish"; }
+echo $(( $(date +%s) - start )) > "$out/seconds"
+echo "timing of $SYN_TOP: $(cat "$out/seconds") s"
