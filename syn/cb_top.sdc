@@ -24,7 +24,8 @@ set_load 3 [all_outputs]
 set_false_path -from [get_ports rst_ni]
 
 # The synchronized reset reaches every register of the block on one net, which
-# synthesis leaves unbuffered for layout to build as a tree. Its release is
-# therefore not timed here, because that net alone would take milliseconds.
-# A layout run must time recovery and removal without this line.
-set_false_path -from [get_cells u_rst_sync.*]
+# synthesis leaves unbuffered for layout to build as a tree. Timing through
+# the synchronizer is therefore cut here: that net alone would take
+# milliseconds, and its slew would reach the logic that reads the reset as
+# data. A layout run must time recovery and removal without this line.
+set_disable_timing [get_cells u_rst_sync.*]
