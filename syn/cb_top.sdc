@@ -25,7 +25,6 @@ set_false_path -from [get_ports rst_ni]
 
 # The synchronized reset reaches every register of the block on one net, which
 # synthesis leaves unbuffered for layout to build as a tree. Timing through
-# the synchronizer is therefore cut here: that net alone would take
-# milliseconds, and its slew would reach the logic that reads the reset as
-# data. A layout run must time recovery and removal without this line.
+# the synchronizer is therefore cut here, because that net alone would take
+# milliseconds. A layout run must time recovery and removal without this line.
 set_disable_timing [get_cells u_rst_sync.*]
