@@ -58,7 +58,7 @@ if {$netlist eq ""} {
 
   # The block is timed from the written part netlists, joined port to port,
   # so each build buffers its own port nets and its nets to many register and
-  # macro pins instead of leaving them to layout. Left to layout, a net of 449
+  # macro pins instead of leaving them to layout. Left to layout, a net of 448
   # tag RAM pins in cb_tag took 67 ns in the written netlist.
   set_layout_estimate -no_port_buffers -figures {pin_trees 8 hand_over 0}
 
@@ -82,7 +82,8 @@ report_checks -path_count 20 -format end > $out/worst_endpoints.txt
 # Every endpoint is listed once, worst first, for the summary to pick the worst
 # path into each unit. A report per unit with -to took minutes each on the
 # whole block. Nets carry their pin loads alone, because wires estimated from
-# the area of the whole block gave a net of three loads a slew of 137 ns.
+# the area of the whole block (mostly macros) would give every net of a unit
+# the wires of a die of that size.
 if {[env_or SYN_ENDPOINTS 0]} {
   report_checks -path_count 1 -no_wires > $out/worst_path.txt
   report_checks -path_count [env_or SYN_ENDPOINTS 0] -format end -no_wires > $out/endpoints.txt
