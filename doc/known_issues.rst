@@ -22,10 +22,10 @@ Not built
   at 4 and 8 partitions, and its induction at the slice's 16 timed out. See
   *Cutbank-SLC proofs*.
 - ``make pnr`` has no target, so no layout figure is claimed.
-- ``make synth`` of the whole block did not finish: the run was stopped in
-  mapping after 52 minutes at 6.4 GB on a shared machine, and a run of one
-  ``cb_slice`` was stopped the same way. The units were synthesized one at a
-  time (see below).
+- No synthesis optimizes across unit borders. ``make synth`` builds each
+  unit on its own and times the composed netlist of the block, because a
+  flat run of the block was stopped in mapping after 52 minutes at 6.4 GB on
+  a shared machine, and so was one of a single ``cb_slice``.
 - ``make coverage`` and ``make formal`` exist but are not in CI. The last
   ``make formal`` run (8 proofs, all passed, about 9 minutes) was made before
   the MSHR buffers moved to RAM and the rekey and maintenance engines were
@@ -59,12 +59,16 @@ Tests not yet written or not run
 Targets not measured or not met
 -------------------------------
 
-- The 400 MHz clock is not met in every unit. ``make synth`` at full size,
-  one unit at a time, gives these worst slacks with ideal clocks and wires by
-  fan-out. The synthesis tool's own layout estimate, which buffers large nets,
-  is given beside each. A unit run applies the block's port delays (a fifth of
-  the period) to the unit's own ports, which overstates paths that start at a
-  neighbour's flop.
+- The 400 MHz clock is not met in every unit. ``make synth`` at full size
+  (commit 902d54a) gives these worst slacks of each unit's own synthesis,
+  with ideal clocks and wires by fan-out. The synthesis tool's own layout
+  estimate is given beside each. A unit's synthesis applies the block's port
+  delays (a fifth of the period) to the unit's own ports, which overstates
+  paths that start at a neighbour's flop. cb_port and cb_regs are built
+  within the top, so their figures come from ``make synth SYNTH_TOP=cb_port``
+  and ``make synth SYNTH_TOP=cb_regs SYNTH_PARAMS="RekeyEngine=1'b1
+  MaintEngine=1'b1"``. cb_cipher and cb_maint give the worst of their four
+  builds.
 
   .. list-table::
      :header-rows: 1
@@ -75,58 +79,119 @@ Targets not measured or not met
        - Estimate
        - Worst path
      * - ``cb_port``
-       - -222 ps
-       - +15 ps
-       - Reorder-buffer release: the 64-entry round-robin arbiter, the beat
-         count of the granted entry, then the successor's head bit through
-         ``next_q``. Two fixes moved the free-entry search off this path
-         (from -284 ps).
+       - -15 ps
+       - +17 ps
+       - The AW queue's read pointer into the free-entry index
+         ``free_idx_q`` of the reorder buffer's order list.
      * - ``cb_regs``
-       - -66 ps
-       - +33 ps
+       - -128 ps
+       - +15 ps
        - APB address decode into the read-time sum of the four slices'
          occupancy (a ripple of full adders) into ``rdata_q``. A registered
          per-partition sum would remove it.
      * - ``cb_xbar``
-       - -0.3 ps
-       - +48 ps
+       - -135 ps
+       - +49 ps
        - ``lreq_i`` through the slice hash and the cut-through enqueue into an
          ingress FIFO. The port drives ``lreq_i`` from a flop.
      * - ``cb_cipher``
-       - -202 ps
-       - +65 ps
+       - -301 ps
+       - +41 ps
        - ``stream_en_i`` through the refill rotation's choice of stream into
          the counter registers ``counter_q``.
      * - ``cb_tag``
-       - -598 ps
-       - +26 ps
-       - ``tinv_req_i`` through the bank and way select of a tag-invalidation
-         read into the read-row register of the way RAMs.
+       - -280 ps
+       - +48 ps
+       - ``c11_i`` into the drawn-bit register ``draw_q``.
      * - ``cb_mshr``
-       - -684 ps
-       - -30 ps
-       - ``wr_token_ok_i`` through the memory write arbiter into the victim
-         flag ``mw_victim_q`` of ``cb_mshr_buf``, a path from a port. The
+       - -219 ps
+       - +4 ps
+       - ``wr_token_ok_i`` through the memory write arbiter into the read
+         address of the writeback buffer RAM of ``cb_mshr_buf``, a path from
+         a port. The
          quota path, from the entry state through the per-partition
          retirement counts and the pool sum into the quota flops of
          ``cb_mshr_part``, is at -63 ps. It was at -15,836 ps when the
          retirements were counted by a chain over all 64 entries into
          ``used_q``.
      * - ``cb_data``
-       - -1,936 ps
-       - +17 ps
-       - From the D1 register ``d1_q`` through the bank's address select onto
-         the address pins of the 36 macro tiles of one data bank. Most of the
-         delay is the unbuffered fan-out of that net (38 and 36 loads), which
-         the estimate buffers.
+       - -430 ps
+       - +80 ps
+       - ``fill_fail_mshr_i`` into the free-line candidate register
+         ``cand_q`` of ``cb_data_free``.
      * - ``cb_mem``
-       - +186 ps
-       - +356 ps
+       - +160 ps
+       - +391 ps
        - ``part_cfg_i`` into the write token accumulator.
      * - ``cb_evict``
-       - +46 ps
-       - +14 ps
-       - An output port.
+       - -65 ps
+       - +3 ps
+       - ``alloc_req_i`` straight to ``alloc_rsp_o``, a path between two
+         ports.
+     * - ``cb_rekey``
+       - +387 ps
+       - +105 ps
+       - ``head_q`` to the output ``svc_op_o``.
+     * - ``cb_maint``
+       - +1,011 ps
+       - +1,092 ps
+       - ``cmd_i`` into the pending-op register ``todo_q``.
+
+- Across unit borders the block misses the clock too. ``make synth`` times
+  the composed netlist of 6,724,320 cells (commit 902d54a) with pin loads
+  alone, because a wire estimate from the area of the whole block (mostly
+  macros) does not fit the short nets inside a unit. Each row gives the
+  worst of the unit's copies. Most paths start at bit 894 of ``k1_q`` in
+  cb_mshr, whose inverted copy drives ``commit_o`` to 124 loads across the
+  slice.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 14 12 74
+
+     * - Unit
+       - Slack
+       - Worst path in the block
+     * - ``cb_rekey``
+       - -43,835 ps
+       - ``k1_q`` of cb_mshr through ``commit_o`` and the tag's
+         ``walk_rsp_o`` into ``buf_q``. A gate of cb_rekey reads ``rst_ni``
+         as data, and the slew of the unbuffered reset net (every register
+         of the block) makes the rest of the path slow. The figure is
+         timed without the reset tree that layout builds.
+     * - ``cb_data``
+       - -1,152 ps
+       - ``k1_q`` of cb_mshr through ``commit_o`` (124 loads) into
+         ``cand_q`` of ``cb_data_free``.
+     * - ``cb_cipher``
+       - -959 ps
+       - ``k1_q`` of cb_mshr through ``commit_o`` into ``counter_q``.
+     * - ``cb_mshr``
+       - -600 ps
+       - ``k1_q`` through ``commit_o`` and back into ``inst_q``.
+     * - ``cb_mem``
+       - -273 ps
+       - ``rd_tokens_q`` of cb_regs into the read token accumulator
+         ``rd_acc_q``.
+     * - ``cb_evict``
+       - -182 ps
+       - ``k1_q`` of cb_mshr through ``commit_o`` into ``occ_q``.
+     * - ``cb_xbar``
+       - -124 ps
+       - ``k1_q`` of a slice's cb_mshr through ``commit_o`` into the
+         partition queue's ``issued_q``.
+     * - ``cb_maint``
+       - -35 ps
+       - ``k1_q`` of cb_mshr through ``commit_o`` into ``inflight_q``.
+     * - ``cb_tag``
+       - +171 ps
+       - ``k1_q`` of cb_mshr through ``commit_o`` into ``draw_q``.
+     * - ``cb_regs``
+       - +323 ps
+       - ``apb_req_i`` into ``rdata_q``.
+     * - ``cb_port``
+       - +357 ps
+       - Inside the reorder buffer, ``valid_q`` into ``head_q``.
 
 - The crossbar at the reduced configuration synthesizes to 287,730 cells
   (74,229 registers) against the 40,000-cell limit of ``make pnr``, although

@@ -77,9 +77,10 @@ of CI.
 ## Measured results
 
 Measured by the tests of `make test` at the full-size configuration, in the second simulator, and
-by `make synth` at the slow ASAP7 corner. The whole block did not finish synthesis on the shared machine, so
-each unit ran alone at full size (`make synth SYNTH_TOP=<unit>`); the slack is that of the synthesis report,
-with ideal clocks and wires by fan-out.
+by `make synth` at the slow ASAP7 corner. `make synth` synthesizes each unit once for every parameter set it
+is used with, composes the netlist of the whole block from them and times it whole with ideal clocks
+([tools/README.rst](tools/README.rst) gives the steps). A unit's own slack is that of its synthesis, with wires
+by fan-out, and the block's slack counts pin loads alone.
 
 | Target | Figure | Test |
 |---|---|---|
@@ -89,12 +90,12 @@ with ideal clocks and wires by fan-out.
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
-| 400 MHz clock, worst slack per unit (0 ps or more) | crossbar -0.3 ps, port -222 ps, registers -66 ps, cb_mem +186 ps, cb_evict +46 ps, cb_cipher -202 ps, cb_tag -598 ps, cb_mshr -684 ps, cb_data -1,936 ps | `make synth` |
+| 400 MHz clock, worst slack of each unit in its own synthesis (0 ps or more) | crossbar -135 ps, port -15 ps, registers -128 ps, cb_mem +160 ps, cb_evict -65 ps, cb_cipher -301 ps, cb_tag -280 ps, cb_mshr -219 ps, cb_data -430 ps, cb_rekey +387 ps, cb_maint +1,011 ps | `make synth` |
+| 400 MHz clock, worst slack of the whole block of 6,724,320 cells (0 ps or more) | -43,835 ps in cb_rekey, -1,152 ps elsewhere (cb_data) | `make synth` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
 
-The clock is missed in several units, and the whole block and one whole slice have not been synthesized;
-see the known issues. The SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the
-data store.
+The clock is missed in several units and on paths across their borders; see the known issues. The SAE
+figure comes from cb_cipher and cb_tag in a testbench that stands in for the data store.
 
 ## Known issues
 
