@@ -69,6 +69,11 @@ TOP_UNITS := regs=u_regs xbar=u_xbar $(foreach port,0 1 2 3,port$(port)=g_port[$
   $(foreach slice,0 1 2 3,$(foreach unit,$(SLICE_UNITS),$(unit)$(slice)=g_slice[$(slice)].u_slice.u_$(unit)))
 SYNTH_UNITS ?= $(if $(filter cb_top,$(SYNTH_TOP)),$(TOP_UNITS),$(SYNTH_TOP)=)
 
+# LAYOUT
+# make pnr lays out one block from its synthesis netlist, with the settings of
+# pnr/<block>/config.mk.
+PNR_TOP ?= cb_port
+
 include tools/tools.mk
 
 .PHONY: lint test elab model mutants coverage ci file-lists
