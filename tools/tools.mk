@@ -8,7 +8,7 @@ POPPY ?= poppy
 .PHONY: tools-check
 tools-check:
 	@missing=""; \
-	for tool in $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) verilator_coverage; do \
+	for tool in $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) $(LAYPNR) verilator_coverage; do \
 	  command -v $$tool >/dev/null 2>&1 || missing="$$missing $$tool"; \
 	done; \
 	if [ -n "$$missing" ]; then echo "FAIL tools-check: not on PATH:$$missing"; exit 1; fi
@@ -164,3 +164,37 @@ synth:
 	  SYN_TIMEOUT=$(SYNTH_TIMEOUT) SYN_ENDPOINTS=$(SYNTH_ENDPOINTS) GATESYN=$(GATESYN) TMPDIR=/tmp \
 	  tools/synth_parts.sh
 	@tools/synth_summary.sh $(SYNTH_OUT) "$(SYNTH_UNITS)" $(SYNTH_ENDPOINTS)
+
+# LAYOUT
+# make pnr: the stock OpenROAD flow scripts with laypnr in place of openroad, from
+# the synthesis netlist of PNR_TOP (make synth SYNTH_TOP=<top> first) to GDS, then the
+# sign-off figures of both corners. The layout's own settings are in pnr/<top>/.
+LAYPNR ?= laypnr
+PNR_OUT = $(abspath $(OUT))/pnr/$(PNR_TOP)
+PNR_NETLIST = $(abspath $(OUT))/synth/$(PNR_TOP)/$(PNR_TOP).v
+PNR_RESULTS = $(PNR_OUT)/results/asap7/$(PNR_TOP)/base
+
+.PHONY: pnr
+pnr:
+	@test -s $(PNR_NETLIST) || { echo "FAIL pnr: no netlist $(PNR_NETLIST)"; exit 1; }
+	@rm -rf $(PNR_OUT) && mkdir -p $(PNR_OUT)
+	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath pnr/$(PNR_TOP)/config.mk) WORK_HOME=$(PNR_OUT) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(JOBS) \
+	  > $(PNR_OUT)/flow.log 2>&1 || { tail -20 $(PNR_OUT)/flow.log; echo "FAIL pnr: $(PNR_TOP)"; exit 1; }
+	@PNR_RESULTS=$(PNR_RESULTS) PNR_WC_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" \
+	  PNR_BC_LIBS="$(subst _SS_,_FF_,$(ASAP7_CELL_LIBS)) $(ASAP7_MACRO_LIBS)" \
+	  $(LAYPNR) -no_init -exit tools/pnr_check.tcl > $(PNR_OUT)/check.log 2>&1 \
+	  || { tail -20 $(PNR_OUT)/check.log; echo "FAIL pnr: sign-off figures not read"; exit 1; }
+	@drc_report=$(PNR_OUT)/reports/asap7/$(PNR_TOP)/base/5_route_drc.rpt; \
+	test -f $$drc_report || { echo "FAIL pnr: no DRC report of the router"; exit 1; }; \
+	drc=$$(grep -c 'violation type' $$drc_report || true); \
+	grep -E '^(setup|hold)_(WC|BC) |^signal_nets |^unrouted_nets ' $(PNR_OUT)/check.log \
+	  > $(PNR_OUT)/summary.txt; echo "route_drc $$drc" >> $(PNR_OUT)/summary.txt; cat $(PNR_OUT)/summary.txt; \
+	awk '{ seen[$$1] = 1 } \
+	  /^(setup|hold)_/ && $$2 < 0 { print "FAIL pnr: " $$1 " " $$2 " ps"; bad = 1 } \
+	  /^(unrouted_nets|route_drc) / && $$2 > 0 { print "FAIL pnr: " $$1 " " $$2; bad = 1 } \
+	  END { \
+	    if (!seen["setup_WC"] || !seen["hold_WC"] || !seen["setup_BC"] || !seen["hold_BC"] || \
+	        !seen["unrouted_nets"] || !seen["route_drc"]) { print "FAIL pnr: a figure is missing"; bad = 1 } \
+	    exit bad }' $(PNR_OUT)/summary.txt
+	@echo "PASS pnr: $(PNR_TOP)"
