@@ -21,7 +21,9 @@ Not built
   only) are proved to a bounded depth. The arbiter's grant bound is proved
   at 4 and 8 partitions, and its induction at the slice's 16 timed out. See
   *Cutbank-SLC proofs*.
-- ``make pnr`` has no target, so no layout figure is claimed.
+- ``make pnr`` lays out cb_port alone (``PNR_TOP``, after ``make synth
+  SYNTH_TOP=cb_port``). No other block and not the whole cache has been
+  laid out, and no layout netlist has been proved equal to the RTL.
 - No synthesis optimizes across unit borders. ``make synth`` builds each
   unit on its own and times the composed netlist of the block, because a
   flat run of the block was stopped in mapping after 52 minutes at 6.4 GB on

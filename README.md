@@ -59,7 +59,9 @@ and the protocol models [doc/models.rst](doc/models.rst). The C register header 
 The test command is `make ci`, which `.ci/run` calls after installing what it needs. It runs `make lint`,
 `make test`, `make elab` and the mutants of the units whose own tests pass, and ends with a line
 `N passed, N failed`. Single steps: `make lint`, `make test`, `make elab`, `make model`,
-`make mutants UNITS="..."`, and `make sim TB=... FLIST=...` for one testbench. Which tool runs each step is
+`make mutants UNITS="..."`, and `make sim TB=... FLIST=...` for one testbench. `make synth` synthesizes the
+block (about 16 minutes and 6.5 GB on two cores), and `make pnr` lays out cb_port from the netlist of
+`make synth SYNTH_TOP=cb_port`. Which tool runs each step is
 in [tools/README.rst](tools/README.rst).
 
 Every testbench runs in Verilator in CI. The top-level testbench is built once for the reduced configuration
@@ -92,6 +94,7 @@ by fan-out, and the block's slack counts pin loads alone.
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
 | 400 MHz clock, worst slack of each unit in its own synthesis (0 ps or more) | crossbar -135 ps, port -15 ps, registers -128 ps, cb_mem +160 ps, cb_evict -65 ps, cb_cipher -301 ps, cb_tag -280 ps, cb_mshr -219 ps, cb_data -430 ps, cb_rekey +387 ps, cb_maint +1,011 ps | `make synth` |
 | 400 MHz clock, worst slack of the whole block of 6,724,320 cells (0 ps or more) | -43,835 ps in cb_rekey, -1,152 ps elsewhere (cb_data) | `make synth` |
+| cb_port laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | setup +303.5 ps and +1,317.8 ps, hold +88.4 ps and +14.5 ps, 50,937 of 50,937 signal nets routed, 0 violations | `make pnr` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
 
 The clock is missed in several units and on paths across their borders; see the known issues. The SAE
