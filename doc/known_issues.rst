@@ -14,7 +14,7 @@ Not built
 - The SAE of a relocation. On the last pass, a relocation whose two new
   sets are both full stays in place when its old set is one of them, and
   otherwise waits for the next pass, so a rekey whose new sets stay full does
-  not end. No test reaches this case.
+  not end. ``c_rekey_full_sets`` reaches this case and is expected to fail.
 - The pointer-bijection and no-line-resident-twice proof, across a rekey and
   across maintenance, and the bounded noninterference proof are not written.
   Same-ID order (depth 12) and the MSHR properties (depth 20, tag misses
@@ -43,9 +43,6 @@ Tests not yet written or not run
 - A reverse pointer that an injected error turns into another valid pointer
   (the mismatch case of the second review, case 4). Bit flips of the RAM
   model give correctable or uncorrectable words only.
-- A directed test of review finding P2 (a write right behind an install).
-- Maintenance during a rekey. Both engines share the service slots, and the
-  specification states the outcome, but no test starts one during the other.
 - The full-size top-level tests in Verilator (``dv/tests/top_full.list``)
   have not been run on the final RTL. ``r7_rekey_crowding`` is among them.
   Before the merge, against the rekey engine alone, it ran 801,840 cycles in
@@ -53,10 +50,61 @@ Tests not yet written or not run
   minutes in the second simulator.
 - The six measurement tests (``m_hit_latency``, ``m_all_hit``,
   ``m_drr_weights``, ``r9_port_bandwidth``, ``r12_write_hit_throughput``,
-  ``s5_enqueue_fair``) and ``m_rekey_lookups`` are written for the full size
-  and run in CI in the second simulator only. ``m_hit_latency`` and
-  ``m_all_hit`` refuse the reduced configuration (their cluster masks are
-  sized for the full one).
+  ``s5_enqueue_fair``), ``m_rekey_lookups`` and ``r8_rekey_throughput`` run
+  at the full size in CI in the second simulator only. Each also runs at the
+  reduced size in Verilator (the list entries ending in ``_reduced``), with
+  its clusters and working set sized from the configuration. At that size the
+  all-hit streams check that every lookup hits, and the share targets apply
+  as they are. The rate targets are reported but not applied, because a
+  reorder buffer of 16 lines per port covers only about 0.59 lookups per
+  cycle at a hit latency of 27 cycles, and four write-data slots per port and
+  slice, each held until commit, cap the write stream near 0.8. The reduced
+  build also has two tag banks per skew instead of 16, which we expect to
+  explain most of the drop during a rekey. The figures and times below are
+  from the Verilator runs of ``dv/tests/top.list`` by the runner of
+  ``make test``, two at a time.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 34 48 18
+
+     * - Run
+       - Figure at the reduced size
+       - Run time
+     * - ``m_hit_latency_reduced``
+       - 27 cycles from AR to the first R beat (target 28, applied)
+       - 1 s
+     * - ``m_all_hit_reduced``
+       - 0.573 to 0.574 lookups per cycle per slice
+       - 4 s
+     * - ``m_drr_weights_reduced``
+       - Shares 0.5000, 0.2500, 0.1250 and 0.1250 for weights 8:4:2:2
+       - 99 s
+     * - ``s5_enqueue_fair_reduced``
+       - Shares of 0.2500 for each port
+       - 12 s
+     * - ``r9_port_bandwidth_reduced``
+       - 0.593 lines per cycle on one port
+       - 4 s
+     * - ``r12_write_hit_throughput_reduced``
+       - 0.778 lookups per cycle per slice
+       - 5 s
+     * - ``m_rekey_lookups_reduced``
+       - 0.346 to 0.349 lookups per cycle per slice during a rekey
+       - 2 s
+     * - ``r8_rekey_throughput_reduced``
+       - 0.574 lookups per cycle per slice before a rekey and 0.373 to 0.376
+         during it
+       - 5 s
+
+- ``e_mshr_ecc`` flips stored words of the MSHR buffer RAM models directly,
+  because those models have no ``inject_error`` task. It covers a read miss
+  answered from the fill buffer and installed, a write-around and a capacity
+  victim. A write merged into an MSHR over a damaged word and a dropped
+  install with written bytes are not tested at the top level.
+- ``x_stalled_master`` holds ports 1 to 3 to 90% of their rate with port 0
+  idle, because the specification gives no bound for a port that stops
+  taking responses.
 
 Targets not measured or not met
 -------------------------------
@@ -80,51 +128,65 @@ Targets not measured or not met
        - Slack
        - Estimate
        - Worst path
-     * - ``cb_port``
-       - -15 ps
-       - +17 ps
-       - The AW queue's read pointer into the free-entry index
-         ``free_idx_q`` of the reorder buffer's order list.
-     * - ``cb_regs``
-       - -128 ps
-       - +15 ps
-       - APB address decode into the read-time sum of the four slices'
-         occupancy (a ripple of full adders) into ``rdata_q``. A registered
-         per-partition sum would remove it.
      * - ``cb_xbar``
-       - -135 ps
-       - +49 ps
-       - ``lreq_i`` through the slice hash and the cut-through enqueue into an
-         ingress FIFO. The port drives ``lreq_i`` from a flop.
+       - -173 ps
+       - +39 ps
+       - ``lreq_i`` through the slice hash and the cut-through enqueue
+         arbiter into the staged queue entry and the ingress FIFO. The port
+         drives ``lreq_i`` from a flop. With one enqueue per port (265,681
+         cells) it was at -0.3 ps, and before the enqueue was staged at
+         -1,363 ps.
      * - ``cb_cipher``
-       - -301 ps
-       - +41 ps
-       - ``stream_en_i`` through the refill rotation's choice of stream into
-         the counter registers ``counter_q``.
+       - +480 ps
+       - +89 ps
+       - Round-key expansion of the randomness key. The refill stream is now
+         chosen a cycle ahead and the block counters carry between segments
+         of 8, 24 and 32 bits (from -224 ps).
      * - ``cb_tag``
-       - -280 ps
-       - +48 ps
-       - ``c11_i`` into the drawn-bit register ``draw_q``.
+       - -1,333 ps
+       - +47 ps
+       - ``tinv_req_i`` through the bank select of a tag-invalidation read
+         onto the address pins of the 28 macro tiles of one bank. The logic
+         before the RAM is four gates, and most of the delay is the
+         unbuffered fan-out of the select (30 loads) and of the address (28
+         loads), which the estimate buffers. From -1,503 ps on the same
+         measurement, whose logic ran through the lookup's stall decision.
+         Inside the unit, timing the synthesized netlist gives -212 ps from
+         the invalidation's read-back into the write buffer, -191 ps from
+         ``rekey_mode_i`` (a flop in ``cb_rekey``) into the scaled SAE
+         candidate, and -82 ps from ``c11_i`` to ``hold_front_o``. The T2
+         decode of all four sets meets with 30 ps and T3 with 415 ps.
+         Figures move by up to 300 ps between runs of nearly equal RTL.
      * - ``cb_mshr``
-       - -219 ps
-       - +4 ps
-       - ``wr_token_ok_i`` through the memory write arbiter into the read
-         address of the writeback buffer RAM of ``cb_mshr_buf``, a path from
-         a port. The
-         quota path, from the entry state through the per-partition
-         retirement counts and the pool sum into the quota flops of
-         ``cb_mshr_part``, is at -63 ps. It was at -15,836 ps when the
-         retirements were counted by a chain over all 64 entries into
-         ``used_q``.
+       - -27 ps
+       - +52 ps
+       - ``mem_bret_i`` through the B's MSHR index and line select into
+         ``err_o``, from port to port. That output reaches the event
+         register of cb_regs through two multiplexers of the slice, so the
+         output delay of a fifth of the period overstates it. The run before
+         the last RTL change gave +2.6 ps on the same kind of path from
+         ``mem_rret_i``. The worst path between flops is at +124 ps, from
+         ``k1_q`` into the quota flops of ``cb_mshr_part``. It was at
+         -684 ps from ``wr_token_ok_i``
+         through the memory write arbiter into ``mw_victim_q``. That flag
+         now comes from a register of cb_mem, the arbiter finds its grant
+         by a tree and picks into a register, and the retirement counts of
+         the quota are registered (the quota path was at -63 ps).
      * - ``cb_data``
-       - -430 ps
-       - +80 ps
-       - ``fill_fail_mshr_i`` into the free-line candidate register
-         ``cand_q`` of ``cb_data_free``.
+       - -160 ps
+       - +1 ps
+       - The free-line candidate of ``cb_data_free``: from the registered
+         usable clusters of a partition through the pick of the next cluster
+         after the last claim (one of 64) and the choice of its queue head
+         into ``cand_q``. The synthesis tool builds the pick as a chain of
+         gates. The data bank's address pins, at -2,138 ps before, are now
+         driven from registers of each bank through one copy of the controls
+         per column of tiles.
      * - ``cb_mem``
-       - +160 ps
-       - +391 ps
-       - ``part_cfg_i`` into the write token accumulator.
+       - +154 ps
+       - +315 ps
+       - ``part_cfg_i`` into the registered write token flag
+         ``wr_token_ok_q``.
      * - ``cb_evict``
        - -65 ps
        - +3 ps
@@ -201,9 +263,34 @@ Targets not measured or not met
   slots (4 per port and slice, below the RAM threshold), their read registers
   and the return queues (``make synth SYNTH_TOP=cb_xbar
   SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced``).
+- The timing of the maintenance walk's free-bitmap word select (one of 2,048
+  words at full size) has not been synthesized since it was built.
+- The crossbar at the reduced configuration synthesizes to 36,382 cells
+  (3,777 registers, every macro tile counted as one cell) against the
+  40,000-cell limit of ``make pnr`` (``make synth SYNTH_TOP=cb_xbar
+  SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced``). Its worst slack there is -609 ps
+  with ideal wires and +20 ps by the estimate, on the path from ``lreq_i``
+  through the enqueue arbiter to the write-slot busy bits, which exists only
+  without an ingress FIFO. At full size it is 67,544 cells (``make synth
+  SYNTH_TOP=cb_xbar``). Neither has been placed and routed.
+- The crossbar's write-data and response RAMs carry no ECC, so an upset in
+  one of their rows reaches the line or the port with a valid code.
+- The crossbar enqueues one request per slice per cycle, weighted like the
+  issue, so a port's traffic for one partition can delay another partition's
+  request within the issue bound. The interface specification does not yet
+  list the enqueue slot among the residual shared channels.
+- An uncorrectable release word of the crossbar releases no write slot, so
+  the slot stays busy until reset. Errors in the issued and the released word
+  of one cycle are counted once.
 - The timing of the rekey's four-set tag decode and two T3 selections, and of
   the maintenance walk's free-bitmap word select (one of 2,048 words at full
   size), has not been synthesized since those were built.
+- The timing of the rekey's four-set tag decode and two T3 selections has not
+  been synthesized since those were built. The maintenance walk's free-bitmap
+  word select (one of 2,048 words at full size) was timed in a netlist of
+  ``make synth SYNTH_TOP=cb_data`` taken after the bank change and before the
+  candidate changes, at +18 ps from port to port with the port delay on both
+  sides. In the slice both of its ends are registers of ``cb_maint``.
 - CI time. ``.ci/run`` on a clean clone with an empty ``HOME`` ended with 168
   passed, 0 failed and 4 known failures. Pinned to two cores it took 44
   minutes, against an aim of ten and a limit of thirty for this stage; a run
@@ -302,12 +389,20 @@ Known weaknesses
   also passed on the earlier rule, whose queues did not run dry in its
   traffic; the ``cb_data`` unit test checks every free-line claim against the
   rule.
-- The MSHR fill, write and victim buffers have no check bits, so a soft error
-  in a waiting line reaches the requester or memory unreported (review
-  finding P6). The 16-entry writeback buffer is still flops.
+- The 16-entry writeback buffer holds its SAE and maintenance victims in
+  flops without check bits, so a soft error in a waiting victim reaches
+  memory unreported (the rest of review finding P6, whose MSHR buffers now
+  carry SECDED). Its 9,216 bits with check bits would go to a 1R1W RAM
+  behind the wrapper. The buffer sends a line in the cycle its arbiter picks
+  it, so the RAM read needs a pick register ahead of the memory port, as the
+  MSHR memory writes have, plus an encoder at the victim port and a decoder
+  at the send port. Kept in flops, it would need 1,024 check-bit flops and
+  one decoder on the send multiplexer.
 - An uncorrectable partition-queue word is counted and raises the interrupt,
-  but its request still issues with the damaged fields. Ending it at K with
-  SLVERR needs a kill input at K that the slice does not have.
+  but its request still issues with the damaged fields. A damaged write slot
+  or line can then store another write's data, or write another line, with
+  OKAY (review finding X3). Ending it at K with SLVERR needs a kill input at K
+  that the slice does not have.
 - A partition-queue ECC event in the same cycle as a slice ECC event of the
   same kind is counted once, because each counter takes one event per slice
   and cycle. The slice reports at most one error per cycle to the error log;
@@ -328,19 +423,31 @@ Known weaknesses
   it is in reset. Without that, some random start states fired the range
   check of the partition-queue RAMs at the first clock edge, because a reset
   synchronizer that starts low gives the logic behind it no reset edge.
-- ``cb_mshr.sv`` is about 1,100 lines, past the split guide of about 600.
-- Which free data line a miss takes is not known to the testbench, so the
-  error-injection tests flip the same bits in every line of the cluster.
-- ``rnd_stress_sae`` reaches the writeback-buffer limit through SAEs of lines
-  chosen to crowd two tag sets. Now that every SAE starts a rekey, later
-  installs go to other sets, so seed 24 no longer fills the buffer in every
-  slice; maintenance writebacks would reach that limit.
+- ``cb_mshr.sv`` keeps the K0 match, the K registers and the error
+  reporting of the commit stage, and is 672 lines of logic after the decision,
+  the entry file and the memory traffic moved to files of their own. That is
+  a little past the split guide of about 600.
+- The reference model knows which data line a miss takes only when a test
+  fixes the commit order in each slice. The error-injection tests do not, so
+  they flip the same bits in every line of the cluster.
+- ``rnd_stress_sae`` fills the writeback buffer of every slice with SAE
+  victims and CLEAN writebacks together. Every SAE starts a rekey that
+  spreads later installs over other sets, so no test fills the buffer with
+  SAE victims alone.
 - The zero-SAE figure of ``cb_tag_sae`` comes from cb_cipher and cb_tag
   alone. The testbench stands in for cb_data and cb_evict: once the slice
   holds 65,536 lines, each install first invalidates a uniformly drawn placed
   line, so the dozen installs still in the pipeline are never drawn.
 - Mutant M019 is caught only because the ``cb_data`` testbench's tag model
   answers invalidations in one to three cycles. cb_tag always answers in two.
+- A relocation SAE evicts the line being moved, not a drawn candidate of its
+  new sets, so that line's partition loses it to the tags of the new sets.
+  From the third pass on the walker holds a writeback entry for every
+  relocation it offers, and waits while none is free.
+- The tag banks are read for the op in C11 in every cycle it waits, so an op
+  held at the front reads its RAMs again each cycle.
+- The carry into the upper 32 bits of a stream's block counter, after 2^32
+  blocks, is not reached in simulation.
 
 Expected to fail
 ----------------
@@ -362,3 +469,14 @@ Expected to fail
      - The test requires every slice to fill its writeback buffer. Every SAE
        now starts a rekey, and the buffer of some slices peaks at one or two
        entries of four (see Known weaknesses).
+   * - ``rnd_stress_sae_s25``
+     - As seed 24 (slice 0 peaks at three entries in the second simulator,
+       slice 1 at two in Verilator). The test is in
+       ``dv/tests/top_full.list``. The second simulator gives the same
+       failure on the RTL before the relocation SAE.
+   * - ``c_rekey_full_sets``
+     - Twelve dirty lines of slice 0 whose sets under the next key are set 0
+       in both skews are rekeyed with no reserve ways in use. The relocation
+       SAE is not built, so the moves that find both sets full never end, and
+       the rekey of slice 0 is still running past the four-pass bound (6,144
+       cycles at the reduced size). The data checks pass.

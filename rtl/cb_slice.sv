@@ -121,6 +121,9 @@ module cb_slice
   logic          rekey_done;
   logic          walker_op_done;
   logic          tag_sae;
+  logic          wb_free_any;
+  wb_id_t        wb_free_id;
+  logic          reloc_wb_take;
 
   // A walk-read or relocation leaves the pipeline as the K register advances
   assign walker_op_done = k_stage.valid && (k_stage.op.kind inside {OpWalk, OpReloc}) && !hold_back;
@@ -144,6 +147,9 @@ module cb_slice
       .svc_op_o     (rekey_svc_op),
       .svc_take_i   (svc_take[SvcRekey]),
       .walk_rsp_i   (walk_rsp),
+      .wb_free_any_i(wb_free_any),
+      .wb_free_id_i (wb_free_id),
+      .wb_take_o    (reloc_wb_take),
       .op_done_i    (walker_op_done),
       .ctl_o        (rekey_ctl),
       .busy_o       (rekey_busy),
@@ -151,15 +157,13 @@ module cb_slice
   );
 
   // MAINTENANCE
-  logic                  wb_free_any;
-  wb_id_t                wb_free_id;
-  logic                  maint_wb_take;
-  logic                  maint_wb_idle;
-  logic   [ MaxMshr-1:0] mshr_valid;
-  logic   [ClusterW-1:0] walk_cluster;
-  logic   [         4:0] walk_word;
-  logic   [        31:0] walk_free;
-  logic                  maint_busy;
+  logic                maint_wb_take;
+  logic                maint_wb_idle;
+  logic [ MaxMshr-1:0] mshr_valid;
+  logic [ClusterW-1:0] walk_cluster;
+  logic [         4:0] walk_word;
+  logic [        31:0] walk_free;
+  logic                maint_busy;
 
   cb_maint #(
       .Cfg    (Cfg),
@@ -280,6 +284,8 @@ module cb_slice
   logic          [NumParts-1:0] stall_rand;
   logic                         mem_err;
   cb_err_evt_t                  mshr_err;
+  logic                         mshr_ecc_corr;
+  logic                         mshr_ecc_uncorr;
 
   cb_mshr #(
       .Cfg(Cfg)
@@ -341,10 +347,13 @@ module cb_slice
       .stall_hazard_o  (stall_hazard),
       .stall_rand_o    (stall_rand),
       .mem_err_o       (mem_err),
+      .ecc_corr_o      (mshr_ecc_corr),
+      .ecc_uncorr_o    (mshr_ecc_uncorr),
       .err_o           (mshr_err),
       .wb_free_any_o  (wb_free_any),
       .wb_free_id_o   (wb_free_id),
       .maint_wb_take_i(maint_wb_take),
+      .reloc_wb_take_i(reloc_wb_take),
       .maint_wb_idle_o(maint_wb_idle),
       .mshr_valid_o   (mshr_valid)
   );
@@ -464,8 +473,8 @@ module cb_slice
     evt_o.stall_rand   = stall_rand;
     evt_o.sae          = tag_sae;
     evt_o.rekey_done   = rekey_done;
-    evt_o.ecc_corr     = tag_ecc_corr || data_ecc_corr;
-    evt_o.ecc_uncorr   = tag_err.valid || data_ecc_uncorr;
+    evt_o.ecc_corr     = tag_ecc_corr || data_ecc_corr || mshr_ecc_corr;
+    evt_o.ecc_uncorr   = tag_err.valid || data_ecc_uncorr || mshr_ecc_uncorr;
     evt_o.mem_err      = mem_err;
     evt_o.err          = tag_err.valid ? tag_err : (data_err.valid ? data_err : mshr_err);
   end

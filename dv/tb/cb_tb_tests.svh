@@ -6,13 +6,111 @@ class cb_tests;
   bit    background;  // keeps forked traffic loops running; a class member, since forked
                       // processes may take copies of automatic variables
 
+  localparam int unsigned StatusRekeyBusy = 0;
+  localparam int unsigned StatusMaintBusy = 1;
+  localparam int unsigned IrqRekeyDone = 1;
+  localparam int unsigned IrqMaintDone = 2;
+  localparam int unsigned OpClean = 0;
+  localparam int unsigned OpInval = 1;
+  localparam int unsigned OpCleanInval = 2;
+  localparam int unsigned OpReassign = 3;
+  localparam int unsigned ScopeAddr = 0;
+  localparam int unsigned ScopePartition = 1;
+  localparam int unsigned ScopeAll = 2;
+
   function new(cb_env env);
     this.env = env;
   endfunction
 
+  // REGISTER SEQUENCES
+  // A refused command ends the test at once, since nothing after it can run
+  task reg_write_ok(logic [11:0] addr, logic [31:0] data, output bit ok);
+    logic [31:0] rdata;
+    bit          slverr;
+    env.apb_access(1, addr, data, 4'hF, rdata, slverr);
+    ok = !slverr;
+    if (slverr) fail($sformatf("APB write 0x%08h to 0x%03h refused", data, addr));
+  endtask
+
+  task start_rekey(bit [127:0] key, int rsv_ways, output bit ok);
+    env.write_key(RegKeyNext, key);
+    reg_write_ok(RegCtrl, {20'd0, 4'(rsv_ways), 8'h01}, ok);
+  endtask
+
+  task wait_status_clear(int bit_index, longint limit, string what);
+    logic [31:0] value;
+    longint      start = env.now;
+    do begin
+      env.reg_read(RegStatus, value);
+      if (env.now - start > limit) begin
+        fail($sformatf("%s still busy after %0d cycles", what, limit));
+        return;
+      end
+    end while (value[bit_index]);
+  endtask
+
+  task wait_rekey(longint limit = 2_000_000);
+    wait_status_clear(StatusRekeyBusy, limit, "STATUS.REKEY_BUSY");
+  endtask
+
+  task wait_maint(longint limit = 2_000_000);
+    wait_status_clear(StatusMaintBusy, limit, "STATUS.MAINT_BUSY");
+  endtask
+
+  function logic [31:0] maint_word(int op, int scope, int pid = 0, int cluster = 0,
+                                   int new_pid = 0, bit new_none = 0);
+    return (32'(new_none) << 28) | (32'(new_pid) << 24) | (32'(cluster) << 16) |
+        (32'(pid) << 8) | (32'(scope) << 4) | 32'(op);
+  endfunction
+
+  task maint(int op, int scope, bit [41:0] line = '0, int pid = 0, int cluster = 0,
+             int new_pid = 0, bit new_none = 0, output bit ok);
+    if (scope == ScopeAddr) begin
+      env.reg_write(RegMaintAddrLo, {line[25:0], 6'd0});
+      env.reg_write(RegMaintAddrHi, {16'd0, line[41:26]});
+    end
+    reg_write_ok(RegMaintCmd, maint_word(op, scope, pid, cluster, new_pid, new_none), ok);
+  endtask
+
+  task maint_done(int op, int scope, bit [41:0] line = '0, int pid = 0, output bit ok);
+    maint(op, scope, line, pid, 0, 0, 0, ok);
+    if (ok) wait_maint();
+  endtask
+
   function void fail(string reason);
     if (failure == "") failure = reason;
     env.log.error(reason);
+  endfunction
+
+  function bit full_size();
+    return env.cfg == CbCfgFull;
+  endfunction
+
+  // A cluster count limited to the build's clusters
+  function int clusters_up_to(int count);
+    return count < int'(env.cfg.Clusters) ? count : int'(env.cfg.Clusters);
+  endfunction
+
+  // Some targets assume the full reorder buffer. Below the full size the
+  // figure is reported and the target is not applied.
+  function bit target_applies();
+    if (!full_size()) $display("INFO: target not applied below the full configuration");
+    return full_size();
+  endfunction
+
+  // Groups of four consecutive lines, one in each slice, for an all-hit
+  // stream. A smaller build keeps them to half the partition's lines in a slice.
+  function void resident_groups(bit [41:0] cursor, ref bit [41:0] groups[$],
+                                ref bit [41:0] resident[$]);
+    int group_count = 256;
+    if (longint'(group_count) > env.capacity_lines(0) / longint'(2 * NumSlices)) begin
+      group_count = int'(env.capacity_lines(0) / longint'(2 * NumSlices));
+    end
+    for (int g = 0; g < group_count; g++) begin
+      groups.push_back(cursor);
+      for (int l = 0; l < 4; l++) resident.push_back(cursor + 42'(l));
+      cursor += 42'd4;
+    end
   endfunction
 
   // Clusters owned by one partition, counted from cluster first
@@ -32,9 +130,11 @@ class cb_tests;
     repeat (count) list.push_back(env.line_in_slice(slice, cursor));
   endfunction
 
-  task fill(bit [41:0] list[$], int pid, int per_port = 8);
+  // With by_slice every line enters through the port of its slice's number,
+  // so the commit order in each slice is the list order
+  task fill(bit [41:0] list[$], int pid, int per_port = 8, bit by_slice = 0);
     foreach (list[i]) begin
-      int port = i % NumPorts;
+      int port = by_slice ? slice_of_line(list[i]) : i % NumPorts;
       while (env.up[port].outstanding >= per_port) env.tick();
       env.send(env.new_read(port, {list[i], 6'd0}, pid, 0, 6, BurstIncr, i % 8));
     end
@@ -549,6 +649,99 @@ class cb_tests;
     if (value != 4) fail($sformatf("REKEY_COUNT %0d after one CTRL.REKEY, 4 expected", value));
   endtask
 
+  // Ten dirty lines of slice 0 whose next-key sets are the same two sets, with no
+  // reserve ways. Eight fit, so two relocations find both sets full on the third
+  // pass and evict their own lines. The sets come from the C model's AES.
+  task d_rekey_sae();
+    localparam int unsigned Lines = 10;
+    localparam int unsigned SetBits = $clog2(CbCfgReduced.TagSets);
+    localparam longint RekeyLimit = 400_000;
+    bit [127:0]  next_key = 128'h000102030405060708090a0b0c0d0e0f;
+    bit [127:0]  cipher;
+    bit [41:0]   cursor = 42'h100_0000;
+    bit [41:0]   lines[$];
+    int          target[NumSkews];
+    int          old_use[NumSkews][int];
+    int          usable;
+    logic [31:0] value;
+    logic [31:0] misses;
+    longint      start;
+    cb_burst     b;
+    if (env.cfg.TagSets != CbCfgReduced.TagSets) begin
+      fail("d_rekey_sae is built for the reduced configuration");
+      return;
+    end
+    usable = env.cfg.BaseWays;
+    env.bring_up();
+    env.reg_write(RegCtrl, 32'h0);
+    env.reg_write(RegIrqEnable, 32'h1);
+    env.program_part(0, clusters(0, env.cfg.Clusters));
+
+    // LINE CHOICE
+    // Every old set is shared by at most the usable ways, so no install takes an
+    // SAE, and no old set is a new set of the same skew, so no tag keeps its way.
+    target = '{-1, -1};
+    while (lines.size() < Lines) begin
+      int old_set[NumSkews];
+      int new_set[NumSkews];
+      bit take = 1;
+      void'(env.line_in_slice(0, cursor));
+      cbm_aes128(next_key, {86'd0, cursor}, cipher);
+      for (int s = 0; s < NumSkews; s++) new_set[s] = int'(cipher[12*s+:SetBits]);
+      cbm_aes128('0, {86'd0, cursor}, cipher);
+      for (int s = 0; s < NumSkews; s++) old_set[s] = int'(cipher[12*s+:SetBits]);
+      if (target[0] < 0) target = new_set;
+      for (int s = 0; s < NumSkews; s++) begin
+        if (new_set[s] != target[s] || old_set[s] == target[s]) take = 0;
+        if (old_use[s].exists(old_set[s]) && old_use[s][old_set[s]] >= usable) take = 0;
+      end
+      if (!take) continue;
+      for (int s = 0; s < NumSkews; s++) old_use[s][old_set[s]]++;
+      lines.push_back(cursor);
+    end
+
+    // FILL AND DIRTY
+    foreach (lines[i]) env.line_access(i % NumPorts, lines[i], 0, KindRead, b);
+    foreach (lines[i]) env.line_access(i % NumPorts, lines[i], 0, KindWrite, b);
+    env.read_counter(0, CntRegOcc, value);
+    if (value != Lines) fail($sformatf("OCCUPANCY %0d before the rekey, %0d expected", value, Lines));
+
+    // REKEY
+    env.write_key(RegKeyNext, next_key);
+    env.reg_write(RegCtrl, {20'd0, 4'd0, 8'h01});
+    start = env.now;
+    do begin
+      env.reg_read(RegStatus, value);
+      if (env.now - start > RekeyLimit) begin
+        fail($sformatf("STATUS.REKEY_BUSY still set after %0d cycles", RekeyLimit));
+        return;
+      end
+    end while (value[0]);
+    figure = $sformatf("rekey and queued rekeys done in %0d cycles", env.now - start);
+
+    // OUTCOME
+    read_global(RegSaeCount, value);
+    if (value != Lines - 2 * usable)
+      fail($sformatf("SAE_COUNT %0d, %0d expected", value, Lines - 2 * usable));
+    read_global(RegRekeyCount, value);
+    if (value != 4 + Lines - 2 * usable)
+      fail($sformatf("REKEY_COUNT %0d, %0d expected", value, 4 + Lines - 2 * usable));
+    env.reg_read(RegIrqStatus, value);
+    if (!value[0]) fail("IRQ_STATUS.SAE not set after a relocation SAE");
+    env.read_counter(0, CntRegOcc, value);
+    if (value != 2 * usable) fail($sformatf("OCCUPANCY %0d after the rekey, %0d expected", value,
+                                            2 * usable));
+    env.read_counter(0, CntRegWritebacks, value);
+    if (value != 0) fail($sformatf("WRITEBACKS %0d, SAE victims are not counted", value));
+
+    // Every line reads back its written data, the two evicted ones from memory
+    env.read_counter(0, CntRegMisses, misses);
+    env.read_back(lines, 0);
+    env.read_counter(0, CntRegMisses, value);
+    if (value != misses + Lines - 2 * usable)
+      fail($sformatf("%0d misses on read-back, %0d expected", value - misses, Lines - 2 * usable));
+  endtask
+
   // RANDOM
   task rnd_mixed(int pages, int bursts, int write_pct, bit backpressure, bit errors);
     int        pids[$] = '{0, 1, 2, 3, 5};
@@ -608,7 +801,7 @@ class cb_tests;
     bit [41:0] list[$];
     longint    worst = 0;
     env.bring_up();
-    env.program_part(0, clusters(0, 8));
+    env.program_part(0, clusters(0, clusters_up_to(8)));
     for (int s = 0; s < NumSlices; s++) lines_of_slice(s, 4, cursor, list);
     fill(list, 0, 1);
     foreach (list[i]) begin
@@ -630,13 +823,10 @@ class cb_tests;
     longint    baseline[NumSlices];
     longint    start;
     bit [41:0] resident[$];
-    // groups of four consecutive lines, all resident
-    for (int g = 0; g < 256; g++) begin
-      groups.push_back(cursor);
-      for (int l = 0; l < 4; l++) resident.push_back(cursor + 42'(l));
-      cursor += 42'd4;
-    end
+    longint    reads_before = 0;
+    resident_groups(cursor, groups, resident);
     fill(resident, 0, 16);
+    foreach (env.mem[s]) reads_before += env.mem[s].reads_seen;
     foreach (env.up[i]) begin
       env.up[i].check_data = 1;
       env.up[i].rready_pct = 100;
@@ -679,6 +869,8 @@ class cb_tests;
     end
     background = 0;
     env.wait_idle();
+    foreach (env.mem[s]) reads_before -= env.mem[s].reads_seen;
+    if (reads_before != 0) fail($sformatf("%0d lookups of the resident lines missed", -reads_before));
   endtask
 
   function longint count_acked_lines(int slice);
@@ -690,11 +882,12 @@ class cb_tests;
   task m_all_hit();
     real worst, rates[NumSlices];
     env.bring_up();
-    env.program_part(0, clusters(0, 16));
+    env.program_part(0, clusters(0, clusters_up_to(16)));
     stream_measure(NumPorts, 0, 5000, worst, rates);
     figure = $sformatf("all-hit four-port stream: %.3f %.3f %.3f %.3f lookups per cycle per slice (target 0.9)",
                        rates[0], rates[1], rates[2], rates[3]);
-    if (worst < 0.9) fail($sformatf("all-hit stream %.3f lookups per cycle in the slowest slice, target 0.9", worst));
+    // A smaller reorder buffer holds too few lines in flight to cover the hit latency
+    if (target_applies() && worst < 0.9) fail($sformatf("all-hit stream %.3f lookups per cycle in the slowest slice, target 0.9", worst));
   endtask
 
   // The same stream while every slice rekeys; the window must end inside the rekey
@@ -702,52 +895,59 @@ class cb_tests;
     real         worst, rates[NumSlices];
     logic [31:0] value;
     env.bring_up();
-    env.program_part(0, clusters(0, 16));
-    stream_measure(NumPorts, 0, 5000, worst, rates, 1);
+    env.program_part(0, clusters(0, clusters_up_to(16)));
+
+    // A reduced slice is rekeyed in about 1,500 cycles
+    stream_measure(NumPorts, 0, full_size() ? 5000 : 1000, worst, rates, 1);
     env.reg_read(RegStatus, value);
     if (!value[0]) fail("the rekey ended inside the measurement window");
     figure = $sformatf("all-hit four-port stream during a rekey: %.3f %.3f %.3f %.3f lookups per cycle per slice (target 0.75)",
                        rates[0], rates[1], rates[2], rates[3]);
-    if (worst < 0.75) fail($sformatf("all-hit stream during a rekey %.3f lookups per cycle in the slowest slice, target 0.75", worst));
+    if (target_applies() && worst < 0.75) fail($sformatf("all-hit stream during a rekey %.3f lookups per cycle in the slowest slice, target 0.75", worst));
   endtask
 
   task r9_port_bandwidth();
     real worst, rates[NumSlices];
     real total = 0;
     env.bring_up();
-    env.program_part(0, clusters(0, 16));
+    env.program_part(0, clusters(0, clusters_up_to(16)));
     stream_measure(1, 0, 5000, worst, rates);
     foreach (rates[s]) total += rates[s];
     figure = $sformatf("one port, all hits: %.3f lines per cycle (target 0.9)", total);
-    if (total < 0.9) fail($sformatf("one port returns %.3f lines per cycle, target 0.9", total));
+    if (target_applies() && total < 0.9) fail($sformatf("one port returns %.3f lines per cycle, target 0.9", total));
   endtask
 
   task r12_write_hit_throughput();
     real worst, rates[NumSlices];
     env.bring_up();
-    env.program_part(0, clusters(0, 8));
+    env.program_part(0, clusters(0, clusters_up_to(8)));
     stream_measure(NumPorts, 1, 5000, worst, rates);
     figure = $sformatf("all-write-hit stream, one 8-cluster partition: %.3f %.3f %.3f %.3f lookups per cycle per slice (target 0.9); port 0: %0d W beats, %0d cycles W refused, %0d cycles W not offered, %0d cycles AW refused, mean AW-to-B %.1f cycles",
                        rates[0], rates[1], rates[2], rates[3], env.up[0].w_beats,
                        env.up[0].w_refused, env.up[0].w_unoffered, env.up[0].aw_refused,
                        real'(env.up[0].write_latency_sum) / real'(env.up[0].writes_done));
-    if (worst < 0.9) fail($sformatf("write-hit stream %.3f lookups per cycle, target 0.9", worst));
+    // A slot holds its write data until commit, about 20 cycles, so four
+    // slots per port and slice in a reduced build cap the stream near 0.8
+    if (target_applies() && worst < 0.9) fail($sformatf("write-hit stream %.3f lookups per cycle, target 0.9", worst));
   endtask
 
-  // Four partitions saturate slice 0 from their own ports
+  // Four partitions saturate slice 0 from their own ports. Each port takes
+  // up to four clusters and keeps its lines to half of them in the slice.
   task weighted_shares(int weights[NumPorts], int pids[NumPorts], int window,
                        output real shares[NumPorts]);
     bit [41:0] cursor = 42'h400_0000;
     bit [41:0] lines[NumPorts][$];
-    bit [41:0] all[$];
+    bit [63:0] masks[NumParts];
     longint    baseline[NumPorts];
     longint    total = 0;
+    int        per_port = clusters_up_to(4 * NumPorts) / NumPorts;
+    int        line_count = per_port * int'(env.cfg.LinesPerCluster) / 2;
+    if (line_count > 64) line_count = 64;
+    foreach (masks[q]) masks[q] = '0;
+    for (int p = 0; p < NumPorts; p++) masks[pids[p]] |= clusters(per_port * p, per_port);
     for (int p = 0; p < NumPorts; p++) begin
-      if (pids[p] != pids[0] || p == 0) begin
-        env.program_part(pids[p], clusters(4 * p, 4), weights[p]);
-      end
-      lines_of_slice(0, 64, cursor, lines[p]);
-      for (int i = 0; i < lines[p].size(); i++) all.push_back(lines[p][i]);
+      if (pids[p] != pids[0] || p == 0) env.program_part(pids[p], masks[pids[p]], weights[p]);
+      lines_of_slice(0, line_count, cursor, lines[p]);
     end
     for (int p = 0; p < NumPorts; p++) fill(lines[p], pids[p], 16);
     background = 1;
@@ -756,7 +956,7 @@ class cb_tests;
         while (background) begin
           for (int p = 0; p < NumPorts; p++) begin
             if (env.up[p].outstanding < 48) begin
-              env.send(env.new_read(p, {lines[p][$urandom_range(63)], 6'd0}, pids[p], 0, 6,
+              env.send(env.new_read(p, {lines[p][$urandom_range(line_count - 1)], 6'd0}, pids[p], 0, 6,
                                     BurstIncr, $urandom_range(3)));
             end
           end
@@ -804,6 +1004,103 @@ class cb_tests;
       if (shares[p] < 0.25 * 0.97 || shares[p] > 0.25 * 1.03) begin
         fail($sformatf("port %0d share %.4f of one partition queue", p, shares[p]));
       end
+    end
+  endtask
+
+  // STALLED MASTER
+  function longint lines_returned(int first_port);
+    longint sum = 0;
+    for (int p = first_port; p < NumPorts; p++) begin
+      sum += env.up[p].r_beats;
+      foreach (env.up[p].slice_lines_acked[s]) sum += env.up[p].slice_lines_acked[s];
+    end
+    return sum;
+  endfunction
+
+  function real others_rate(longint baseline, longint start);
+    return real'(lines_returned(1) - baseline) / real'(env.now - start);
+  endfunction
+
+  // Port 0 holds RREADY and BREADY low with more reads than its reorder
+  // buffer while ports 1 to 3 read and write the resident groups at random.
+  // The specification gives no bound on their rate, so we hold them to 90%
+  // of the same stream with port 0 idle.
+  task x_stalled_master();
+    bit [41:0] cursor = 42'h500_0000;
+    bit [41:0] groups[$];
+    bit [41:0] resident[$];
+    int        window = 4000;
+    int        stalled_reads = int'(env.cfg.RobEntries) + 16;
+    int        stalled_writes = 8;
+    longint    baseline, start, port0_beats, port0_refused;
+    real       idle_rate, stalled_rate;
+    env.bring_up();
+    env.program_part(0, clusters(0, clusters_up_to(16)));
+    resident_groups(cursor, groups, resident);
+    fill(resident, 0, 16);
+
+    // ports 1 to 3
+    background = 1;
+    fork
+      while (background) begin
+        for (int port = 1; port < NumPorts; port++) begin
+          if (env.up[port].outstanding < 8) begin
+            bit [41:0] group = groups[$urandom_range(groups.size() - 1)];
+            if ($urandom_range(1)) begin
+              env.send(env.new_write(port, {group, 6'd0}, 0, 3, 6, BurstIncr, $urandom_range(3)));
+            end else begin
+              env.send(env.new_read(port, {group, 6'd0}, 0, 3, 6, BurstIncr, $urandom_range(3)));
+            end
+          end
+        end
+        env.tick();
+      end
+    join_none
+    env.tick(1000);
+    baseline = lines_returned(1);
+    start = env.now;
+    env.tick(window);
+    idle_rate = others_rate(baseline, start);
+
+    // port 0 stops taking responses
+    env.up[0].rready_pct = 0;
+    env.up[0].bready_pct = 0;
+    for (int i = 0; i < stalled_reads; i++) begin
+      env.send(env.new_read(0, {resident[$urandom_range(resident.size() - 1)], 6'd0}, 0, 0, 6,
+                            BurstIncr, i % 4));
+    end
+    for (int i = 0; i < stalled_writes; i++) begin
+      env.send(env.new_write(0, {resident[$urandom_range(resident.size() - 1)], 6'd0}, 0, 0, 6,
+                             BurstIncr, i % 4));
+    end
+    env.tick(1000);
+    port0_beats = env.up[0].r_beats;
+    port0_refused = env.up[0].ar_refused;
+    baseline = lines_returned(1);
+    start = env.now;
+    env.tick(window);
+    stalled_rate = others_rate(baseline, start);
+    if (env.up[0].r_beats != port0_beats) fail("port 0 took R beats with RREADY low");
+    if (env.up[0].ar_refused - port0_refused < longint'(window) / 2) begin
+      fail($sformatf("port 0 AR refused in %0d of %0d cycles with its reorder buffer full",
+                     env.up[0].ar_refused - port0_refused, window));
+    end
+
+    // port 0 takes its responses again
+    env.up[0].rready_pct = 100;
+    env.up[0].bready_pct = 100;
+    env.tick(1000);
+    background = 0;
+    env.wait_idle();
+    if (env.up[0].r_beats - port0_beats != longint'(stalled_reads)) begin
+      fail($sformatf("port 0 got %0d of its %0d read beats after RREADY rose",
+                     env.up[0].r_beats - port0_beats, stalled_reads));
+    end
+    figure = $sformatf("ports 1 to 3: %.3f lines per cycle with port 0 idle, %.3f with port 0 stalled (bound 90%%)",
+                       idle_rate, stalled_rate);
+    if (stalled_rate < 0.9 * idle_rate) begin
+      fail($sformatf("ports 1 to 3 fell to %.3f lines per cycle with port 0 stalled, %.3f with it idle",
+                     stalled_rate, idle_rate));
     end
   endtask
 
@@ -1240,6 +1537,7 @@ class cb_tests;
       "d_regs": d_regs();
       "d_stash_capacity": d_stash_capacity();
       "d_rekey": d_rekey();
+      "d_rekey_sae": d_rekey_sae();
       "d_tokens": d_tokens();
       "s1_sae_forced": s1_sae_forced();
       "rnd_mixed": rnd_mixed(8, 300, 40, 0, 0);
@@ -1261,6 +1559,7 @@ class cb_tests;
       "s2_reassign_under_traffic": s2_reassign_under_traffic();
       "s3_noninterference": s3_noninterference();
       "s5_enqueue_fair": s5_enqueue_fair();
+      "x_stalled_master": x_stalled_master();
       "chisq_victims": chisq_victims(480);
       default: fail($sformatf("unknown test %s", name));
     endcase

@@ -97,8 +97,13 @@ by fan-out, and the block's slack counts pin loads alone.
 | cb_port laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | setup +303.5 ps and +1,317.8 ps, hold +88.4 ps and +14.5 ps, 50,937 of 50,937 signal nets routed, 0 violations | `make pnr` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
 
-The clock is missed in several units and on paths across their borders; see the known issues. The SAE
-figure comes from cb_cipher and cb_tag in a testbench that stands in for the data store.
+The clock is missed in several units and on paths across their borders; see the known issues.
+
+The layout takes the crossbar (`cb_xbar`) as a unit at the reduced configuration (`CbCfgReduced`), which
+has 24 queue entries per partition, no ingress FIFO, 16 write-data slots per port and slice and 2
+return-queue entries per slice and port. At these sizes every 512-bit store of the crossbar maps to the same
+macros as at full size. The SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the
+data store.
 
 ## Known issues
 
