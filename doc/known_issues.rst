@@ -110,7 +110,7 @@ Targets not measured or not met
 -------------------------------
 
 - The 400 MHz clock is not met in every unit. ``make synth`` at full size
-  (commit 902d54a) gives these worst slacks of each unit's own synthesis,
+  (commit d4ad30a) gives these worst slacks of each unit's own synthesis,
   with ideal clocks and wires by fan-out. The synthesis tool's own layout
   estimate is given beside each. A unit's synthesis applies the block's port
   delays (a fifth of the period) to the unit's own ports, which overstates
@@ -118,7 +118,11 @@ Targets not measured or not met
   within the top, so their figures come from ``make synth SYNTH_TOP=cb_port``
   and ``make synth SYNTH_TOP=cb_regs SYNTH_PARAMS="RekeyEngine=1'b1
   MaintEngine=1'b1"``. cb_cipher and cb_maint give the worst of their four
-  builds.
+  builds. In that run the worst paths of four units differ from those
+  described below: cb_cipher from ``hold_front_i`` into ``slot_stream``,
+  cb_tag from ``tinv_q`` into the write buffer's ``loc_q``, cb_mshr from
+  ``rd_token_ok_i`` to the output ``mem_rd_o``, and cb_mem from
+  ``part_cfg_i`` into ``rd_token_ok_q``.
 
   .. list-table::
      :header-rows: 1
@@ -129,22 +133,22 @@ Targets not measured or not met
        - Estimate
        - Worst path
      * - ``cb_xbar``
-       - -173 ps
-       - +39 ps
+       - -314 ps
+       - +17 ps
        - ``lreq_i`` through the slice hash and the cut-through enqueue
          arbiter into the staged queue entry and the ingress FIFO. The port
          drives ``lreq_i`` from a flop. With one enqueue per port (265,681
          cells) it was at -0.3 ps, and before the enqueue was staged at
          -1,363 ps.
      * - ``cb_cipher``
-       - +480 ps
-       - +89 ps
+       - +184 ps
+       - +34 ps
        - Round-key expansion of the randomness key. The refill stream is now
          chosen a cycle ahead and the block counters carry between segments
          of 8, 24 and 32 bits (from -224 ps).
      * - ``cb_tag``
-       - -1,333 ps
-       - +47 ps
+       - -196 ps
+       - +73 ps
        - ``tinv_req_i`` through the bank select of a tag-invalidation read
          onto the address pins of the 28 macro tiles of one bank. The logic
          before the RAM is four gates, and most of the delay is the
@@ -158,8 +162,8 @@ Targets not measured or not met
          decode of all four sets meets with 30 ps and T3 with 415 ps.
          Figures move by up to 300 ps between runs of nearly equal RTL.
      * - ``cb_mshr``
-       - -27 ps
-       - +52 ps
+       - +40 ps
+       - -2 ps
        - ``mem_bret_i`` through the B's MSHR index and line select into
          ``err_o``, from port to port. That output reaches the event
          register of cb_regs through two multiplexers of the slice, so the
@@ -173,8 +177,8 @@ Targets not measured or not met
          by a tree and picks into a register, and the retirement counts of
          the quota are registered (the quota path was at -63 ps).
      * - ``cb_data``
-       - -160 ps
-       - +1 ps
+       - -131 ps
+       - +52 ps
        - The free-line candidate of ``cb_data_free``: from the registered
          usable clusters of a partition through the pick of the next cluster
          after the last claim (one of 64) and the choice of its queue head
@@ -183,8 +187,8 @@ Targets not measured or not met
          driven from registers of each bank through one copy of the controls
          per column of tiles.
      * - ``cb_mem``
-       - +154 ps
-       - +315 ps
+       - +128 ps
+       - +342 ps
        - ``part_cfg_i`` into the registered write token flag
          ``wr_token_ok_q``.
      * - ``cb_evict``
@@ -193,21 +197,29 @@ Targets not measured or not met
        - ``alloc_req_i`` straight to ``alloc_rsp_o``, a path between two
          ports.
      * - ``cb_rekey``
-       - +387 ps
-       - +105 ps
+       - +371 ps
+       - +99 ps
        - ``head_q`` to the output ``svc_op_o``.
      * - ``cb_maint``
-       - +1,011 ps
-       - +1,092 ps
+       - +1,073 ps
+       - +1,098 ps
        - ``cmd_i`` into the pending-op register ``todo_q``.
+     * - ``cb_port``
+       - -4 ps
+       - +11 ps
+       - The AW queue's read pointer into ``pending_q`` of the write
+         tracker.
+     * - ``cb_regs``
+       - +5 ps
+       - +77 ps
+       - ``apb_req_i`` into the error log register ``err_where_q``.
 
 - Across unit borders the block misses the clock too. ``make synth`` times
-  the composed netlist of 6,724,320 cells (commit 902d54a) with pin loads
+  the composed netlist of 6,483,632 cells (commit d4ad30a) with pin loads
   alone, because a wire estimate from the area of the whole block (mostly
   macros) does not fit the short nets inside a unit. Each row gives the
-  worst of the unit's copies. Most paths start at bit 894 of ``k1_q`` in
-  cb_mshr, whose inverted copy drives ``commit_o`` to 124 loads across the
-  slice.
+  worst of the unit's copies. Most paths start at bit 901 of ``k1_q`` in
+  cb_mshr and run through the slice into other units.
 
   .. list-table::
      :header-rows: 1
@@ -217,45 +229,43 @@ Targets not measured or not met
        - Slack
        - Worst path in the block
      * - ``cb_rekey``
-       - -43,835 ps
-       - ``k1_q`` of cb_mshr through ``commit_o`` and the tag's
-         ``walk_rsp_o`` into ``buf_q``. A gate of cb_rekey reads ``rst_ni``
-         as data, and the slew of the unbuffered reset net (every register
-         of the block) makes the rest of the path slow. The figure is
-         timed without the reset tree that layout builds.
-     * - ``cb_data``
-       - -1,152 ps
-       - ``k1_q`` of cb_mshr through ``commit_o`` (124 loads) into
-         ``cand_q`` of ``cb_data_free``.
-     * - ``cb_cipher``
-       - -959 ps
-       - ``k1_q`` of cb_mshr through ``commit_o`` into ``counter_q``.
+       - -45,764 ps
+       - ``k1_q`` of cb_mshr into ``buf_q``. A gate of cb_rekey reads
+         ``rst_ni`` as data, and the slew of the unbuffered reset net (every
+         register of the block) makes the path slow. The figure is timed
+         without the reset tree that layout builds.
      * - ``cb_mshr``
-       - -600 ps
-       - ``k1_q`` through ``commit_o`` and back into ``inst_q``.
-     * - ``cb_mem``
-       - -273 ps
-       - ``rd_tokens_q`` of cb_regs into the read token accumulator
-         ``rd_acc_q``.
-     * - ``cb_evict``
-       - -182 ps
-       - ``k1_q`` of cb_mshr through ``commit_o`` into ``occ_q``.
+       - -1,685 ps
+       - ``k1_q`` through the slice and back into ``inst_q`` of
+         ``cb_mshr_entry``.
+     * - ``cb_cipher``
+       - -1,245 ps
+       - ``k1_q`` of cb_mshr into the refill stream choice ``slot_stream``.
      * - ``cb_xbar``
-       - -124 ps
-       - ``k1_q`` of a slice's cb_mshr through ``commit_o`` into the
-         partition queue's ``issued_q``.
+       - -841 ps
+       - ``k1_q`` of a slice's cb_mshr into the issue register
+         ``issue_op_q``.
+     * - ``cb_data``
+       - -810 ps
+       - ``k1_q`` of cb_mshr into ``usable_q`` of ``cb_data_free``.
      * - ``cb_maint``
-       - -35 ps
-       - ``k1_q`` of cb_mshr through ``commit_o`` into ``inflight_q``.
+       - -714 ps
+       - ``k1_q`` of cb_mshr into ``inflight_q``.
+     * - ``cb_evict``
+       - -190 ps
+       - ``k1_q`` of cb_mshr into ``occ_q``.
      * - ``cb_tag``
-       - +171 ps
-       - ``k1_q`` of cb_mshr through ``commit_o`` into ``draw_q``.
+       - -87 ps
+       - ``k1_q`` of cb_mshr into the write buffer's ``loc_q``.
      * - ``cb_regs``
-       - +323 ps
-       - ``apb_req_i`` into ``rdata_q``.
+       - -62 ps
+       - ``k1_q`` of a slice's cb_mshr into the event register ``evt_q``.
+     * - ``cb_mem``
+       - +89 ps
+       - Inside the unit, ``rd_token_ok_q`` into itself.
      * - ``cb_port``
-       - +357 ps
-       - Inside the reorder buffer, ``valid_q`` into ``head_q``.
+       - +461 ps
+       - Inside the reorder buffer, ``release_idx_q`` into ``cur_left_q``.
 
 - The crossbar at the reduced configuration synthesizes to 287,730 cells
   (74,229 registers) against the 40,000-cell limit of ``make pnr``, although

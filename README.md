@@ -60,7 +60,7 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 `make test`, `make elab` and the mutants of the units whose own tests pass, and ends with a line
 `N passed, N failed`. Single steps: `make lint`, `make test`, `make elab`, `make model`,
 `make mutants UNITS="..."`, and `make sim TB=... FLIST=...` for one testbench. `make synth` synthesizes the
-block (about 16 minutes and 6.5 GB on two cores), and `make pnr` lays out cb_port from the netlist of
+block (about 15 minutes and 6.3 GB on two cores), and `make pnr` lays out cb_port from the netlist of
 `make synth SYNTH_TOP=cb_port`. Which tool runs each step is
 in [tools/README.rst](tools/README.rst).
 
@@ -92,9 +92,9 @@ by fan-out, and the block's slack counts pin loads alone.
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
-| 400 MHz clock, worst slack of each unit in its own synthesis (0 ps or more) | crossbar -135 ps, port -15 ps, registers -128 ps, cb_mem +160 ps, cb_evict -65 ps, cb_cipher -301 ps, cb_tag -280 ps, cb_mshr -219 ps, cb_data -430 ps, cb_rekey +387 ps, cb_maint +1,011 ps | `make synth` |
-| 400 MHz clock, worst slack of the whole block of 6,724,320 cells (0 ps or more) | -43,835 ps in cb_rekey, -1,152 ps elsewhere (cb_data) | `make synth` |
-| cb_port laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | setup +303.5 ps and +1,317.8 ps, hold +88.4 ps and +14.5 ps, 50,937 of 50,937 signal nets routed, 0 violations | `make pnr` |
+| 400 MHz clock, worst slack of each unit in its own synthesis (0 ps or more) | crossbar -314 ps, port -4 ps, registers +5 ps, cb_mem +128 ps, cb_evict -65 ps, cb_cipher +184 ps, cb_tag -196 ps, cb_mshr +40 ps, cb_data -131 ps, cb_rekey +371 ps, cb_maint +1,073 ps | `make synth` |
+| 400 MHz clock, worst slack of the whole block of 6,483,632 cells (0 ps or more) | -45,764 ps in cb_rekey, -1,685 ps elsewhere (cb_mshr) | `make synth` |
+| cb_port laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | setup +621.3 ps and +1,274.2 ps, hold +93.4 ps and +17.1 ps, 51,364 of 51,364 signal nets routed, 0 violations | `make pnr` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
 
 The clock is missed in several units and on paths across their borders; see the known issues.
