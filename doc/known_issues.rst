@@ -21,21 +21,13 @@ Not built
   only) are proved to a bounded depth. The arbiter's grant bound is proved
   at 4 and 8 partitions, and its induction at the slice's 16 timed out. See
   *Cutbank-SLC proofs*.
-  not end. No test reaches this case.
-- The noninterference proof of two slices and the pointer proof of one slice
-  are bounded at depths 14 and 22 from reset, at two partitions and 64-bit
-  lines, with stand-ins for the cipher and the SECDED coders. The first depth
-  ends before any request of the watched partition is answered, and neither
-  reaches an install. Across rekeys and maintenance both properties are
-  checked in simulation only (``slice_pair.alt``, ``slice_pair.rekey.alt``).
-  Same-ID order (depth 12) and the MSHR properties (depth 20, tag misses only)
-  are also bounded. The arbiter's grant count is proved at 4 and 8 partitions,
-  and at the slice's 16 only with 1-bit weights. See *Cutbank-SLC proofs*.
-- ``make pnr`` has no target, so no layout figure is claimed.
-- ``make synth`` of the whole block did not finish: the run was stopped in
-  mapping after 52 minutes at 6.4 GB on a shared machine, and a run of one
-  ``cb_slice`` was stopped the same way. The units were synthesized one at a
-  time (see below).
+- ``make pnr`` lays out cb_port alone (``PNR_TOP``, after ``make synth
+  SYNTH_TOP=cb_port``). No other block and not the whole cache has been
+  laid out, and no layout netlist has been proved equal to the RTL.
+- No synthesis optimizes across unit borders. ``make synth`` builds each
+  unit on its own and times the composed netlist of the block, because a
+  flat run of the block was stopped in mapping after 52 minutes at 6.4 GB on
+  a shared machine, and so was one of a single ``cb_slice``.
 - ``make coverage`` and ``make formal`` exist but are not in CI. The last
   ``make formal JOBS=2`` run (10 proofs, about 22 minutes) passed 9 and failed
   ``slice_persist``, which gave no answer within 1,100 s on the crossbar slice
@@ -119,12 +111,20 @@ Tests not yet written or not run
 Targets not measured or not met
 -------------------------------
 
-- The 400 MHz clock is not met in every unit. ``make synth`` at full size,
-  one unit at a time, gives these worst slacks with ideal clocks and wires by
-  fan-out. The synthesis tool's own layout estimate, which buffers large nets,
-  is given beside each. A unit run applies the block's port delays (a fifth of
-  the period) to the unit's own ports, which overstates paths that start at a
-  neighbour's flop.
+- The 400 MHz clock is not met in every unit. ``make synth`` at full size
+  (commit d4ad30a) gives these worst slacks of each unit's own synthesis,
+  with ideal clocks and wires by fan-out. The synthesis tool's own layout
+  estimate is given beside each. A unit's synthesis applies the block's port
+  delays (a fifth of the period) to the unit's own ports, which overstates
+  paths that start at a neighbour's flop. cb_port and cb_regs are built
+  within the top, so their figures come from ``make synth SYNTH_TOP=cb_port``
+  and ``make synth SYNTH_TOP=cb_regs SYNTH_PARAMS="RekeyEngine=1'b1
+  MaintEngine=1'b1"``. cb_cipher and cb_maint give the worst of their four
+  builds. In that run the worst paths of four units differ from those
+  described below: cb_cipher from ``hold_front_i`` into ``slot_stream``,
+  cb_tag from ``tinv_q`` into the write buffer's ``loc_q``, cb_mshr from
+  ``rd_token_ok_i`` to the output ``mem_rd_o``, and cb_mem from
+  ``part_cfg_i`` into ``rd_token_ok_q``.
 
   .. list-table::
      :header-rows: 1
@@ -135,22 +135,22 @@ Targets not measured or not met
        - Estimate
        - Worst path
      * - ``cb_xbar``
-       - -173 ps
-       - +39 ps
+       - -314 ps
+       - +17 ps
        - ``lreq_i`` through the slice hash and the cut-through enqueue
          arbiter into the staged queue entry and the ingress FIFO. The port
          drives ``lreq_i`` from a flop. With one enqueue per port (265,681
          cells) it was at -0.3 ps, and before the enqueue was staged at
          -1,363 ps.
      * - ``cb_cipher``
-       - +480 ps
-       - +89 ps
+       - +184 ps
+       - +34 ps
        - Round-key expansion of the randomness key. The refill stream is now
          chosen a cycle ahead and the block counters carry between segments
          of 8, 24 and 32 bits (from -224 ps).
      * - ``cb_tag``
-       - -1,333 ps
-       - +47 ps
+       - -196 ps
+       - +73 ps
        - ``tinv_req_i`` through the bank select of a tag-invalidation read
          onto the address pins of the 28 macro tiles of one bank. The logic
          before the RAM is four gates, and most of the delay is the
@@ -164,8 +164,8 @@ Targets not measured or not met
          decode of all four sets meets with 30 ps and T3 with 415 ps.
          Figures move by up to 300 ps between runs of nearly equal RTL.
      * - ``cb_mshr``
-       - -27 ps
-       - +52 ps
+       - +40 ps
+       - -2 ps
        - ``mem_bret_i`` through the B's MSHR index and line select into
          ``err_o``, from port to port. That output reaches the event
          register of cb_regs through two multiplexers of the slice, so the
@@ -179,8 +179,8 @@ Targets not measured or not met
          by a tree and picks into a register, and the retirement counts of
          the quota are registered (the quota path was at -63 ps).
      * - ``cb_data``
-       - -160 ps
-       - +1 ps
+       - -131 ps
+       - +52 ps
        - The free-line candidate of ``cb_data_free``: from the registered
          usable clusters of a partition through the pick of the next cluster
          after the last claim (one of 64) and the choice of its queue head
@@ -189,14 +189,85 @@ Targets not measured or not met
          driven from registers of each bank through one copy of the controls
          per column of tiles.
      * - ``cb_mem``
-       - +154 ps
-       - +315 ps
+       - +128 ps
+       - +342 ps
        - ``part_cfg_i`` into the registered write token flag
          ``wr_token_ok_q``.
      * - ``cb_evict``
-       - +46 ps
-       - +14 ps
-       - An output port.
+       - -65 ps
+       - +3 ps
+       - ``alloc_req_i`` straight to ``alloc_rsp_o``, a path between two
+         ports.
+     * - ``cb_rekey``
+       - +371 ps
+       - +99 ps
+       - ``head_q`` to the output ``svc_op_o``.
+     * - ``cb_maint``
+       - +1,073 ps
+       - +1,098 ps
+       - ``cmd_i`` into the pending-op register ``todo_q``.
+     * - ``cb_port``
+       - -4 ps
+       - +11 ps
+       - The AW queue's read pointer into ``pending_q`` of the write
+         tracker.
+     * - ``cb_regs``
+       - +5 ps
+       - +77 ps
+       - ``apb_req_i`` into the error log register ``err_where_q``.
+
+- Across unit borders the block misses the clock too. ``make synth`` times
+  the composed netlist of 6,483,632 cells (commit d4ad30a) with pin loads
+  alone, because a wire estimate from the area of the whole block (mostly
+  macros) does not fit the short nets inside a unit. Each row gives the
+  worst of the unit's copies. Most paths start at bit 901 of ``k1_q`` in
+  cb_mshr and run through the slice into other units.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 14 12 74
+
+     * - Unit
+       - Slack
+       - Worst path in the block
+     * - ``cb_rekey``
+       - -45,764 ps
+       - ``k1_q`` of cb_mshr into ``buf_q``. A gate of cb_rekey reads
+         ``rst_ni`` as data, and the slew of the unbuffered reset net (every
+         register of the block) makes the path slow. The figure is timed
+         without the reset tree that layout builds.
+     * - ``cb_mshr``
+       - -1,685 ps
+       - ``k1_q`` through the slice and back into ``inst_q`` of
+         ``cb_mshr_entry``.
+     * - ``cb_cipher``
+       - -1,245 ps
+       - ``k1_q`` of cb_mshr into the refill stream choice ``slot_stream``.
+     * - ``cb_xbar``
+       - -841 ps
+       - ``k1_q`` of a slice's cb_mshr into the issue register
+         ``issue_op_q``.
+     * - ``cb_data``
+       - -810 ps
+       - ``k1_q`` of cb_mshr into ``usable_q`` of ``cb_data_free``.
+     * - ``cb_maint``
+       - -714 ps
+       - ``k1_q`` of cb_mshr into ``inflight_q``.
+     * - ``cb_evict``
+       - -190 ps
+       - ``k1_q`` of cb_mshr into ``occ_q``.
+     * - ``cb_tag``
+       - -87 ps
+       - ``k1_q`` of cb_mshr into the write buffer's ``loc_q``.
+     * - ``cb_regs``
+       - -62 ps
+       - ``k1_q`` of a slice's cb_mshr into the event register ``evt_q``.
+     * - ``cb_mem``
+       - +89 ps
+       - Inside the unit, ``rd_token_ok_q`` into itself.
+     * - ``cb_port``
+       - +461 ps
+       - Inside the reorder buffer, ``release_idx_q`` into ``cur_left_q``.
 
 - The crossbar at the reduced configuration synthesizes to 287,730 cells
   (74,229 registers) against the 40,000-cell limit of ``make pnr``, although

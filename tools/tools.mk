@@ -8,7 +8,7 @@ POPPY ?= poppy
 .PHONY: tools-check
 tools-check:
 	@missing=""; \
-	for tool in $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) verilator_coverage; do \
+	for tool in $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) $(LAYPNR) verilator_coverage; do \
 	  command -v $$tool >/dev/null 2>&1 || missing="$$missing $$tool"; \
 	done; \
 	if [ -n "$$missing" ]; then echo "FAIL tools-check: not on PATH:$$missing"; exit 1; fi
@@ -136,9 +136,10 @@ coverage-report:
 	  $(OUT)/summary.txt
 
 # SYNTHESIS
-# make synth: the synthesis view of one top at the slow ASAP7 corner, RVT cells, with
-# the worst path into every unit instance. SYNTH_TOP, SYNTH_FLIST and SYNTH_UNITS pick
-# a unit run (e.g. SYNTH_TOP=cb_xbar SYNTH_FLIST=rtl/cb_top.f SYNTH_UNITS=xbar=*).
+# make synth: the synthesis view of one top at the slow ASAP7 corner, RVT cells. Each
+# module of SYNTH_PARTS is built once for every parameter set it is used with, the
+# rest of the top is built around them as black boxes, and the composed netlist is
+# timed as a whole with the worst path into every unit instance of SYNTH_UNITS.
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
@@ -148,15 +149,11 @@ ASAP7_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(MACRO_NAMES)
 # The platform's own list of cells that the layout cannot use.
 ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-SYNTH_TOP ?= cb_top
-SYNTH_FLIST ?= rtl/cb_top.f
-SYNTH_PARAMS ?=
-SYNTH_SDC ?= syn/cb_top.sdc
 SYNTH_OUT ?= $(OUT)/synth/$(SYNTH_TOP)
-SYNTH_UNITS ?= regs=u_regs.* port0=g_port[0].u_port.* xbar=u_xbar.* \
-  cipher0=g_slice[0].u_slice.u_cipher.* tag0=g_slice[0].u_slice.u_tag.* \
-  mshr0=g_slice[0].u_slice.u_mshr.* data0=g_slice[0].u_slice.u_data.* \
-  evict0=g_slice[0].u_slice.u_evict.* mem0=g_slice[0].u_slice.u_mem.*
+# Wall-clock limit of each build and of the timing run
+SYNTH_TIMEOUT ?= 2400
+# Bound of the endpoint list, which a full list must stay under
+SYNTH_ENDPOINTS ?= 100000000
 
 .PHONY: synth
 synth:
@@ -165,9 +162,43 @@ synth:
 	  test -f $$lib || { echo "FAIL synth: library $$lib is missing"; exit 1; }; \
 	done
 	@SYN_TOP=$(SYNTH_TOP) SYN_FLISTS="$(SYNTH_FLIST) $(MACRO_FLIST)" SYN_DEFINES=$(MACRO_DEFINE) \
-	  SYN_PARAMS="$(SYNTH_PARAMS)" SYN_SDC=$(SYNTH_SDC) SYN_OUT=$(SYNTH_OUT) \
-	  SYN_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" SYN_DONT_USE="$(ASAP7_DONT_USE)" \
-	  SYN_UNITS="$(SYNTH_UNITS)" SYN_THREADS=$(JOBS) TMPDIR=/tmp \
-	  $(GATESYN) tools/synth.tcl > $(SYNTH_OUT)/synth.log 2>&1 \
-	  || { tail -20 $(SYNTH_OUT)/synth.log; echo "FAIL synth: $(SYNTH_TOP)"; exit 1; }
-	@tools/synth_summary.sh $(SYNTH_OUT)
+	  SYN_PARAMS="$(SYNTH_PARAMS)" SYN_PARTS="$(SYNTH_PARTS)" SYN_SDC=$(SYNTH_SDC) \
+	  SYN_OUT=$(SYNTH_OUT) SYN_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" \
+	  SYN_DONT_USE="$(ASAP7_DONT_USE)" SYN_THREADS=$(JOBS) \
+	  SYN_TIMEOUT=$(SYNTH_TIMEOUT) SYN_ENDPOINTS=$(SYNTH_ENDPOINTS) GATESYN=$(GATESYN) TMPDIR=/tmp \
+	  tools/synth_parts.sh
+	@tools/synth_summary.sh $(SYNTH_OUT) "$(SYNTH_UNITS)" $(SYNTH_ENDPOINTS)
+
+# LAYOUT
+# make pnr: the stock OpenROAD flow scripts with laypnr in place of openroad, from
+# the synthesis netlist of PNR_TOP (make synth SYNTH_TOP=<top> first) to GDS, then the
+# sign-off figures of both corners. The layout's own settings are in pnr/<top>/.
+LAYPNR ?= laypnr
+PNR_OUT = $(abspath $(OUT))/pnr/$(PNR_TOP)
+PNR_NETLIST = $(abspath $(OUT))/synth/$(PNR_TOP)/$(PNR_TOP).v
+PNR_RESULTS = $(PNR_OUT)/results/asap7/$(PNR_TOP)/base
+
+.PHONY: pnr
+pnr:
+	@test -s $(PNR_NETLIST) || { echo "FAIL pnr: no netlist $(PNR_NETLIST)"; exit 1; }
+	@rm -rf $(PNR_OUT) && mkdir -p $(PNR_OUT)
+	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath pnr/$(PNR_TOP)/config.mk) WORK_HOME=$(PNR_OUT) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(JOBS) \
+	  > $(PNR_OUT)/flow.log 2>&1 || { tail -20 $(PNR_OUT)/flow.log; echo "FAIL pnr: $(PNR_TOP)"; exit 1; }
+	@PNR_RESULTS=$(PNR_RESULTS) PNR_WC_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" \
+	  PNR_BC_LIBS="$(subst _SS_,_FF_,$(ASAP7_CELL_LIBS)) $(ASAP7_MACRO_LIBS)" \
+	  $(LAYPNR) -no_init -exit tools/pnr_check.tcl > $(PNR_OUT)/check.log 2>&1 \
+	  || { tail -20 $(PNR_OUT)/check.log; echo "FAIL pnr: sign-off figures not read"; exit 1; }
+	@drc_report=$(PNR_OUT)/reports/asap7/$(PNR_TOP)/base/5_route_drc.rpt; \
+	test -f $$drc_report || { echo "FAIL pnr: no DRC report of the router"; exit 1; }; \
+	drc=$$(grep -c 'violation type' $$drc_report || true); \
+	grep -E '^(setup|hold)_(WC|BC) |^signal_nets |^unrouted_nets ' $(PNR_OUT)/check.log \
+	  > $(PNR_OUT)/summary.txt; echo "route_drc $$drc" >> $(PNR_OUT)/summary.txt; cat $(PNR_OUT)/summary.txt; \
+	awk '{ seen[$$1] = 1 } \
+	  /^(setup|hold)_/ && $$2 < 0 { print "FAIL pnr: " $$1 " " $$2 " ps"; bad = 1 } \
+	  /^(unrouted_nets|route_drc) / && $$2 > 0 { print "FAIL pnr: " $$1 " " $$2; bad = 1 } \
+	  END { \
+	    if (!seen["setup_WC"] || !seen["hold_WC"] || !seen["setup_BC"] || !seen["hold_BC"] || \
+	        !seen["unrouted_nets"] || !seen["route_drc"]) { print "FAIL pnr: a figure is missing"; bad = 1 } \
+	    exit bad }' $(PNR_OUT)/summary.txt
+	@echo "PASS pnr: $(PNR_TOP)"

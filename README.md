@@ -59,7 +59,9 @@ and the protocol models [doc/models.rst](doc/models.rst). The C register header 
 The test command is `make ci`, which `.ci/run` calls after installing what it needs. It runs `make lint`,
 `make test`, `make elab` and the mutants of the units whose own tests pass, and ends with a line
 `N passed, N failed`. Single steps: `make lint`, `make test`, `make elab`, `make model`,
-`make mutants UNITS="..."`, and `make sim TB=... FLIST=...` for one testbench. Which tool runs each step is
+`make mutants UNITS="..."`, and `make sim TB=... FLIST=...` for one testbench. `make synth` synthesizes the
+block (about 15 minutes and 6.3 GB on two cores), and `make pnr` lays out cb_port from the netlist of
+`make synth SYNTH_TOP=cb_port`. Which tool runs each step is
 in [tools/README.rst](tools/README.rst).
 
 Every testbench runs in Verilator in CI. The top-level testbench is built once for the reduced configuration
@@ -77,10 +79,10 @@ of CI.
 ## Measured results
 
 Measured by the tests of `make test` at the full-size configuration, in the second simulator, and
-by `make synth` at the slow ASAP7 corner. The whole block did not finish synthesis on the shared machine, so
-each unit ran alone at full size (`make synth SYNTH_TOP=<unit>`); the slack is that of the synthesis report,
-with ideal clocks and wires by fan-out. The port, register and cb_data figures are from `make synth
-SYNTH_TOP=cb_port`, `SYNTH_TOP=cb_regs` and `SYNTH_TOP=cb_data` on the present RTL.
+by `make synth` at the slow ASAP7 corner. `make synth` synthesizes each unit once for every parameter set it
+is used with, composes the netlist of the whole block from them and times it whole with ideal clocks
+([tools/README.rst](tools/README.rst) gives the steps). A unit's own slack is that of its synthesis, with wires
+by fan-out, and the block's slack counts pin loads alone.
 
 | Target | Figure | Test |
 |---|---|---|
@@ -90,11 +92,12 @@ SYNTH_TOP=cb_port`, `SYNTH_TOP=cb_regs` and `SYNTH_TOP=cb_data` on the present R
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
-| 400 MHz clock, worst slack per unit (0 ps or more) | crossbar -0.3 ps, port +8 ps, registers +165 ps, cb_mem +186 ps, cb_evict +46 ps, cb_cipher -202 ps, cb_tag -598 ps, cb_mshr -684 ps, cb_data -160 ps | `make synth` |
+| 400 MHz clock, worst slack of each unit in its own synthesis (0 ps or more) | crossbar -314 ps, port -4 ps, registers +5 ps, cb_mem +128 ps, cb_evict -65 ps, cb_cipher +184 ps, cb_tag -196 ps, cb_mshr +40 ps, cb_data -131 ps, cb_rekey +371 ps, cb_maint +1,073 ps | `make synth` |
+| 400 MHz clock, worst slack of the whole block of 6,483,632 cells (0 ps or more) | -45,764 ps in cb_rekey, -1,685 ps elsewhere (cb_mshr) | `make synth` |
+| cb_port laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | setup +621.3 ps and +1,274.2 ps, hold +93.4 ps and +17.1 ps, 51,364 of 51,364 signal nets routed, 0 violations | `make pnr` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
 
-The clock is missed in several units, and the whole block and one whole slice have not been synthesized;
-see the known issues.
+The clock is missed in several units and on paths across their borders; see the known issues.
 
 The layout takes the crossbar (`cb_xbar`) as a unit at the reduced configuration (`CbCfgReduced`), which
 has 24 queue entries per partition, no ingress FIFO, 16 write-data slots per port and slice and 2
