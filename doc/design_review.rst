@@ -291,7 +291,8 @@ choice) and tried to break them.
        is corrected, and a damaged word answers SLVERR, is installed poisoned
        or goes to memory with POISON_WB, as for uncorrectable data. The
        writeback buffer is still flops without check bits (known issues).
-     - ``cb_mshr`` unit tests ``ecc_fill``, ``ecc_merge`` and ``ecc_memory``
+     - ``cb_mshr`` unit tests ``ecc_fill``, ``ecc_merge`` and ``ecc_memory``,
+       and ``e_mshr_ecc`` at the top in both simulators
    * - P7
      - A failed fill frees its line at a time set by memory latency, so in a
        run with memory errors the partition's next miss can take the freed
@@ -477,7 +478,9 @@ stores in RAM, before the RTL was built.
      - No fault. Every read holds a reorder-buffer entry and every write a
        write-tracker entry before it leaves its port, so a port takes every
        response. The description now states the condition.
-     - ``rnd_backpressure_s3``
+     - ``rnd_backpressure_s3``, and ``x_stalled_master`` in both simulators
+       (ports 1 to 3 at 2.704 lines per cycle with port 0 stalled, 2.723 with
+       it idle)
    * - X8
      - With one enqueue per slice, a single port arbiter served every
        partition. When a neighbour's load delayed a partition's enqueue, two
@@ -543,3 +546,22 @@ names the checks that ran on the result.
        a relocation.
      - ``d_rekey_sae``, ``c_rekey_full_sets``, the cb_tag unit test,
        ``r7_rekey_crowding``
+   * - T6
+     - The rekey walker wrote its answer buffer inside its reset block, so
+       synthesis gated the buffer's enables with the reset, and the release
+       of reset became a data path of the composed block (-45,764 ps).
+     - Medium
+     - The buffer is written in a block of its own without reset.
+     - ``d_rekey_sae``, ``c_rekey_full_sets``, ``r6_rekey_random``,
+       ``make synth``
+   * - T7
+     - The composed block shows paths from the K1 register of cb_mshr
+       through the commit decision, ``commit_o`` and the slice into the
+       state of several units in one cycle (-1,685 ps into cb_mshr's own
+       entries, -1,245 ps into cb_cipher, -841 ps into the crossbar's issue
+       register). Each unit's own synthesis budgets its ports as if they
+       were registered, so no unit run shows them.
+     - High
+     - Not fixed. The commit must be registered and its users moved a cycle
+       later, with the bypasses that the pipeline model then needs.
+     - Known issue, ``make synth``

@@ -68,9 +68,14 @@ Every testbench runs in Verilator in CI. The top-level testbench is built once f
 (`dv/tests/run_top.sh --build reduced`, the first check of `make test`), and every test of
 `dv/tests/top.list` then runs from that model with its own `+TEST` and seed, up to `JOBS` at a time. The
 top-level tests run again in the second simulator (`dv/tests/top_alt.list`), where the full-size tests of the
-measured results below also run. `s3_noninterference` runs in the second simulator only from
-`dv/tests/top_full.list`, because it takes about 45 minutes there. The full-size top-level tests in Verilator are in
-`dv/tests/top_full.list`, which CI does not run.
+measured results below also run, except the share measurement, whose full-size run takes about seven minutes on
+two cores. Every measurement also runs at the reduced size in Verilator (the `_reduced` entries of
+`dv/tests/top.list`), where the latency and share targets apply and the rate targets are reported (see the
+known issues). `s3_noninterference` runs in the second simulator only from `dv/tests/top_full.list`, because it
+takes about 45 minutes there. The full-size share measurement and the full-size top-level tests in Verilator
+are in `dv/tests/top_full.list`, which CI does not run (`make test TEST_LIST=dv/tests/top_full.list`).
+Unit testbenches whose build is most of their time are compiled without optimization (`QUICK_BUILD=1` in
+`dv/tests/tests.list`).
 
 `make coverage` runs the Verilator entries of the CI lists and the full-size unit runs with a separate
 coverage model of the top level, merges the results and sums lines and branches of `rtl/`. It is not part
@@ -90,7 +95,7 @@ by fan-out, and the block's slack counts pin loads alone.
 | All-hit four-port stream (0.9 lookups per cycle per slice) | 1.000 | `m_all_hit` |
 | The same stream during a rekey (0.75) | 0.773 | `m_rekey_lookups` |
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
-| Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights` |
+| Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights.alt` of `dv/tests/top_full.list`, and `m_drr_weights_reduced` in `make test` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
 | 400 MHz clock, worst slack of each unit in its own synthesis (0 ps or more) | crossbar -314 ps, port -4 ps, registers +5 ps, cb_mem +128 ps, cb_evict -65 ps, cb_cipher +184 ps, cb_tag -196 ps, cb_mshr +40 ps, cb_data -131 ps, cb_rekey +371 ps, cb_maint +1,073 ps | `make synth` |
 | 400 MHz clock, worst slack of the whole block of 6,483,632 cells (0 ps or more) | -45,764 ps in cb_rekey, -1,685 ps elsewhere (cb_mshr) | `make synth` |
