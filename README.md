@@ -93,12 +93,13 @@ by fan-out, and the block's slack counts pin loads alone.
 |---|---|---|
 | Hit latency, AR acceptance to first R beat (28 cycles) | 27 cycles | `m_hit_latency` |
 | All-hit four-port stream (0.9 lookups per cycle per slice) | 1.000 | `m_all_hit` |
-| The same stream during a rekey (0.75) | 0.773 | `m_rekey_lookups` |
+| The same stream during a rekey (0.75) | 0.772 to 0.773 | `m_rekey_lookups` |
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights.alt` of `dv/tests/top_full.list`, and `m_drr_weights_reduced` in `make test` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
-| 400 MHz clock, worst slack of each unit in its own synthesis (0 ps or more) | crossbar -314 ps, port -4 ps, registers +5 ps, cb_mem +128 ps, cb_evict -65 ps, cb_cipher +184 ps, cb_tag -196 ps, cb_mshr +40 ps, cb_data -131 ps, cb_rekey +371 ps, cb_maint +1,073 ps | `make synth` |
-| 400 MHz clock, worst slack of the whole block of 6,483,632 cells (0 ps or more) | -45,764 ps in cb_rekey, -1,685 ps elsewhere (cb_mshr) | `make synth` |
+| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | crossbar -314 ps, cb_top with ports and registers -100 ps, cb_mem +128 ps, cb_evict -65 ps, cb_cipher +184 ps, cb_tag -196 ps, cb_mshr +40 ps, cb_data -131 ps, cb_rekey +365 ps, cb_maint +1,073 ps | `make synth` |
+| 400 MHz clock, worst slack of the whole block of 6,483,692 cells (0 ps or more) | -1,685 ps, from cb_mshr's K1 register through the commit into other units | `make synth` |
+| Crossbar at the reduced configuration under the layout limit (40,000 cells) | 39,922 cells | `make synth SYNTH_TOP=cb_xbar SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced` |
 | cb_port laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | setup +621.3 ps and +1,274.2 ps, hold +93.4 ps and +17.1 ps, 51,364 of 51,364 signal nets routed, 0 violations | `make pnr` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
 
