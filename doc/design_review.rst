@@ -562,6 +562,8 @@ names the checks that ran on the result.
        register). Each unit's own synthesis budgets its ports as if they
        were registered, so no unit run shows them.
      - High
-     - Not fixed. The commit must be registered and its users moved a cycle
-       later, with the bypasses that the pipeline model then needs.
+     - Not fixed. The worst chain runs through cb_data's invalidation
+       request, cb_tag's stall and the crossbar's install take back into
+       cb_mshr, so at least two of those need a register, with the
+       bypasses that the pipeline model then needs.
      - Known issue, ``make synth``

@@ -199,9 +199,14 @@ Targets not measured or not met
   cb_xbar -841 ps (``issue_op_q``), cb_data -810 ps (``usable_q``), cb_maint
   -714 ps (``inflight_q``), cb_evict -190 ps (``occ_q``), cb_tag -87 ps and
   cb_regs -62 ps (``evt_q``). cb_mem (+89 ps) and cb_port (+461 ps) meet.
-  Buffering the ``commit_o`` net (124 loads) saves about 140 ps, so the fix
-  is a registered commit with its users a cycle later (review finding T7).
-  It has not been attempted. The composed netlist has no reset tree, and the
+  The worst path runs from ``k1_q`` through ``commit_o`` into cb_data,
+  whose tag-invalidation request ``tinv_req_o`` it forms in the same cycle,
+  then through cb_tag's stall of the front, the crossbar's install take
+  ``inst_take_o`` and back into cb_mshr, about 4.1 ns in all. Buffering the
+  ``commit_o`` net (88 to 124 loads) saves about 140 ps. The fix needs at
+  least two registers on that chain, for example on the invalidation request
+  and on the install take, with the hazards of the extra cycles checked by
+  the pipeline model (review finding T7). It has not been attempted. The composed netlist has no reset tree, and the
   reset synchronizer's output is cut from timing in ``syn/cb_top.sdc`` for
   that reason.
 - The crossbar at the reduced configuration synthesizes to 39,922 cells
