@@ -107,10 +107,13 @@ The order within a partition must not depend on that wait, because the
 partition's own order decides its line choices and victims. Each request
 therefore gets an arrival number within its partition when it reaches the
 slice (when it is accepted into the FIFO, or in its first cycle at the port
-without one), and the enqueue takes the granted partition's oldest head. At
-most ``NumPorts * (IngressDepth + 1)`` requests of one partition wait at a
-slice, so a modular compare of ``clog2`` of that plus one bits orders them. A
-port arbiter shared by all partitions reordered a partition's requests from
+without one), and the enqueue takes the granted partition's oldest head. The
+heads of one partition are at most ``NumPorts * (IngressDepth + 1)`` numbers
+apart, so a modular compare of ``clog2`` of that plus one bits orders them.
+The exception is a request that waited at its port behind another
+partition's head. Its order already depends on that partition, because the
+port is shared, and later requests on other ports can pass it by more than
+the compare covers. A port arbiter shared by all partitions reordered a partition's requests from
 different ports with its neighbours' load, and ``s3_noninterference`` saw one
 outcome in 240 change.
 

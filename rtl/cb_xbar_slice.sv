@@ -77,9 +77,10 @@ module cb_xbar_slice
 
   typedef logic [ReleaseCodeW-1:0] release_code_t;
 
-  // Arrival number within the request's partition. At most
-  // NumPorts * (IngressDepth + 1) requests of one partition wait at once, so a
-  // modular compare of this width orders them.
+  // Arrival number within the request's partition. The heads of one partition
+  // are at most NumPorts * (IngressDepth + 1) numbers apart, so a modular
+  // compare of this width orders them, unless one of them waited behind another
+  // partition's head at its port, which already ties its order to that partition.
   localparam int unsigned ArrivalW = $clog2(NumPorts * (Cfg.IngressDepth + 1)) + 1;
   typedef logic [ArrivalW-1:0] arrival_t;
 
