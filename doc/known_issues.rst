@@ -28,11 +28,13 @@ Not built
   the crossbar at the reduced configuration are not laid out, no equivalence
   check of a netlist has run, and no netlist has been simulated.
 - ``make coverage`` and ``make formal`` exist but are not in CI. The last
-  ``make formal JOBS=2`` run (10 proofs, about 22 minutes) passed 9 and failed
-  ``slice_persist``. It ran with the crossbar of this round merged but not
-  the other units' changes of the same round (cb_data, cb_port, cb_regs,
+  whole ``make formal JOBS=2`` run (10 proofs, about 22 minutes) passed 9 and
+  failed ``slice_persist``. It ran with the crossbar of this round merged but
+  not the other units' changes of the same round (cb_data, cb_port, cb_regs,
   cb_tag, cb_rekey, cb_cipher, cb_mshr, cb_mem) nor the crossbar's enqueue
-  in arrival order. The coverage model with the Verilator runs of
+  in arrival order. On the final RTL only the two whole-slice proofs were run
+  again (``make formal JOBS=2`` with those two entries): noninterference
+  passed at depth 14 in 618 s and pointers at depth 22 in 1,002 s. The coverage model with the Verilator runs of
   ``dv/tests/top.list`` gave 95.9% of lines and 97.1% of branches of
   ``rtl/`` (39 files) before the MSHR buffers moved to RAM and the rekey and
   maintenance engines were merged, and has not been run since. The unit runs
@@ -227,9 +229,12 @@ Targets not measured or not met
   before the last candidate changes, at +18 ps from port to port with the
   port delay on both sides. In the slice both of its ends are registers of
   ``cb_maint``.
-- CI time. ``.ci/run`` on a clean clone with an empty ``HOME``, pinned to six
-  cores, ended with 193 passed and 0 failed in 23 minutes. CI_TWO_CORES The
-  aim for this stage is thirty minutes. ``s3_noninterference.alt`` took 45
+- CI time. ``.ci/run`` on a clean clone with an empty ``HOME`` ended with 193
+  passed and 0 failed in 43 minutes pinned to two cores, and in 24 minutes on
+  six other cores of the same machine beside it. The aim for this stage is
+  thirty minutes, so the two-core run misses it. The full-size measurements
+  in the second simulator and the build of the top-level model take most of
+  it. ``s3_noninterference.alt`` took 45
   minutes in the second simulator after the MSHR buffers moved to RAM, during
   which that simulator restarted twice with an internal fault, so it runs
   from ``dv/tests/top_full.list`` outside CI. The same test runs in Verilator
