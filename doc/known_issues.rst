@@ -34,7 +34,9 @@ Not built
   cb_tag, cb_rekey, cb_cipher, cb_mshr, cb_mem) nor the crossbar's enqueue
   in arrival order. On the final RTL only the two whole-slice proofs were run
   again (``make formal JOBS=2`` with those two entries): noninterference
-  passed at depth 14 in 618 s and pointers at depth 22 in 1,002 s. The coverage model with the Verilator runs of
+  passed at depth 14 in 618 s and pointers at depth 22 in 1,002 s.
+  ``mshr_lines`` was run again after the MSHR split and the buffer check
+  bits, before the other merges, and passed at depth 20 in 578 s. The coverage model with the Verilator runs of
   ``dv/tests/top.list`` gave 95.9% of lines and 97.1% of branches of
   ``rtl/`` (39 files) before the MSHR buffers moved to RAM and the rekey and
   maintenance engines were merged, and has not been run since. The unit runs
