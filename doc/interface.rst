@@ -1445,7 +1445,7 @@ Errors
 
 Tags, reverse pointers and data words (64 bits each) carry SECDED, and so
 does every 64-bit word of the line buffers of the MSHRs (fill, write and
-victim). A correctable error is corrected for the op that reads it and counted in
+victim) and of the writeback buffer. A correctable error is corrected for the op that reads it and counted in
 ``ECC_CORR_COUNT``. The RAM is not scrubbed, so every later op that reads the
 word counts it again. Every uncorrectable error is reported to the request that
 meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
@@ -1497,6 +1497,14 @@ meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
        carries SLVERR unless memory answered worse. A write
        that merges into the MSHR over such a word keeps it poisoned unless it
        writes every byte that the MSHR held in it.
+   * - Uncorrectable word in a victim waiting in the writeback buffer
+     - The line is written to memory with the word undefined, counted in
+       ``ECC_UNCORR_COUNT`` and logged as POISON_WB with
+       ``IRQ_STATUS.UNCORR``, as a writeback of a poisoned line is. A
+       correctable word is corrected in the line sent and counted in
+       ``ECC_CORR_COUNT``. The words are checked once per writeback, on the
+       line that memory accepts, and the count and log follow the accepted
+       write by one cycle.
    * - Memory error on a fill (RRESP SLVERR or DECERR)
      - Every read target gets that response, write targets get SLVERR on B,
        and the line is not installed. A request that meets the failed MSHR
@@ -1546,6 +1554,9 @@ such task. Paths are below the ``cb_top`` instance, for slice s.
      - ``g_slice[s].u_slice.u_mshr.u_buf.u_fill_ram.g_model``, and
        ``u_wbuf_ram`` and ``u_victim_ram`` in place of ``u_fill_ram``
      - Address: MSHR index. The words are laid out as in a data line
+   * - Writeback buffer
+     - ``g_slice[s].u_slice.u_mshr.u_wb.u_ram.g_model``
+     - Address: writeback entry. The words are laid out as in a data line
 
 One flipped bit in a codeword is a correctable error and two are an
 uncorrectable one. The data and reverse-pointer banks hold the last write in a
