@@ -130,7 +130,10 @@ module cb_mshr
   // verilator lint_off UNUSEDSIGNAL
   line_addr_t wb_poison_line;  // low bits go to the error log
   line_addr_t wb_b_line;
+  line_addr_t wb_sent_line;
   // verilator lint_on UNUSEDSIGNAL
+  logic wb_sent_corr;
+  logic wb_sent_uncorr;
 
   // K0: CAPTURE, ADDRESS MATCH, WRITE-DATA READ
   // K1 decides on state sampled at K0, corrected for the one op ahead of it
@@ -690,7 +693,10 @@ module cb_mshr
       .bret_i         (mem_bret_i),
       .poison_o       (wb_poison),
       .poison_line_o  (wb_poison_line),
-      .b_line_o       (wb_b_line)
+      .b_line_o       (wb_b_line),
+      .sent_corr_o    (wb_sent_corr),
+      .sent_uncorr_o  (wb_sent_uncorr),
+      .sent_line_o    (wb_sent_line)
   );
 
   // STATISTICS AND ERRORS
@@ -709,8 +715,8 @@ module cb_mshr
   assign install_new = k_valid_q && k_act_q == ActInstall && d1_first;
   assign install_bad = install_new && (|d1_bad);
   assign sent_bad = wr_take && ((wr_offer_victim && vic_poison_q[wr_offer_idx]) || mw_bad);
-  assign ecc_corr_o = (install_new && d1_corr) || ans_corr || (wr_take && mw_corr);
-  assign ecc_uncorr_o = install_bad || ans_bad || (wr_take && mw_bad);
+  assign ecc_corr_o = (install_new && d1_corr) || ans_corr || (wr_take && mw_corr) || wb_sent_corr;
+  assign ecc_uncorr_o = install_bad || ans_bad || (wr_take && mw_bad) || wb_sent_uncorr;
 
   always_comb begin
     hit_o = commit_k1 && is_request && !stale && (act == ActReadHit || act == ActWriteHit ||
@@ -729,6 +735,8 @@ module cb_mshr
       err_o = '{valid: 1'b1, kind: ErrMemWrite, where: b_line[31:0]};
     end else if (wb_poison) begin
       err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: wb_poison_line[31:0]};
+    end else if (wb_sent_uncorr) begin
+      err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: wb_sent_line[31:0]};
     end else if (sent_bad) begin
       err_o = '{
           valid: 1'b1,

@@ -40,10 +40,18 @@ module cb_mshr_wb
     // verilator lint_on UNUSEDSIGNAL
     output logic poison_o,  // a victim with an uncorrectable word was written back
     output line_addr_t poison_line_o,
-    output line_addr_t b_line_o  // line of the entry a B answers
+    output line_addr_t b_line_o,  // line of the entry a B answers
+    // check bits of the line memory took, one cycle after the take
+    output logic sent_corr_o,
+    output logic sent_uncorr_o,
+    output line_addr_t sent_line_o
 );
 
   localparam int unsigned Entries = Cfg.NumWb;
+  localparam int unsigned IdxW = $clog2(Entries);
+  localparam int unsigned WordW = DataW / WordsPerLine;
+  localparam int unsigned WordCodeW = WordW + secded_check_width(WordW);
+  localparam int unsigned LineCodeW = WordCodeW * WordsPerLine;
 
   typedef enum logic [2:0] {
     WbFree     = 3'd0,
@@ -57,7 +65,6 @@ module cb_mshr_wb
   logic [Entries-1:0] maint_q;
   line_addr_t [Entries-1:0] line_q;
   pid_t [Entries-1:0] pid_q;
-  line_t [Entries-1:0] data_q;
 
   logic takes_victim;
 
@@ -91,16 +98,27 @@ module cb_mshr_wb
   end
 
   // SEND
+  // The arbiter picks an entry into a register while the RAM reads its line,
+  // and the register offers the line until memory takes it. The picked entry
+  // is read again in every cycle it waits, because a macro need not hold its
+  // read data.
   logic [Entries-1:0] send_req;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [Entries-1:0] send_gnt;  // the index is used
-  // verilator lint_on UNUSEDSIGNAL
-  logic [$clog2(Entries)-1:0] send_idx;
+  logic [Entries-1:0] send_gnt;
+  logic [IdxW-1:0] send_idx;
   logic send_any;
+  logic pick_load;
+  logic pick_q;
+  logic [IdxW-1:0] pick_idx_q;
+  logic [Entries-1:0] pick_vec_q;  // one-hot of the pick
+  line_t send_data;
+  line_words_t send_corr;
+  line_words_t send_bad;
 
   for (genvar i = 0; i < Entries; i++) begin : gen_send_req
-    assign send_req[i] = state_q[i] == WbSend;
+    assign send_req[i] = state_q[i] == WbSend && !pick_vec_q[i];
   end
+
+  assign pick_load = !pick_q || wr_take_i;
 
   cb_rr_arb #(
       .N(Entries)
@@ -108,24 +126,96 @@ module cb_mshr_wb
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (send_req),
-      .take_i   (wr_take_i),
+      .take_i   (pick_load),
       .gnt_o    (send_gnt),
       .gnt_idx_o(send_idx),
       .valid_o  (send_any)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q     <= 1'b0;
+      pick_vec_q <= '0;
+    end else if (pick_load) begin
+      pick_q     <= send_any;
+      pick_vec_q <= send_gnt;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_load) pick_idx_q <= send_idx;
+  end
+
   always_comb begin
     wr_o = '0;
-    wr_o.valid = send_any;
-    wr_o.id = MemIdWbBase + MemIdW'(send_idx);
-    wr_o.line = line_q[send_idx];
-    wr_o.pid = pid_q[send_idx];
+    wr_o.valid = pick_q;
+    wr_o.id = MemIdWbBase + MemIdW'(pick_idx_q);
+    wr_o.line = line_q[pick_idx_q];
+    wr_o.pid = pid_q[pick_idx_q];
     wr_o.regulated = 1'b0;
-    wr_o.data = data_q[send_idx];
+    wr_o.data = send_data;
     wr_o.strb = '1;
   end
-  assign wr_valid_o = send_any;
-  assign wr_maint_o = maint_q[send_idx];
+  assign wr_valid_o = pick_q;
+  assign wr_maint_o = maint_q[pick_idx_q];
+
+  // CHECK BITS
+  logic ram_we;
+  logic ram_re;
+  logic [IdxW-1:0] ram_raddr;
+  logic [LineCodeW-1:0] ram_wdata;
+  logic [LineCodeW-1:0] ram_rdata;
+
+  assign ram_we = takes_victim && victim_i.dirty;
+  assign ram_re = pick_load ? send_any : 1'b1;
+  assign ram_raddr = pick_load ? send_idx : pick_idx_q;
+
+  for (genvar w = 0; w < WordsPerLine; w++) begin : g_word
+    cb_secded_enc #(
+        .DataWidth(WordW)
+    ) u_enc (
+        .data_i(victim_i.data[w*WordW+:WordW]),
+        .code_o(ram_wdata[w*WordCodeW+:WordCodeW])
+    );
+
+    cb_secded_dec #(
+        .DataWidth(WordW)
+    ) u_dec (
+        .code_i         (ram_rdata[w*WordCodeW+:WordCodeW]),
+        .data_o         (send_data[w*WordW+:WordW]),
+        .corrected_o    (send_corr[w]),
+        .uncorrectable_o(send_bad[w])
+    );
+  end
+
+  cb_ram_1r1w #(
+      .Depth(Entries),
+      .Width(LineCodeW)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (ram_we),
+      .waddr_i(victim_i.wb),
+      .wdata_i(ram_wdata),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
+  );
+
+  // Registered at the take, to keep the decoder out of the counter and log paths
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_corr_o   <= 1'b0;
+      sent_uncorr_o <= 1'b0;
+    end else begin
+      sent_corr_o   <= wr_take_i && (|send_corr);
+      sent_uncorr_o <= wr_take_i && (|send_bad);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_take_i) sent_line_o <= line_q[pick_idx_q];
+  end
 
   always_comb begin
     maint_idle_o = 1'b1;
@@ -136,7 +226,7 @@ module cb_mshr_wb
 
   // STATE
   logic b_here;
-  logic [$clog2(Entries)-1:0] b_idx;
+  logic [IdxW-1:0] b_idx;
 
   assign b_here = bret_i.valid && (bret_i.id >= MemIdWbBase) &&
       (bret_i.id < MemIdWbBase + MemIdW'(Entries));
@@ -160,17 +250,14 @@ module cb_mshr_wb
         state_q[victim_i.wb] <= victim_i.dirty ? WbSend : WbFree;
         poison_o <= victim_i.dirty && victim_i.uncorr;
       end
-      if (wr_take_i) state_q[send_idx] <= WbWaitB;
+      if (wr_take_i) state_q[pick_idx_q] <= WbWaitB;
       if (b_here) state_q[b_idx] <= WbFree;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (resolve_i && resolve_sae_i) line_q[resolve_id_i] <= resolve_line_i;
-    if (takes_victim) begin
-      data_q[victim_i.wb] <= victim_i.data;
-      pid_q[victim_i.wb]  <= victim_i.pid;
-    end
+    if (takes_victim) pid_q[victim_i.wb] <= victim_i.pid;
     // A maintenance victim learns its address from the tag it read
     if (victim_i.valid && victim_i.kind == VictimMaint) line_q[victim_i.wb] <= victim_i.line;
     if (victim_i.valid && victim_i.kind == VictimSae) poison_line_o <= line_q[victim_i.wb];
@@ -203,6 +290,17 @@ module cb_mshr_wb
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_here |-> state_q[b_idx] == WbWaitB);
 
   take_valid_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_take_i |-> send_any);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_take_i |-> pick_q);
+
+  pick_vector_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_vec_q == (pick_q ? (Entries'(1) << pick_idx_q) : '0));
+
+  pick_sending_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_q |-> state_q[pick_idx_q] == WbSend);
+
+  victim_not_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ram_we && ram_re |-> victim_i.wb != ram_raddr);
 
 endmodule

@@ -14,6 +14,22 @@ module cb_ram_sp #(
 endmodule
 
 (* blackbox *)
+module cb_ram_1r1w #(
+    parameter int unsigned Depth = 64,
+    parameter int unsigned Width = 64
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     we_i,
+    input  logic [$clog2(Depth)-1:0] waddr_i,
+    input  logic [        Width-1:0] wdata_i,
+    input  logic                     re_i,
+    input  logic [$clog2(Depth)-1:0] raddr_i,
+    output logic [        Width-1:0] rdata_o
+);
+endmodule
+
+(* blackbox *)
 module cb_secded_enc #(
     parameter  int unsigned DataWidth = 64,
     localparam int unsigned CodeWidth = DataWidth + cb_pkg::secded_check_width(DataWidth)

@@ -1,4 +1,5 @@
-// Check-bit cases of the MSHR line buffers, included inside the testbench module.
+// Check-bit cases of the MSHR line buffers and the writeback buffer, included inside the
+// testbench module.
 
 localparam int unsigned WordW = DataW / WordsPerLine;
 localparam int unsigned WordCodeW = WordW + secded_check_width(WordW);
@@ -177,5 +178,57 @@ task automatic test_ecc_memory();
   repeat (4) @(negedge clk);
   if (last_wr.line != vline || last_wr.data != data_of(9)) fail("victim word corrected on its way");
   expect_ecc_counts(corrs + 1, uncorrs + 1, "victim with a single-bit error");
+  settle();
+endtask
+
+// WRITEBACK BUFFER: DAMAGED VICTIMS WAITING FOR MEMORY
+// Each victim is damaged through the RAM model while its line is offered and
+// memory holds the write back, so the offer must pick up the flip.
+typedef logic [WordsPerLine*WordCodeW-1:0] wb_code_t;
+
+task automatic test_ecc_wb();
+  line_addr_t victim_line[];
+  line_t expected;
+  int unsigned corrs;
+  int unsigned uncorrs;
+  test_name = "ecc_wb";
+  $display("TEST %0d %s", cycle, test_name);
+  victim_line = new[1];
+  corrs = ecc_corrs;
+  uncorrs = ecc_uncorrs;
+
+  // one flipped bit
+  victim_line[0] = 42'h1b80;
+  park_sae_victims(42'h1b00, victim_line, 40);
+  errs.delete();
+  u_dut.u_wb.u_ram.g_model.inject_error(sae_wb, wb_code_t'(1) << (3 * WordCodeW + 17));
+  repeat (3) @(negedge clk);
+  wr_block = 1'b0;
+  repeat (4) @(negedge clk);
+  if (last_wr.line != victim_line[0] || last_wr.data != data_of(40))
+    fail("single-bit victim word not corrected on its way to memory");
+  expect_ecc_counts(corrs + 1, uncorrs, "victim with a single-bit error");
+  if (errs.size() != 0) fail("corrected victim word logged");
+  settle();
+
+  // two flipped bits in one word, one in another
+  victim_line[0] = 42'h1c80;
+  park_sae_victims(42'h1c00, victim_line, 50);
+  errs.delete();
+  u_dut.u_wb.u_ram.g_model.inject_error(sae_wb, (wb_code_t'(3) << (6 * WordCodeW + 30)) |
+                                        (wb_code_t'(1) << (WordCodeW + 70)));
+  repeat (3) @(negedge clk);
+  wr_block = 1'b0;
+  repeat (4) @(negedge clk);
+  if (last_wr.line != victim_line[0] || last_wr.strb != AllBytes)
+    fail("victim with an uncorrectable word not written back in full");
+  expected = data_of(50);
+  for (int w = 0; w < int'(WordsPerLine); w++) begin
+    if (w != 6 && last_wr.data[w*WordW+:WordW] != expected[w*WordW+:WordW])
+      fail($sformatf("victim word %0d damaged beside the uncorrectable one", w));
+  end
+  expect_ecc_counts(corrs + 2, uncorrs + 1, "victim with an uncorrectable word");
+  if (errs.size() != 1 || !error_logged(ErrPoisonWb, victim_line[0][31:0]))
+    fail("uncorrectable victim word logged once as POISON_WB with its line");
   settle();
 endtask

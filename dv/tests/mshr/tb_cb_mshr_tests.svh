@@ -772,5 +772,7 @@ task automatic run_tests();
   test_ecc_fill();
   test_ecc_merge();
   test_ecc_memory();
+  test_wb_rate();
+  test_ecc_wb();
   test_random();
 endtask
