@@ -646,6 +646,29 @@ victims, maintenance and CLEAN. A memory read or write of a line that already
 has a write in flight waits for that write's B, because AXI does not order
 writes with different IDs.
 
+The victim lines of the writeback buffer are kept in a two-port RAM of eight
+SECDED words per entry, with the coder of the MSHR buffers. Each entry's
+state, line address, partition and maintenance flag stay in flops, so the
+address match, the busy flags, the reservation and the maintenance-idle flag
+do not wait for the RAM. A victim is encoded as the data unit delivers it and
+written only if it is dirty.
+
+The send arbiter picks an entry into a pick register while the RAM reads its
+line, and the register offers the decoded line to the memory port until the
+port takes it. The arbiter skips the picked entry and loads the next pick in
+the cycle of the take, so waiting victims still leave one per cycle. The pick
+register adds one cycle between a victim's arrival and its offer to memory.
+While an offer waits, the picked entry is read again every cycle, so the
+design does not depend on a macro holding its read data.
+
+We check the words of the line that memory takes. A single error is
+corrected in the line sent and counted in the slice's corrected count. An
+uncorrectable word is sent as it is, counted, and logged as POISON_WB, as the
+specification rules under Errors. The count and the log follow the take by
+one cycle, to keep the decoder off the path to the error outputs. A victim
+that arrives with an uncorrectable word is logged as POISON_WB on arrival and
+stored with fresh check bits, so it is not reported again at the send.
+
 ``cb_mem`` is the AXI4 master of its slice. ARID and AWID name the MSHR (0 to 63)
 or the writeback entry (64 to 79), and every transaction is one beat. It keeps
 a token bucket per partition and direction, as an accumulator in 1/256 line
@@ -924,6 +947,9 @@ slot busy bits, the ingress FIFOs and the write-acknowledge queues.
    * - MSHR written masks
      - 64 x 64 bits, flops
      - Any
+   * - Writeback buffer
+     - 16 x 512 bits with SECDED
+     - 1R1W, one victim written and one send read per cycle
    * - Reorder buffer (per port)
      - 64 x 512 bits
      - 1R1W

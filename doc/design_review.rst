@@ -287,12 +287,14 @@ choice) and tried to break them.
      - The buffers hold lines without check bits, so a flipped bit in a
        waiting victim goes to memory unreported.
      - Low
-     - The fill, write and victim buffers hold SECDED words. A single error
-       is corrected, and a damaged word answers SLVERR, is installed poisoned
-       or goes to memory with POISON_WB, as for uncorrectable data. The
-       writeback buffer is still flops without check bits (known issues).
-     - ``cb_mshr`` unit tests ``ecc_fill``, ``ecc_merge`` and ``ecc_memory``,
-       and ``e_mshr_ecc`` at the top in both simulators
+     - The fill, write and victim buffers and the writeback buffer hold
+       SECDED words. A single error is corrected, and a damaged word answers
+       SLVERR, is installed poisoned or goes to memory with POISON_WB, as for
+       uncorrectable data. The writeback buffer's RAM is read through a pick
+       register, which keeps back-to-back writebacks at one per cycle.
+     - ``cb_mshr`` unit tests ``ecc_fill``, ``ecc_merge``, ``ecc_memory``,
+       ``ecc_wb`` and ``wb_rate`` in both simulators, and ``e_mshr_ecc`` at
+       the top in both simulators
    * - P7
      - A failed fill frees its line at a time set by memory latency, so in a
        run with memory errors the partition's next miss can take the freed

@@ -332,15 +332,11 @@ Known weaknesses
 - The free-line candidate of ``cb_data`` sees the free bitmap and the cluster
   ownership of the cycle before, so a miss can retry one more cycle after a
   line is freed. ``OCCUPANCY`` reads the registered sum of the cycle before.
-- The 16-entry writeback buffer holds its SAE and maintenance victims in
-  flops without check bits, so a soft error in a waiting victim reaches
-  memory unreported (the rest of review finding P6, whose MSHR buffers now
-  carry SECDED). Its 9,216 bits with check bits would go to a 1R1W RAM
-  behind the wrapper. The buffer sends a line in the cycle its arbiter picks
-  it, so the RAM read needs a pick register ahead of the memory port, as the
-  MSHR memory writes have, plus an encoder at the victim port and a decoder
-  at the send port. Kept in flops, it would need 1,024 check-bit flops and
-  one decoder on the send multiplexer.
+- The writeback buffer re-reads its picked entry in every cycle that memory
+  holds the write back, which costs RAM read power under back-pressure. A
+  victim that arrives with an uncorrectable word and an uncorrectable word
+  found at a send can be reported in the same cycle, and then only the
+  arrival is logged.
 - An uncorrectable partition-queue word is counted and raises the interrupt,
   but its request still issues with the damaged fields. A damaged write slot
   or line can then store another write's data, or write another line, with
