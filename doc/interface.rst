@@ -1445,7 +1445,8 @@ Errors
 
 Tags, reverse pointers and data words (64 bits each) carry SECDED, and so
 does every 64-bit word of the line buffers of the MSHRs (fill, write and
-victim) and of the writeback buffer. A correctable error is corrected for the op that reads it and counted in
+victim) and of the writeback buffer. A correctable error is corrected for
+the op that reads it and counted in
 ``ECC_CORR_COUNT``. The RAM is not scrubbed, so every later op that reads the
 word counts it again. Every uncorrectable error is reported to the request that
 meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
