@@ -231,4 +231,22 @@ task automatic test_ecc_wb();
   if (errs.size() != 1 || !error_logged(ErrPoisonWb, victim_line[0][31:0]))
     fail("uncorrectable victim word logged once as POISON_WB with its line");
   settle();
+
+  // a flipped bit in every parked victim, most of them behind the one offered
+  victim_line = new[Cfg.NumWb];
+  foreach (victim_line[n]) victim_line[n] = 42'h1d80 + 42'(n);
+  park_sae_victims(42'h1d00, victim_line, 60);
+  errs.delete();
+  foreach (sae_wbs[n]) begin
+    u_dut.u_wb.u_ram.g_model.inject_error(sae_wbs[n], wb_code_t'(1) << (n * WordCodeW + 5 * n));
+    @(negedge clk);
+  end
+  wr_block = 1'b0;
+  settle();
+  foreach (victim_line[n]) begin
+    if (mem_value(victim_line[n]) != data_of(60 + n))
+      fail($sformatf("parked victim %0d not corrected on its way to memory", n));
+  end
+  expect_ecc_counts(corrs + 2 + Cfg.NumWb, uncorrs + 1, "parked victims with single-bit errors");
+  if (errs.size() != 0) fail("corrected parked victims logged");
 endtask

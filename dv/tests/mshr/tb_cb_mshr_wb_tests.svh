@@ -45,12 +45,16 @@ task automatic test_sae_pair();
   settle();
 endtask
 
-// Writeback entry of the last SAE victim, and the cycles of writeback-buffer writes
+// Writeback entries of the SAE victims, and the cycles of writeback-buffer writes
 wb_id_t sae_wb;
+wb_id_t sae_wbs[$];
 int unsigned wb_write_cycles[$];
 
 always @(posedge clk) begin
-  if (rst_n && victim.valid && victim.kind == VictimSae) sae_wb <= victim.wb;
+  if (rst_n && victim.valid && victim.kind == VictimSae) begin
+    sae_wb <= victim.wb;
+    sae_wbs.push_back(victim.wb);
+  end
   if (rst_n && mem_wr.valid && mem_wr_ready && mem_wr.id >= MemIdWbBase) begin
     wb_write_cycles.push_back(cycle);
   end
@@ -64,6 +68,7 @@ task automatic park_sae_victims(line_addr_t first_miss, line_addr_t victim_line[
   k_result_t inst;
   wr_block = 1'b1;
   sae_dirty = 1'b1;
+  sae_wbs.delete();
   foreach (victim_line[n]) begin
     sae_line = victim_line[n];
     sae_data = data_of(seed + n);
