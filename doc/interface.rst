@@ -1028,7 +1028,7 @@ cycle is then logged.
    * - 6:4
      - ``KIND``
      - RO
-     - 1 TAG, 2 RPTR, 3 DATA, 4 MEM_READ, 5 MEM_WRITE, 6 POISON_WB
+     - 1 TAG, 2 RPTR, 3 DATA, 4 MEM_READ, 5 MEM_WRITE, 6 POISON_WB, 7 XBAR
    * - 9:8
      - ``SLICE``
      - RO
@@ -1048,6 +1048,11 @@ cycle is then logged.
      - bits 15:0 data line index (cluster in 15:10, line in 9:0)
    * - MEM_READ, MEM_WRITE, POISON_WB
      - bits 31:0 line address bits 31:0 (byte address bits 37:6)
+   * - XBAR
+     - bits 18:16 store (0 queue request part, 1 queue routing part, 2
+       release word, 3 write data, 4 read response), bits 13:12 port (write
+       data and read response), bits 11:8 partition (queue and release
+       words), bits 4:0 queue position, write slot or return-queue position
 
 A write to ``ERR_INFO`` that does not set bit 0 is accepted and has no effect.
 
@@ -1070,7 +1075,8 @@ events of the last three cycles before its access phase.
    * - ``REKEY_COUNT``
      - Completed rekeys, one per slice, so a ``CTRL.REKEY`` adds four
    * - ``ECC_CORR_COUNT``
-     - Corrected single-bit errors in tags, reverse pointers and data words,
+     - Corrected single-bit errors in tags, reverse pointers, data words and
+       the crossbar's stores,
        one per op and RAM read that corrects at least one codeword
    * - ``ECC_UNCORR_COUNT``
      - Uncorrectable errors and reverse-pointer mismatches, one per op that
@@ -1445,7 +1451,13 @@ Errors
 
 Tags, reverse pointers and data words (64 bits each) carry SECDED, and so
 does every 64-bit word of the line buffers of the MSHRs (fill, write and
-victim). A correctable error is corrected for the op that reads it and counted in
+victim). In the crossbar, a partition-queue word holds two SECDED codewords.
+The routing part covers what an answer needs (write flag, port, ID tag and
+write slot), and the request part covers the stash flag, line address and byte
+mask. The release word of every queue position, every 64-bit word of a
+write-data slot and every 64-bit word of a read response waiting in a return
+queue carry SECDED too. The ID tag and response code of a waiting read
+response are held in registers beside the return-queue RAM. A correctable error is corrected for the op that reads it and counted in
 ``ECC_CORR_COUNT``. The RAM is not scrubbed, so every later op that reads the
 word counts it again. Every uncorrectable error is reported to the request that
 meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
@@ -1497,6 +1509,36 @@ meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
        carries SLVERR unless memory answered worse. A write
        that merges into the MSHR over such a word keeps it poisoned unless it
        writes every byte that the MSHR held in it.
+   * - Uncorrectable request part of a partition-queue word, with a correct
+       or corrected routing part
+     - The request is issued as a read, or as a write if its write flag is
+       set, and is refused at K as beside an uncorrectable tag. It is
+       answered SLVERR (R beats with zero data, or B), allocates no MSHR,
+       merges into none, writes no byte, changes no other state and counts
+       as a miss. A write's slot is released when the request commits.
+       Logged as XBAR.
+   * - Uncorrectable routing part of a partition-queue word
+     - The request cannot be answered, because its port and ID are not
+       known. It is issued, and dropped at K with no answer and no other
+       effect, and the partition queue moves on past it. The master's
+       transaction is never answered. Its reorder-buffer or write-tracker
+       entry at the port stays held until reset, and the responses that the
+       port must return after it (same ID) wait with it. A write's slot is
+       released from the release word. Logged as XBAR. The block must be
+       reset to end the wait.
+   * - Uncorrectable release word
+     - No write slot is released, because the slot is not known. The slot
+       stays busy until reset, so the port has one slot fewer at that slice.
+       The request has already been answered. Logged as XBAR.
+   * - Uncorrectable word in a write-data slot
+     - The write or stash is refused at K as for an uncorrectable request
+       part: SLVERR on B, no byte written, no other state changed, counted
+       as a miss. Its slot is released when it commits. The line keeps its
+       old contents. A write that is rewound before K reads its slot again
+       when it is issued again, and every read is counted. Logged as XBAR.
+   * - Uncorrectable word in a read response in a return queue
+     - The line's R beats carry SLVERR, or DECERR if the slice answered
+       DECERR, and the word is undefined. Logged as XBAR.
    * - Memory error on a fill (RRESP SLVERR or DECERR)
      - Every read target gets that response, write targets get SLVERR on B,
        and the line is not installed. A request that meets the failed MSHR
@@ -1546,6 +1588,21 @@ such task. Paths are below the ``cb_top`` instance, for slice s.
      - ``g_slice[s].u_slice.u_mshr.u_buf.u_fill_ram.g_model``, and
        ``u_wbuf_ram`` and ``u_victim_ram`` in place of ``u_fill_ram``
      - Address: MSHR index. The words are laid out as in a data line
+   * - Partition queue
+     - ``u_xbar.g_slice[s].u_slice.u_queue_ram.g_model``
+     - Address: partition times 32 plus queue position. The request
+       codeword is in bits 114:0 and the routing codeword in bits 134:115
+   * - Release word
+     - ``u_xbar.g_slice[s].u_slice.u_release_ram.g_model``
+     - Address as for the partition queue. One 12-bit codeword
+   * - Write-data slot
+     - ``u_xbar.g_slice[s].u_slice.g_port[p].u_wbuf.u_ram.g_model``
+     - Address: write slot of port p. The words are laid out as in a data
+       line
+   * - Return queue
+     - ``u_xbar.u_ret.g_slice[s].u_ram.g_model``
+     - Address: port times ``RetQueueDepth`` plus queue position. The words
+       are laid out as in a data line
 
 One flipped bit in a codeword is a correctable error and two are an
 uncorrectable one. The data and reverse-pointer banks hold the last write in a
