@@ -27,6 +27,7 @@ module cb_mshr
     output logic                            maint_wb_idle_o,
     output logic           [   MaxMshr-1:0] mshr_valid_o,
     input  line_t                           wd_rd_data_i,
+    input  logic                            wd_rd_uncorr_i,  // a word of wd_rd_data_i is lost
     // randomness and placement
     input  logic           [NumStreams-1:0] rand_avail_i,
     input  rand_t          [NumStreams-1:0] rand_head_i,
@@ -147,6 +148,7 @@ module cb_mshr
   logic k1_same_line_q;  // same line as the op ahead
   logic k1_fresh_q;  // write data arrives this cycle
   line_t k1_wdata_q;
+  logic k1_wd_uncorr_q;
   logic prev_alloc_q;  // the op ahead allocated prev_idx_q for its line
   logic [IdxW-1:0] prev_idx_q;
   logic prev_sae_q;  // the op ahead sent an SAE victim to the writeback buffer
@@ -202,6 +204,16 @@ module cb_mshr
   assign k1_valid = k1_valid_q;
   assign full_line = &op.mask;
   assign wdata = k1_fresh_q ? wd_rd_data_i : k1_wdata_q;
+
+  // A write whose data came back uncorrectable is refused
+  cb_pipe_t k1_checked;
+
+  always_comb begin
+    k1_checked = k1_q;
+    if (op.kind == OpWrite || op.kind == OpStash) begin
+      k1_checked.op.refuse = op.refuse || (k1_fresh_q ? wd_rd_uncorr_i : k1_wd_uncorr_q);
+    end
+  end
   assign inst_idx = IdxW'(op.mshr);
   assign is_maint = op.kind == OpMaintAddr || op.kind == OpMaintLine;
 
@@ -211,7 +223,7 @@ module cb_mshr
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .k1_valid_i      (k1_valid),
-      .k1_i            (k1_q),
+      .k1_i            (k1_checked),
       .part_gen_i      (part_gen_i),
       .fill_match_i    (k1_fill_match_q),
       .vic_match_i     (k1_vic_match_q),
@@ -357,6 +369,7 @@ module cb_mshr
 
   always_ff @(posedge clk_i) begin
     if (k1_fresh_q) k1_wdata_q <= wd_rd_data_i;
+    if (k1_fresh_q) k1_wd_uncorr_q <= wd_rd_uncorr_i;
     if (advance) begin
       k1_q <= t3_i;
       k1_fill_match_q <= k0_fill_match;

@@ -213,6 +213,11 @@ module cb_mshr_decide
       act = ActDrop;
     end else if (stale) begin
       act = ActNone;
+    end else if (op.drop) begin
+      // The crossbar lost the requester, so the request leaves without an answer
+      act = ActNone;
+    end else if (op.refuse) begin
+      act = ActTagErr;
     end else if (k1_i.hit) begin
       if (decl_now) begin
         act = ActRetry;

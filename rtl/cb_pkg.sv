@@ -405,6 +405,8 @@ package cb_pkg;
     cb_tag_loc_t tloc;      // relocation: old tag location
     maint_op_e   mop;
     logic        no_defer;  // relocation on the last pass: never deferred
+    logic        refuse;    // queued request: answered SLVERR at K with no other effect
+    logic        drop;      // queued request: committed at K with no answer
   } cb_op_t;
 
   // Commit decision at K
@@ -657,7 +659,8 @@ package cb_pkg;
     ErrData     = 3'd3,
     ErrMemRead  = 3'd4,
     ErrMemWrite = 3'd5,
-    ErrPoisonWb = 3'd6
+    ErrPoisonWb = 3'd6,
+    ErrXbar     = 3'd7
   } err_kind_e;
 
   typedef struct packed {
@@ -665,6 +668,26 @@ package cb_pkg;
     err_kind_e   kind;
     logic [31:0] where;  // set/way, line index or line address bits
   } cb_err_evt_t;
+
+  // Crossbar stores named in ERR_WHERE of an XBAR error
+  typedef enum logic [2:0] {
+    XbarQueueRequest = 3'd0,
+    XbarQueueRoute   = 3'd1,
+    XbarRelease      = 3'd2,
+    XbarWriteData    = 3'd3,
+    XbarResponse     = 3'd4
+  } xbar_store_e;
+
+  function automatic logic [31:0] xbar_err_where(xbar_store_e store, port_id_t port, pid_t pid,
+                                                 logic [4:0] position);
+    logic [31:0] where;
+    where        = '0;
+    where[18:16] = store;
+    where[13:12] = port;
+    where[11:8]  = pid;
+    where[4:0]   = position;
+    return where;
+  endfunction
 
   typedef struct packed {
     logic                hit;           // lookup hit or merge at K

@@ -714,7 +714,7 @@ module cb_regs
       irq_set[IrqMemErr] |= evt_q[s].mem_err;
       if (evt_q[s].err.valid) begin
         unique case (evt_q[s].err.kind)
-          ErrTag, ErrRptr, ErrData, ErrPoisonWb: irq_set[IrqUncorr] = 1'b1;
+          ErrTag, ErrRptr, ErrData, ErrPoisonWb, ErrXbar: irq_set[IrqUncorr] = 1'b1;
           ErrMemRead, ErrMemWrite: irq_set[IrqMemErr] = 1'b1;
           default: ;
         endcase

@@ -111,6 +111,7 @@ module cb_top
   logic           [NumSlices-1:0]               svc_take;
   cb_wd_rd_t      [NumSlices-1:0]               wd_rd;
   line_t          [NumSlices-1:0]               wd_rd_data;
+  logic           [NumSlices-1:0]               wd_rd_uncorr;
   logic           [NumSlices-1:0]               rsp_rd_valid;
   cb_slc_rdrsp_t  [NumSlices-1:0]               rsp_rd;
   logic           [NumSlices-1:0]               rsp_rd_ready;
@@ -120,6 +121,7 @@ module cb_top
   logic           [NumSlices-1:0][NumParts-1:0] stall_full;
   logic           [NumSlices-1:0]               queue_ecc_corr;
   logic           [NumSlices-1:0]               queue_ecc_uncorr;
+  cb_err_evt_t    [NumSlices-1:0]               xbar_err;
 
   cb_xbar #(
       .Cfg(Cfg)
@@ -149,6 +151,7 @@ module cb_top
       .svc_take_o    (svc_take),
       .wd_rd_i       (wd_rd),
       .wd_rd_data_o  (wd_rd_data),
+      .wd_rd_uncorr_o(wd_rd_uncorr),
       .rsp_rd_valid_i(rsp_rd_valid),
       .rsp_rd_i      (rsp_rd),
       .rsp_rd_ready_o(rsp_rd_ready),
@@ -157,7 +160,8 @@ module cb_top
       .rsp_wr_ready_o(rsp_wr_ready),
       .stall_full_o  (stall_full),
       .ecc_corr_o    (queue_ecc_corr),
-      .ecc_uncorr_o  (queue_ecc_uncorr)
+      .ecc_uncorr_o  (queue_ecc_uncorr),
+      .err_o         (xbar_err)
   );
 
   // SLICES
@@ -189,6 +193,7 @@ module cb_top
         .svc_take_i    (svc_take[slice]),
         .wd_rd_o       (wd_rd[slice]),
         .wd_rd_data_i  (wd_rd_data[slice]),
+        .wd_rd_uncorr_i(wd_rd_uncorr[slice]),
         .rsp_rd_valid_o(rsp_rd_valid[slice]),
         .rsp_rd_o      (rsp_rd[slice]),
         .rsp_rd_ready_i(rsp_rd_ready[slice]),
@@ -204,15 +209,17 @@ module cb_top
     );
   end
 
-  // Full partition queues and queue RAM errors are seen in the crossbar, not
-  // in the slice. A queue error in the cycle of a slice's own ECC event of the
-  // same kind counts once, because each counter takes one event per slice.
+  // Full partition queues and crossbar store errors are seen in the crossbar,
+  // not in the slice. A crossbar error in the cycle of a slice's own event of
+  // the same kind counts once, because each counter takes one event per
+  // slice, and the slice's own report is logged first.
   always_comb begin
     evt = slice_evt;
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
       evt[slice].stall_full = stall_full[slice];
       evt[slice].ecc_corr   = slice_evt[slice].ecc_corr || queue_ecc_corr[slice];
       evt[slice].ecc_uncorr = slice_evt[slice].ecc_uncorr || queue_ecc_uncorr[slice];
+      if (!slice_evt[slice].err.valid) evt[slice].err = xbar_err[slice];
     end
   end
 

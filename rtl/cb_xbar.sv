@@ -32,6 +32,7 @@ module cb_xbar
     output logic           [NumSlices-1:0]               svc_take_o,
     input  cb_wd_rd_t      [NumSlices-1:0]               wd_rd_i,
     output line_t          [NumSlices-1:0]               wd_rd_data_o,
+    output logic           [NumSlices-1:0]               wd_rd_uncorr_o,
     input  logic           [NumSlices-1:0]               rsp_rd_valid_i,
     input  cb_slc_rdrsp_t  [NumSlices-1:0]               rsp_rd_i,
     output logic           [NumSlices-1:0]               rsp_rd_ready_o,
@@ -40,7 +41,8 @@ module cb_xbar
     output logic           [NumSlices-1:0]               rsp_wr_ready_o,
     output logic           [NumSlices-1:0][NumParts-1:0] stall_full_o,
     output logic           [NumSlices-1:0]               ecc_corr_o,
-    output logic           [NumSlices-1:0]               ecc_uncorr_o
+    output logic           [NumSlices-1:0]               ecc_uncorr_o,
+    output cb_err_evt_t    [NumSlices-1:0]               err_o
 );
 
   // ROUTING
@@ -59,36 +61,59 @@ module cb_xbar
     end
   end
 
+  // WRITE DATA
+  // The port leaves the bytes outside the mask undefined. They are zeroed so
+  // that the check bits of a stored word cover only bytes the write carries,
+  // and an unknown byte in simulation does not spoil the whole word.
+  line_t [NumPorts-1:0] write_data;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned lane = 0; lane < StrbW; lane++) begin
+        write_data[port][8*lane+:8] = lreq_data_i[port][8*lane+:8] & {8{lreq_i[port].mask[lane]}};
+      end
+    end
+  end
+
   // SLICES
+  logic        [NumSlices-1:0] slice_ecc_corr;
+  logic        [NumSlices-1:0] slice_ecc_uncorr;
+  cb_err_evt_t [NumSlices-1:0] slice_err;
+  logic        [NumSlices-1:0] ret_ecc_corr;
+  logic        [NumSlices-1:0] ret_ecc_uncorr;
+  cb_err_evt_t [NumSlices-1:0] ret_err;
+
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
     cb_xbar_slice #(
         .Cfg    (Cfg),
         .SliceId(slice)
     ) u_slice (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .lreq_valid_i (slice_valid[slice]),
-        .lreq_i       (lreq_i),
-        .lreq_data_i  (lreq_data_i),
-        .lreq_ready_o (slice_ready[slice]),
-        .part_cfg_i   (part_cfg_i),
-        .rekey_share_i(rekey_share_i),
-        .issue_valid_o(issue_valid_o[slice]),
-        .issue_op_o   (issue_op_o[slice]),
-        .issue_ready_i(issue_ready_i[slice]),
-        .part_gen_o   (part_gen_o[slice]),
-        .commit_i     (commit_i[slice]),
-        .wake_i       (wake_i[slice]),
-        .inst_offer_i (inst_offer_i[slice]),
-        .inst_take_o  (inst_take_o[slice]),
-        .svc_valid_i  (svc_valid_i[slice]),
-        .svc_op_i     (svc_op_i[slice]),
-        .svc_take_o   (svc_take_o[slice]),
-        .wd_rd_i      (wd_rd_i[slice]),
-        .wd_rd_data_o (wd_rd_data_o[slice]),
-        .stall_full_o (stall_full_o[slice]),
-        .ecc_corr_o   (ecc_corr_o[slice]),
-        .ecc_uncorr_o (ecc_uncorr_o[slice])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .lreq_valid_i  (slice_valid[slice]),
+        .lreq_i        (lreq_i),
+        .lreq_data_i   (write_data),
+        .lreq_ready_o  (slice_ready[slice]),
+        .part_cfg_i    (part_cfg_i),
+        .rekey_share_i (rekey_share_i),
+        .issue_valid_o (issue_valid_o[slice]),
+        .issue_op_o    (issue_op_o[slice]),
+        .issue_ready_i (issue_ready_i[slice]),
+        .part_gen_o    (part_gen_o[slice]),
+        .commit_i      (commit_i[slice]),
+        .wake_i        (wake_i[slice]),
+        .inst_offer_i  (inst_offer_i[slice]),
+        .inst_take_o   (inst_take_o[slice]),
+        .svc_valid_i   (svc_valid_i[slice]),
+        .svc_op_i      (svc_op_i[slice]),
+        .svc_take_o    (svc_take_o[slice]),
+        .wd_rd_i       (wd_rd_i[slice]),
+        .wd_rd_data_o  (wd_rd_data_o[slice]),
+        .wd_rd_uncorr_o(wd_rd_uncorr_o[slice]),
+        .stall_full_o  (stall_full_o[slice]),
+        .ecc_corr_o    (slice_ecc_corr[slice]),
+        .ecc_uncorr_o  (slice_ecc_uncorr[slice]),
+        .err_o         (slice_err[slice])
     );
   end
 
@@ -107,8 +132,21 @@ module cb_xbar
       .rdrsp_valid_o (rdrsp_valid_o),
       .rdrsp_o       (rdrsp_o),
       .wrack_valid_o (wrack_valid_o),
-      .wrack_o       (wrack_o)
+      .wrack_o       (wrack_o),
+      .ecc_corr_o    (ret_ecc_corr),
+      .ecc_uncorr_o  (ret_ecc_uncorr),
+      .err_o         (ret_err)
   );
+
+  // ERROR REPORTS
+  // A return queue belongs to its slice, and reports through it.
+  always_comb begin
+    for (int unsigned slice = 0; slice < NumSlices; slice++) begin
+      ecc_corr_o[slice]   = slice_ecc_corr[slice] || ret_ecc_corr[slice];
+      ecc_uncorr_o[slice] = slice_ecc_uncorr[slice] || ret_ecc_uncorr[slice];
+      err_o[slice]        = slice_err[slice].valid ? slice_err[slice] : ret_err[slice];
+    end
+  end
 
   // ASSERTIONS
   logic [NumPorts-1:0] request_waits;

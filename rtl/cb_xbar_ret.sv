@@ -17,7 +17,11 @@ module cb_xbar_ret
     output logic          [ NumPorts-1:0] rdrsp_valid_o,
     output cb_rdrsp_t     [ NumPorts-1:0] rdrsp_o,
     output logic          [ NumPorts-1:0] wrack_valid_o,
-    output cb_wrack_t     [ NumPorts-1:0] wrack_o
+    output cb_wrack_t     [ NumPorts-1:0] wrack_o,
+    // read-response checks, per slice
+    output logic          [NumSlices-1:0] ecc_corr_o,
+    output logic          [NumSlices-1:0] ecc_uncorr_o,
+    output cb_err_evt_t   [NumSlices-1:0] err_o
 );
 
   localparam int unsigned RetDepth = Cfg.RetQueueDepth;
@@ -26,10 +30,21 @@ module cb_xbar_ret
   localparam int unsigned RetRows = NumPorts * RetDepth;
   localparam int unsigned RetRowW = $clog2(RetRows);
   localparam logic [PosW-1:0] LastPos = PosW'(RetDepth - 1);
+  localparam int unsigned WordW = DataW / WordsPerLine;
+  localparam int unsigned WordCodeW = WordW + secded_check_width(WordW);
+  localparam int unsigned LineCodeW = WordsPerLine * WordCodeW;
 
   typedef logic [PosW-1:0] pos_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic [RetRowW-1:0] ret_row_t;
+  typedef logic [LineCodeW-1:0] line_code_t;
+
+  // Kept in flops beside the RAM, so a lost word never sends a line to
+  // another request
+  typedef struct packed {
+    rob_tag_t   tag;
+    logic [1:0] resp;
+  } ret_meta_t;
 
   function automatic pos_t next_pos(pos_t pos);
     return (pos == LastPos) ? '0 : pos + 1'b1;
@@ -43,8 +58,7 @@ module cb_xbar_ret
   logic      [NumSlices-1:0][ NumPorts-1:0] rd_empty;
   logic      [NumSlices-1:0][ NumPorts-1:0] rd_push;
   logic      [NumSlices-1:0][ NumPorts-1:0] rd_pop;
-  cb_rdrsp_t [NumSlices-1:0]                rd_in;
-  cb_rdrsp_t [NumSlices-1:0]                rd_ram_data;
+  cb_rdrsp_t [NumSlices-1:0]                rd_out;
   logic      [NumSlices-1:0][ NumPorts-1:0] wr_full;
   logic      [NumSlices-1:0][ NumPorts-1:0] wr_empty;
   logic      [NumSlices-1:0][ NumPorts-1:0] wr_push;
@@ -82,9 +96,6 @@ module cb_xbar_ret
     assign rsp_rd_ready_o[slice] = out_of_reset_q && !(|rd_full[slice]);
     assign rsp_wr_ready_o[slice] = out_of_reset_q && !(|wr_full[slice]);
 
-    assign rd_in[slice].tag = rsp_rd_i[slice].tag;
-    assign rd_in[slice].resp = rsp_rd_i[slice].resp;
-    assign rd_in[slice].data = rsp_rd_i[slice].data;
     assign wr_in[slice].tag = rsp_wr_i[slice].tag;
     assign wr_in[slice].resp = rsp_wr_i[slice].resp;
     assign push_port = rsp_rd_i[slice].port;
@@ -133,21 +144,89 @@ module cb_xbar_ret
       );
     end
 
+    // READ RESPONSE STORE
     // A queue is written only while not full and read only while not empty, so
     // the written and the read row always differ.
+    ret_row_t                  push_row;
+    ret_row_t                  pop_row;
+    line_code_t                push_code;
+    line_code_t                pop_code;
+    ret_meta_t   [RetRows-1:0] meta_q;
+    ret_meta_t                 pop_meta_q;
+    logic                      popped_q;
+    port_id_t                  pop_port_q;
+    pos_t                      pop_pos_q;
+    line_words_t               word_corrected;
+    line_words_t               word_uncorrectable;
+    logic                      uncorrectable;
+
+    assign push_row = row_of(push_port, tail_q[push_port]);
+    assign pop_row  = row_of(accept_port[slice], head_q[accept_port[slice]]);
+
+    for (genvar word = 0; word < WordsPerLine; word++) begin : g_word
+      cb_secded_enc #(
+          .DataWidth(WordW)
+      ) u_enc (
+          .data_i(rsp_rd_i[slice].data[word*WordW+:WordW]),
+          .code_o(push_code[word*WordCodeW+:WordCodeW])
+      );
+
+      cb_secded_dec #(
+          .DataWidth(WordW)
+      ) u_dec (
+          .code_i         (pop_code[word*WordCodeW+:WordCodeW]),
+          .data_o         (rd_out[slice].data[word*WordW+:WordW]),
+          .corrected_o    (word_corrected[word]),
+          .uncorrectable_o(word_uncorrectable[word])
+      );
+    end
+
     cb_ram_1r1w #(
         .Depth(RetRows),
-        .Width($bits(cb_rdrsp_t))
+        .Width(LineCodeW)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .we_i   (|rd_push[slice]),
-        .waddr_i(row_of(push_port, tail_q[push_port])),
-        .wdata_i(rd_in[slice]),
+        .waddr_i(push_row),
+        .wdata_i(push_code),
         .re_i   (accept_any[slice]),
-        .raddr_i(row_of(accept_port[slice], head_q[accept_port[slice]])),
-        .rdata_o(rd_ram_data[slice])
+        .raddr_i(pop_row),
+        .rdata_o(pop_code)
     );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        popped_q <= 1'b0;
+      end else begin
+        popped_q <= accept_any[slice];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (|rd_push[slice]) begin
+        meta_q[push_row] <= '{tag: rsp_rd_i[slice].tag, resp: rsp_rd_i[slice].resp};
+      end
+      if (accept_any[slice]) begin
+        pop_meta_q <= meta_q[pop_row];
+        pop_port_q <= accept_port[slice];
+        pop_pos_q  <= head_q[accept_port[slice]];
+      end
+    end
+
+    // A lost word turns OKAY into SLVERR and leaves an error answer as it was.
+    assign uncorrectable = |word_uncorrectable;
+    assign rd_out[slice].tag = pop_meta_q.tag;
+    assign rd_out[slice].resp = (uncorrectable && !pop_meta_q.resp[1]) ? RespSlvErr :
+        pop_meta_q.resp;
+
+    assign ecc_corr_o[slice] = popped_q && (|word_corrected);
+    assign ecc_uncorr_o[slice] = popped_q && uncorrectable;
+    assign err_o[slice] = '{
+            valid: popped_q && uncorrectable,
+            kind: ErrXbar,
+            where: xbar_err_where(XbarResponse, pop_port_q, '0, 5'(pop_pos_q))
+        };
 
     // MATCHING, ACCEPT
     logic [NumPorts-1:0] granted_by;
@@ -224,7 +303,8 @@ module cb_xbar_ret
     );
 
     // OUTPUTS
-    // Read data comes from the RAM output register of the slice read last cycle.
+    // Read data comes from the RAM output register of the slice read last cycle,
+    // checked on the way out.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rd_valid_q <= 1'b0;
@@ -248,7 +328,7 @@ module cb_xbar_ret
     always_comb begin
       rd_data = '0;
       for (int unsigned slice = 0; slice < NumSlices; slice++) begin
-        rd_data |= rd_ram_data[slice] & {$bits(cb_rdrsp_t) {rd_from_q[slice]}};
+        rd_data |= rd_out[slice] & {$bits(cb_rdrsp_t) {rd_from_q[slice]}};
       end
     end
 

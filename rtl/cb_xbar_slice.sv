@@ -35,10 +35,12 @@ module cb_xbar_slice
     // write data
     input  cb_wd_rd_t                     wd_rd_i,
     output line_t                         wd_rd_data_o,
+    output logic                          wd_rd_uncorr_o,
     output logic           [NumParts-1:0] stall_full_o,
-    // queue RAM checks, at the issue handshake and at the release
+    // store checks, at the issue handshake, the release and the write-data read
     output logic                          ecc_corr_o,
-    output logic                          ecc_uncorr_o
+    output logic                          ecc_uncorr_o,
+    output cb_err_evt_t                   err_o
 );
 
   localparam int unsigned WbufSlotW = (Cfg.WdataSlots > 1) ? $clog2(Cfg.WdataSlots) : 1;
@@ -47,10 +49,14 @@ module cb_xbar_slice
   localparam int unsigned QueueRowW = PidW + QueuePtrW;
   localparam int unsigned QueueRows = 2 ** QueueRowW;  // row {pid, position}, no adder
 
+  localparam int unsigned WordW = DataW / WordsPerLine;
+  localparam int unsigned WordCodeW = WordW + secded_check_width(WordW);
+  localparam int unsigned LineCodeW = WordsPerLine * WordCodeW;
+
   typedef logic [QueueRowW-1:0] queue_row_t;
   typedef logic [WbufSlotW-1:0] wbuf_slot_t;
+  typedef logic [LineCodeW-1:0] line_code_t;
 
-  // Queue RAM word
   typedef struct packed {
     op_kind_e   kind;
     line_addr_t line;
@@ -60,8 +66,27 @@ module cb_xbar_slice
     strb_t      mask;   // zero for reads
   } queue_entry_t;
 
-  localparam int unsigned QueueEntryW = $bits(queue_entry_t);
-  localparam int unsigned QueueCodeW = QueueEntryW + secded_check_width(QueueEntryW);
+  // The queue RAM word holds the fields that route the answer apart from the
+  // request fields, so that a request whose fields are lost can still be
+  // answered.
+  typedef struct packed {
+    logic     write;
+    port_id_t port;
+    rob_tag_t tag;
+    wslot_t   wslot;
+  } queue_route_t;
+
+  typedef struct packed {
+    logic       stash;
+    line_addr_t line;
+    strb_t      mask;
+  } queue_request_t;
+
+  localparam int unsigned RouteW = $bits(queue_route_t);
+  localparam int unsigned RouteCodeW = RouteW + secded_check_width(RouteW);
+  localparam int unsigned RequestW = $bits(queue_request_t);
+  localparam int unsigned RequestCodeW = RequestW + secded_check_width(RequestW);
+  localparam int unsigned QueueCodeW = RouteCodeW + RequestCodeW;
 
   typedef logic [QueueCodeW-1:0] queue_code_t;
 
@@ -104,11 +129,13 @@ module cb_xbar_slice
   logic           [NumPorts-1:0] wbuf_alloc;
   logic           [NumPorts-1:0] wbuf_release;
   logic           [NumPorts-1:0] wbuf_read;
-  line_t          [NumPorts-1:0] wbuf_data;
+  line_code_t     [NumPorts-1:0] wbuf_code;
   logic           [NumParts-1:0] queue_full;
   release_entry_t                released_entry;
   logic                          release_valid;
   port_id_t                      read_port_q;
+  wbuf_slot_t                    read_slot_q;
+  logic                          wd_read_q;
   logic                          out_of_reset_q;
 
   // No request is accepted in reset or in the cycle it ends.
@@ -213,7 +240,8 @@ module cb_xbar_slice
 
     cb_xbar_wbuf #(
         .Slots(Cfg.WdataSlots),
-        .Width(DataW)
+        .Width(DataW),
+        .WordW(WordW)
     ) u_wbuf (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -225,20 +253,43 @@ module cb_xbar_slice
         .release_slot_i(released_entry.slot),
         .read_i        (wbuf_read[port]),
         .read_slot_i   (wd_rd_i.slot[WbufSlotW-1:0]),
-        .read_data_o   (wbuf_data[port])
+        .read_code_o   (wbuf_code[port])
     );
   end
 
   // WRITE DATA READ
+  line_code_t  wd_code;
+  line_words_t wd_corrected;
+  line_words_t wd_uncorrectable;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_port_q <= '0;
-    end else if (wd_rd_i.valid) begin
-      read_port_q <= wd_rd_i.port;
+      read_slot_q <= '0;
+      wd_read_q   <= 1'b0;
+    end else begin
+      wd_read_q <= wd_rd_i.valid;
+      if (wd_rd_i.valid) begin
+        read_port_q <= wd_rd_i.port;
+        read_slot_q <= wd_rd_i.slot[WbufSlotW-1:0];
+      end
     end
   end
 
-  assign wd_rd_data_o = wbuf_data[read_port_q];
+  assign wd_code = wbuf_code[read_port_q];
+
+  for (genvar word = 0; word < WordsPerLine; word++) begin : g_wd_word
+    cb_secded_dec #(
+        .DataWidth(WordW)
+    ) u_wd_dec (
+        .code_i         (wd_code[word*WordCodeW+:WordCodeW]),
+        .data_o         (wd_rd_data_o[word*WordW+:WordW]),
+        .corrected_o    (wd_corrected[word]),
+        .uncorrectable_o(wd_uncorrectable[word])
+    );
+  end
+
+  assign wd_rd_uncorr_o = wd_read_q && (|wd_uncorrectable);
 
   // ARRIVAL ORDER
   // A partition's requests are enqueued in the order they reached the slice,
@@ -470,16 +521,18 @@ module cb_xbar_slice
   // register. The enqueue is written one cycle late from a register, so the
   // arbiter does not drive the RAM pins. A grant that reads the staged row in
   // that cycle takes the staged word instead of the RAM's old one.
-  queue_code_t                 queue_wcode;
-  queue_code_t                 queue_rcode;
-  logic                        queue_read;
-  queue_row_t                  queue_read_row;
-  logic                        stage_valid_q;
-  queue_row_t                  stage_row_q;
-  queue_entry_t                stage_entry_q;
-  logic         [NumParts-1:0] stage_hit;
-  logic                        bypass_q;
-  queue_code_t                 bypass_code_q;
+  queue_code_t                   queue_wcode;
+  queue_code_t                   queue_rcode;
+  logic                          queue_read;
+  queue_row_t                    queue_read_row;
+  logic                          stage_valid_q;
+  queue_row_t                    stage_row_q;
+  queue_entry_t                  stage_entry_q;
+  logic           [NumParts-1:0] stage_hit;
+  logic                          bypass_q;
+  queue_code_t                   bypass_code_q;
+  queue_route_t                  stage_route;
+  queue_request_t                stage_request;
 
   assign queue_read     = |queue_issue;
   assign queue_read_row = issue_row[part_grant_idx];
@@ -511,11 +564,28 @@ module cb_xbar_slice
     end
   end
 
+  always_comb begin
+    stage_route.write   = stage_entry_q.kind != OpRead;
+    stage_route.port    = stage_entry_q.port;
+    stage_route.tag     = stage_entry_q.tag;
+    stage_route.wslot   = stage_entry_q.wslot;
+    stage_request.stash = stage_entry_q.kind == OpStash;
+    stage_request.line  = stage_entry_q.line;
+    stage_request.mask  = stage_entry_q.mask;
+  end
+
   cb_secded_enc #(
-      .DataWidth(QueueEntryW)
+      .DataWidth(RouteW)
+  ) u_route_enc (
+      .data_i(stage_route),
+      .code_o(queue_wcode[QueueCodeW-1:RequestCodeW])
+  );
+
+  cb_secded_enc #(
+      .DataWidth(RequestW)
   ) u_enc (
-      .data_i(stage_entry_q),
-      .code_o(queue_wcode)
+      .data_i(stage_request),
+      .code_o(queue_wcode[RequestCodeW-1:0])
   );
 
   cb_ram_1r1w #(
@@ -574,11 +644,19 @@ module cb_xbar_slice
     stage_release_q <= release_in;
   end
 
+  queue_row_t release_row_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_read_q <= 1'b0;
     end else begin
       release_read_q <= release_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (release_read) begin
+      release_row_q <= commit_row[commit_i.pid];
     end
   end
 
@@ -591,16 +669,16 @@ module cb_xbar_slice
       .uncorrectable_o(release_uncorrectable)
   );
 
-  // An uncorrectable word releases nothing, since its slot is not known.
+  // An uncorrectable word releases nothing, since its slot is not known, so
+  // the slot stays busy until reset.
   assign release_valid = release_read_q && released_entry.write && !release_uncorrectable;
 
   // ISSUE REGISTER
-  logic   issue_valid_q;
-  logic   issue_queued_q;  // queue fields come from the RAM
-  cb_op_t issue_op_q;
-  cb_op_t granted_op;
-  logic   issued_corrected;
-  logic   issued_uncorrectable;
+  logic       issue_valid_q;
+  logic       issue_queued_q;  // queue fields come from the RAM
+  queue_row_t issue_row_q;
+  cb_op_t     issue_op_q;
+  cb_op_t     granted_op;
 
   assign slot = !issue_valid_q || issue_ready_i;
 
@@ -638,48 +716,133 @@ module cb_xbar_slice
     if (slot && (svc_grant || part_grant_valid)) begin
       issue_op_q <= granted_op;
     end
-  end
-
-  // A single-bit error is corrected on the way out. An uncorrectable entry is
-  // counted and raises the interrupt, but still issues as read. The decoder
-  // sees zeros, a valid code word, while no queued op is presented, because
-  // the RAM output holds no written word before the first read.
-  queue_entry_t issued_entry;
-
-  cb_secded_dec #(
-      .DataWidth(QueueEntryW)
-  ) u_dec (
-      .code_i         (issue_queued_q ? (bypass_q ? bypass_code_q : queue_rcode) : '0),
-      .data_o         (issued_entry),
-      .corrected_o    (issued_corrected),
-      .uncorrectable_o(issued_uncorrectable)
-  );
-
-  // Two errors in one cycle are counted once.
-  always_comb begin
-    ecc_corr_o   = release_read_q && release_corrected;
-    ecc_uncorr_o = release_read_q && release_uncorrectable;
-    if (issue_valid_q && issue_ready_i && issue_queued_q) begin
-      ecc_corr_o |= issued_corrected;
-      ecc_uncorr_o |= issued_uncorrectable;
+    if (slot && queue_read) begin
+      issue_row_q <= queue_read_row;
     end
   end
 
+  // QUEUE WORD CHECK
+  // The decoders see zeros, a valid code word, while no queued op is
+  // presented, because the RAM output holds no written word before the first
+  // read.
+  queue_code_t    issued_code;
+  queue_route_t   issued_route;
+  queue_request_t issued_request;
+  logic           route_corrected;
+  logic           route_uncorrectable;
+  logic           request_corrected;
+  logic           request_uncorrectable;
+  logic           issue_taken;
+
+  assign issued_code = issue_queued_q ? (bypass_q ? bypass_code_q : queue_rcode) : '0;
+  assign issue_taken = issue_valid_q && issue_ready_i && issue_queued_q;
+
+  cb_secded_dec #(
+      .DataWidth(RouteW)
+  ) u_route_dec (
+      .code_i         (issued_code[QueueCodeW-1:RequestCodeW]),
+      .data_o         (issued_route),
+      .corrected_o    (route_corrected),
+      .uncorrectable_o(route_uncorrectable)
+  );
+
+  cb_secded_dec #(
+      .DataWidth(RequestW)
+  ) u_dec (
+      .code_i         (issued_code[RequestCodeW-1:0]),
+      .data_o         (issued_request),
+      .corrected_o    (request_corrected),
+      .uncorrectable_o(request_uncorrectable)
+  );
+
   // Only queued requests carry a requester and a byte mask, so those fields
-  // are not registered.
+  // are not registered. A request whose own fields are lost is refused at K
+  // with SLVERR, and one whose requester is lost is dropped there unanswered,
+  // so that its queue can move on.
   always_comb begin
-    issue_op_o       = issue_op_q;
-    issue_op_o.port  = '0;
-    issue_op_o.tag   = '0;
-    issue_op_o.wslot = '0;
-    issue_op_o.mask  = '0;
+    issue_op_o        = issue_op_q;
+    issue_op_o.port   = '0;
+    issue_op_o.tag    = '0;
+    issue_op_o.wslot  = '0;
+    issue_op_o.mask   = '0;
+    issue_op_o.refuse = 1'b0;
+    issue_op_o.drop   = 1'b0;
     if (issue_queued_q) begin
-      issue_op_o.kind  = issued_entry.kind;
-      issue_op_o.line  = issued_entry.line;
-      issue_op_o.tag   = issued_entry.tag;
-      issue_op_o.wslot = issued_entry.wslot;
-      issue_op_o.port  = issued_entry.port;
-      issue_op_o.mask  = issued_entry.mask;
+      issue_op_o.line = issued_request.line;
+      if (route_uncorrectable) begin
+        issue_op_o.kind = OpRead;
+        issue_op_o.drop = 1'b1;
+      end else begin
+        issue_op_o.port  = issued_route.port;
+        issue_op_o.tag   = issued_route.tag;
+        issue_op_o.wslot = issued_route.wslot;
+        if (request_uncorrectable) begin
+          issue_op_o.kind   = issued_route.write ? OpWrite : OpRead;
+          issue_op_o.refuse = 1'b1;
+        end else begin
+          issue_op_o.mask = issued_request.mask;
+          if (!issued_route.write) begin
+            issue_op_o.kind = OpRead;
+          end else if (issued_request.stash) begin
+            issue_op_o.kind = OpStash;
+          end else begin
+            issue_op_o.kind = OpWrite;
+          end
+        end
+      end
+    end
+  end
+
+  // ERROR REPORTS
+  // Each counter takes one event a cycle, so errors of two stores in one
+  // cycle count once, and only the first in this order is logged.
+  logic issue_corrected;
+  logic issue_uncorrectable;
+  logic release_bad;
+  logic wd_bad;
+  pid_t issue_pid;
+  pid_t release_pid;
+  logic [4:0] issue_position;
+  logic [4:0] release_position;
+
+  assign issue_corrected = issue_taken && (route_corrected || request_corrected);
+  assign issue_uncorrectable = issue_taken && (route_uncorrectable || request_uncorrectable);
+  assign release_bad = release_read_q && release_uncorrectable;
+  assign wd_bad = wd_rd_uncorr_o;
+  assign issue_pid = issue_row_q[QueueRowW-1:QueuePtrW];
+  assign release_pid = release_row_q[QueueRowW-1:QueuePtrW];
+  assign issue_position = 5'(issue_row_q[QueuePtrW-1:0]);
+  assign release_position = 5'(release_row_q[QueuePtrW-1:0]);
+
+  always_comb begin
+    ecc_corr_o = issue_corrected || (release_read_q && release_corrected) ||
+        (wd_read_q && (|wd_corrected));
+    ecc_uncorr_o = issue_uncorrectable || release_bad || wd_bad;
+    err_o = '0;
+    if (issue_taken && route_uncorrectable) begin
+      err_o = '{
+          valid: 1'b1,
+          kind: ErrXbar,
+          where: xbar_err_where(XbarQueueRoute, '0, issue_pid, issue_position)
+      };
+    end else if (issue_taken && request_uncorrectable) begin
+      err_o = '{
+          valid: 1'b1,
+          kind: ErrXbar,
+          where: xbar_err_where(XbarQueueRequest, '0, issue_pid, issue_position)
+      };
+    end else if (release_bad) begin
+      err_o = '{
+          valid: 1'b1,
+          kind: ErrXbar,
+          where: xbar_err_where(XbarRelease, '0, release_pid, release_position)
+      };
+    end else if (wd_bad) begin
+      err_o = '{
+          valid: 1'b1,
+          kind: ErrXbar,
+          where: xbar_err_where(XbarWriteData, read_port_q, '0, 5'(read_slot_q))
+      };
     end
   end
 

@@ -1,8 +1,12 @@
 // Write-data slots of one upstream port at one slice.
 module cb_xbar_wbuf #(
-    parameter  int unsigned Slots = 16,
-    parameter  int unsigned Width = 512,
-    localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1
+    parameter  int unsigned Slots     = 16,
+    parameter  int unsigned Width     = 512,
+    parameter  int unsigned WordW     = 64,
+    localparam int unsigned SlotW     = (Slots > 1) ? $clog2(Slots) : 1,
+    localparam int unsigned Words     = Width / WordW,
+    localparam int unsigned WordCodeW = WordW + cb_pkg::secded_check_width(WordW),
+    localparam int unsigned CodeW     = Words * WordCodeW
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -14,10 +18,10 @@ module cb_xbar_wbuf #(
     // release after commit
     input  logic             release_i,
     input  logic [SlotW-1:0] release_slot_i,
-    // read, data the next cycle
+    // read, code words the next cycle
     input  logic             read_i,
     input  logic [SlotW-1:0] read_slot_i,
-    output logic [Width-1:0] read_data_o
+    output logic [CodeW-1:0] read_code_o
 );
 
   logic [Slots-1:0] busy_q;
@@ -50,18 +54,29 @@ module cb_xbar_wbuf #(
   end
 
   // STORAGE
+  logic [CodeW-1:0] alloc_code;
+
+  for (genvar word = 0; word < Words; word++) begin : g_word
+    cb_secded_enc #(
+        .DataWidth(WordW)
+    ) u_enc (
+        .data_i(alloc_data_i[word*WordW+:WordW]),
+        .code_o(alloc_code[word*WordCodeW+:WordCodeW])
+    );
+  end
+
   cb_ram_1r1w #(
       .Depth(Slots),
-      .Width(Width)
+      .Width(CodeW)
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (alloc_i),
       .waddr_i(alloc_slot_o),
-      .wdata_i(alloc_data_i),
+      .wdata_i(alloc_code),
       .re_i   (read_i),
       .raddr_i(read_slot_i),
-      .rdata_o(read_data_o)
+      .rdata_o(read_code_o)
   );
 
   // ASSERTIONS
@@ -76,6 +91,10 @@ module cb_xbar_wbuf #(
 
   if (Slots < 2) begin : g_slots_check
     $error("cb_xbar_wbuf needs at least two slots");
+  end
+
+  if (Words * WordW != Width) begin : g_width_check
+    $error("cb_xbar_wbuf needs a whole number of code words");
   end
 
 endmodule

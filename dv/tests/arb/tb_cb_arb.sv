@@ -45,6 +45,7 @@ module tb_cb_arb;
   logic           [NumSlices-1:0]               svc_take;
   cb_wd_rd_t      [NumSlices-1:0]               wd_rd;
   line_t          [NumSlices-1:0]               wd_rd_data;
+  logic           [NumSlices-1:0]               wd_rd_uncorr;
   logic           [NumSlices-1:0]               rsp_rd_valid;
   cb_slc_rdrsp_t  [NumSlices-1:0]               rsp_rd;
   logic           [NumSlices-1:0]               rsp_rd_ready;
@@ -54,6 +55,7 @@ module tb_cb_arb;
   logic           [NumSlices-1:0][NumParts-1:0] stall_full;
   logic           [NumSlices-1:0]               ecc_corr;
   logic           [NumSlices-1:0]               ecc_uncorr;
+  cb_err_evt_t    [NumSlices-1:0]               err;
 
   cb_xbar #(
       .Cfg(Cfg)
@@ -83,6 +85,7 @@ module tb_cb_arb;
       .svc_take_o    (svc_take),
       .wd_rd_i       (wd_rd),
       .wd_rd_data_o  (wd_rd_data),
+      .wd_rd_uncorr_o(wd_rd_uncorr),
       .rsp_rd_valid_i(rsp_rd_valid),
       .rsp_rd_i      (rsp_rd),
       .rsp_rd_ready_o(rsp_rd_ready),
@@ -91,7 +94,8 @@ module tb_cb_arb;
       .rsp_wr_ready_o(rsp_wr_ready),
       .stall_full_o  (stall_full),
       .ecc_corr_o    (ecc_corr),
-      .ecc_uncorr_o  (ecc_uncorr)
+      .ecc_uncorr_o  (ecc_uncorr),
+      .err_o         (err)
   );
 
   // QUEUE RAM ERRORS
@@ -112,10 +116,23 @@ module tb_cb_arb;
     end
   end
 
+  // Error log reports, as slice and ERR_WHERE
+  int          err_slices[$];
+  logic [31:0] err_wheres[$];
+
   always @(posedge clk) begin
     if (rst_n) begin
       ecc_corr_count += $countones(ecc_corr);
       ecc_uncorr_count += $countones(ecc_uncorr);
+      for (int slice = 0; slice < NumSlices; slice++) begin
+        if (err[slice].valid) begin
+          if (err[slice].kind != ErrXbar) begin
+            fail($sformatf("slice %0d reported error kind %0d", slice, err[slice].kind));
+          end
+          err_slices.push_back(slice);
+          err_wheres.push_back(err[slice].where);
+        end
+      end
     end
   end
 
@@ -204,6 +221,12 @@ module tb_cb_arb;
   cb_op_t expect_take[NumSlices][$];
   bit offer_on[NumSlices][NumParts];
   int wd_check_serial[NumSlices][$];
+  int damaged_serial;  // request whose queue word is damaged
+  bit damaged_drop;  // its routing part is lost
+  int damaged_wslot;
+  int damaged_issued;
+  int wd_lost_serial;  // request whose write data is lost
+  int wd_lost_reads;
   longint wd_check_edge[NumSlices][$];
 
   // Measurements
@@ -236,6 +259,7 @@ module tb_cb_arb;
     rob_tag_t   tag;
     logic [1:0] resp;
     line_t      data;
+    bit         lost;  // an uncorrectable word: data undefined, OKAY becomes SLVERR
   } rsp_expect_t;
 
   rsp_expect_t rd_expect   [NumSlices] [NumPorts][$];
@@ -243,6 +267,8 @@ module tb_cb_arb;
   longint      rd_returned;
   int          wr_count    [NumSlices];
   longint      wr_returned;
+  longint      lost_returned;
+  bit          rsp_to_port0;  // every slice answers port 0 on every cycle
 
   task automatic fail(string message);
     if (errors == 0) first_error = message;
@@ -327,6 +353,7 @@ module tb_cb_arb;
     installs       = 0;
     rd_returned    = 0;
     wr_returned    = 0;
+    lost_returned  = 0;
     last_progress  = cycle;
     enqueue_window = 0;
   endtask
@@ -348,6 +375,11 @@ module tb_cb_arb;
     wake_max            = 1;
     sources_on          = 1'b0;
     rsp_on              = 1'b0;
+    rsp_to_port0        = 1'b0;
+    damaged_serial      = 0;
+    damaged_drop        = 1'b0;
+    damaged_issued      = 0;
+    wd_lost_serial      = 0;
     forced_retry_part   = -1;
     forced_retry_slice  = 0;
     forced_block_cycles = 0;
@@ -509,6 +541,13 @@ module tb_cb_arb;
         owner         = -1;
         last_progress = cycle;
 
+        if (op.refuse || op.drop) begin
+          cb_op_t restored;
+          check_damaged_issue(slice, op, restored);
+          entry.op.line = restored.line;
+          op = restored;
+        end
+
         if (is_queued(op.kind)) begin
           bit stale;
           owner = int'(op.pid);
@@ -544,6 +583,41 @@ module tb_cb_arb;
         pipe[slice].push_back(entry);
       end
     end
+  endtask
+
+  // A refused request keeps its requester and write slot, and a dropped one
+  // only its partition and line. The test names the one request it damaged.
+  task automatic check_damaged_issue(int slice, cb_op_t op, output cb_op_t restored);
+    request_t request;
+    restored = op;
+    if (damaged_serial == 0 || !requests.exists(damaged_serial)) begin
+      fail($sformatf("slice %0d issued a %s op with no damaged request", slice,
+                     op.refuse ? "refused" : "dropped"));
+      return;
+    end
+    request = requests[damaged_serial];
+    damaged_issued++;
+    if (op.refuse && op.drop) fail("op both refused and dropped");
+    if (op.drop != damaged_drop) fail($sformatf("request %0d refused or dropped wrongly",
+                                                damaged_serial));
+    if (op.drop) begin
+      if (op.kind != OpRead || op.line != request.line || op.mask != '0 || op.port != '0 ||
+          op.tag != '0 || op.wslot != '0) begin
+        fail($sformatf("dropped request %0d issued with wrong fields", damaged_serial));
+      end
+    end else begin
+      if (op.kind != ((request.kind == OpRead) ? OpRead : OpWrite) || op.mask != '0 ||
+          int'(op.port) != request.port || op.tag != request.tag ||
+          (request.kind != OpRead && int'(op.wslot) != damaged_wslot)) begin
+        fail($sformatf("refused request %0d issued with wrong fields", damaged_serial));
+      end
+    end
+    restored.kind  = request.kind;
+    restored.line  = request.line;
+    restored.mask  = request.mask;
+    restored.port  = port_id_t'(request.port);
+    restored.tag   = request.tag;
+    restored.wslot = wslot_t'(damaged_wslot);
   endtask
 
   task automatic check_queued_issue(int slice, cb_op_t op, output bit stale);
@@ -792,6 +866,15 @@ module tb_cb_arb;
     end
   endtask
 
+  // Bytes outside the mask come back as zeros.
+  function automatic line_t written_bytes(request_t request);
+    line_t data;
+    for (int lane = 0; lane < StrbW; lane++) begin
+      data[8*lane+:8] = request.mask[lane] ? request.data[8*lane+:8] : 8'h00;
+    end
+    return data;
+  endfunction
+
   task automatic check_write_data();
     for (int slice = 0; slice < NumSlices; slice++) begin
       if (wd_check_edge[slice].size() > 0 && wd_check_edge[slice][0] == cycle) begin
@@ -800,7 +883,14 @@ module tb_cb_arb;
         void'(wd_check_edge[slice].pop_front());
         if (!requests.exists(serial)) begin
           fail($sformatf("write data read for committed request %0d", serial));
-        end else if (wd_rd_data[slice] != requests[serial].data) begin
+        end else if (serial == wd_lost_serial) begin
+          if (!wd_rd_uncorr[slice]) begin
+            fail($sformatf("slice %0d write data of request %0d not flagged", slice, serial));
+          end
+          wd_lost_reads++;
+        end else if (wd_rd_uncorr[slice]) begin
+          fail($sformatf("slice %0d write data of request %0d flagged lost", slice, serial));
+        end else if (wd_rd_data[slice] != written_bytes(requests[serial])) begin
           fail($sformatf("slice %0d write data of request %0d differs", slice, serial));
         end
       end
@@ -846,6 +936,7 @@ module tb_cb_arb;
         expect_entry.tag  = rsp_rd[slice].tag;
         expect_entry.resp = rsp_rd[slice].resp;
         expect_entry.data = rsp_rd[slice].data;
+        expect_entry.lost = 1'b0;
         rd_expect[slice][rsp_rd[slice].port].push_back(expect_entry);
       end
       if (rsp_wr_valid[slice] && rsp_wr_ready[slice]) begin
@@ -853,13 +944,15 @@ module tb_cb_arb;
         expect_entry.tag  = rsp_wr[slice].tag;
         expect_entry.resp = rsp_wr[slice].resp;
         expect_entry.data = '0;
+        expect_entry.lost = 1'b0;
         wr_expect[slice][rsp_wr[slice].port].push_back(expect_entry);
       end
 
       if (!rsp_rd_valid[slice] || rsp_rd_ready[slice]) begin
-        if (rsp_on && $urandom_range(99) < 70) begin
+        if (rsp_on && ($urandom_range(99) < 70 || rsp_to_port0)) begin
           cb_slc_rdrsp_t response;
-          response.port = port_id_t'($urandom_range(rsp_skew_port() ? 0 : NumPorts - 1));
+          response.port = port_id_t'($urandom_range((rsp_skew_port() || rsp_to_port0) ? 0 :
+                                                    NumPorts - 1));
           response.tag  = rob_tag_t'($urandom);
           response.resp = 2'($urandom);
           response.data = random_line_data();
@@ -892,8 +985,17 @@ module tb_cb_arb;
 
   task automatic match_response(int port, bit read, rob_tag_t tag, logic [1:0] resp, line_t data);
     for (int slice = 0; slice < NumSlices; slice++) begin
-      if (read && rd_expect[slice][port].size() > 0 && rd_expect[slice][port][0].tag == tag &&
-          rd_expect[slice][port][0].resp == resp && rd_expect[slice][port][0].data == data) begin
+      if (read && rd_expect[slice][port].size() > 0 && rd_expect[slice][port][0].lost &&
+          rd_expect[slice][port][0].tag == tag &&
+          resp == (rd_expect[slice][port][0].resp[1] ? rd_expect[slice][port][0].resp : RespSlvErr)) begin
+        void'(rd_expect[slice][port].pop_front());
+        rd_returned++;
+        lost_returned++;
+        return;
+      end
+      if (read && rd_expect[slice][port].size() > 0 && !rd_expect[slice][port][0].lost &&
+          rd_expect[slice][port][0].tag == tag && rd_expect[slice][port][0].resp == resp &&
+          rd_expect[slice][port][0].data == data) begin
         void'(rd_expect[slice][port].pop_front());
         rd_returned++;
         return;
@@ -1189,6 +1291,248 @@ module tb_cb_arb;
     drain();
   endtask
 
+  // STORE ERRORS
+  // Word layouts from the specification: a queue word holds the request code
+  // word in bits 114:0 and the routing code word in bits 134:115, a release
+  // word is 12 bits, and a line of eight 72-bit code words is 576 bits.
+  localparam int unsigned TestSlice = 2;
+  localparam int unsigned QueueWordW = 135;
+  localparam int unsigned RouteLsb = 115;
+  localparam int unsigned ReleaseWordW = 12;
+  localparam int unsigned LineCodeW = 576;
+  localparam int unsigned QueuePosW = $clog2(Cfg.PartQueueDepth);
+
+  typedef enum int {
+    StoreQueueRequest = 0,
+    StoreQueueRoute   = 1,
+    StoreRelease      = 2,
+    StoreWriteData    = 3,
+    StoreResponse     = 4
+  } store_e;
+
+  function automatic logic [31:0] expected_where(store_e store, int port, int pid, int position);
+    logic [31:0] where;
+    where        = '0;
+    where[18:16] = 3'(store);
+    where[13:12] = 2'(port);
+    where[11:8]  = 4'(pid);
+    where[4:0]   = 5'(position);
+    return where;
+  endfunction
+
+  task automatic send_request(int port, int slice, int pid, op_kind_e kind, output int serial);
+    request_t request;
+    @(negedge clk);
+    request.serial = next_serial++;
+    request.port   = port;
+    request.slice  = slice;
+    request.pid    = pid;
+    request.kind   = kind;
+    request.line   = make_line(request.serial, slice, 1'b0);
+    request.tag    = rob_tag_t'(request.serial);
+    request.wslot  = -1;
+    request.data   = random_line_data();
+    request.mask   = (kind == OpRead) ? '0 : {$urandom, $urandom};
+    requests[request.serial] = request;
+    source_busy[port]        = 1'b1;
+    lreq_valid[port]         = 1'b1;
+    lreq[port].write         = (kind != OpRead);
+    lreq[port].stash         = (kind == OpStash);
+    lreq[port].pid           = pid_t'(pid);
+    lreq[port].line          = request.line;
+    lreq[port].mask          = request.mask;
+    lreq[port].tag           = request.tag;
+    lreq_data[port]          = request.data;
+    serial                   = request.serial;
+    while (source_busy[port]) @(negedge clk);
+  endtask
+
+  function automatic logic [LineCodeW-1:0] line_mask(bit two_bits);
+    logic [LineCodeW-1:0] mask;
+    mask = '0;
+    mask[72*3+10] = 1'b1;
+    if (two_bits) mask[72*3+41] = 1'b1;
+    return mask;
+  endfunction
+
+  // A read of partition 0 takes the issue register while the slice holds
+  // ready low, so the request under test, partition 1's first, waits in row
+  // 32 of the queue RAM, and a write there holds slot 0 of port 1.
+  task automatic queue_store_case(store_e store, bit two_bits, op_kind_e kind);
+    int                    dummy;
+    int                    serial;
+    int                    row;
+    logic [QueueWordW-1:0] queue_mask;
+    logic [ReleaseWordW-1:0] release_mask;
+    bit                    slot_busy;
+    string                 name;
+
+    name = $sformatf("store %0d, %0d bits, kind %0d", store, two_bits ? 2 : 1, kind);
+    default_settings();
+    reset_dut(5);
+    ready_pct = 0;
+    run(2);
+    send_request(0, TestSlice, 0, OpRead, dummy);
+    send_request(1, TestSlice, 1, kind, serial);
+    run(3);
+
+    row           = 1 << QueuePosW;
+    damaged_wslot = 0;
+    if (two_bits && store == StoreQueueRequest) damaged_serial = serial;
+    if (two_bits && store == StoreQueueRoute) begin
+      damaged_serial = serial;
+      damaged_drop   = 1'b1;
+    end
+    if (two_bits && store == StoreWriteData) wd_lost_serial = serial;
+    wd_lost_reads    = 0;
+    ecc_corr_count   = 0;
+    ecc_uncorr_count = 0;
+    err_slices.delete();
+    err_wheres.delete();
+
+    queue_mask = '0;
+    if (store == StoreQueueRequest) begin
+      queue_mask[60] = 1'b1;
+      if (two_bits) queue_mask[110] = 1'b1;
+    end else begin
+      queue_mask[RouteLsb+3] = 1'b1;
+      if (two_bits) queue_mask[QueueWordW-2] = 1'b1;
+    end
+    release_mask = '0;
+    release_mask[1] = 1'b1;
+    if (two_bits) release_mask[ReleaseWordW-1] = 1'b1;
+
+    @(negedge clk);
+    case (store)
+      StoreQueueRequest, StoreQueueRoute:
+      u_dut.g_slice[TestSlice].u_slice.u_queue_ram.g_model.inject_error(row, queue_mask);
+      StoreRelease:
+      u_dut.g_slice[TestSlice].u_slice.u_release_ram.g_model.inject_error(row, release_mask);
+      default:
+      u_dut.g_slice[TestSlice].u_slice.g_port[1].u_wbuf.u_ram.g_model.inject_error(
+          0, line_mask(two_bits));
+    endcase
+    ready_pct = 100;
+    drain();
+    run(5);
+
+    // outcomes
+    slot_busy = u_dut.g_slice[TestSlice].u_slice.g_port[1].u_wbuf.busy_q[0];
+    $display("store ecc: %s: %0d corrected, %0d uncorrectable, %0d logged, slot %s", name,
+             ecc_corr_count, ecc_uncorr_count, err_slices.size(), slot_busy ? "busy" : "free");
+    if (two_bits) begin
+      if (ecc_corr_count != 0 || ecc_uncorr_count != 1 || err_slices.size() != 1) begin
+        fail($sformatf("store ecc: %s counted or logged wrongly", name));
+      end else if (err_slices[0] != TestSlice || err_wheres[0] != ((store == StoreWriteData) ?
+                   expected_where(store, 1, 0, 0) : expected_where(store, 0, 1, 0))) begin
+        fail($sformatf("store ecc: %s logged at slice %0d where 0x%08x", name, err_slices[0],
+                       err_wheres[0]));
+      end
+    end else if (ecc_corr_count != 1 || ecc_uncorr_count != 0 || err_slices.size() != 0) begin
+      fail($sformatf("store ecc: %s counted or logged wrongly", name));
+    end
+    if ((store == StoreQueueRequest || store == StoreQueueRoute) &&
+        damaged_issued != (two_bits ? 1 : 0)) begin
+      fail($sformatf("store ecc: %s issued %0d damaged ops", name, damaged_issued));
+    end
+    if (store == StoreWriteData && wd_lost_reads != (two_bits ? 1 : 0)) begin
+      fail($sformatf("store ecc: %s flagged %0d write-data reads", name, wd_lost_reads));
+    end
+    if (kind != OpRead && slot_busy != (store == StoreRelease && two_bits)) begin
+      fail($sformatf("store ecc: %s left the write slot %s", name, slot_busy ? "busy" : "free"));
+    end
+  endtask
+
+  // Count and head position of a slice's return queue for port 0
+  task automatic ret_queue(int slice, output int count, output int head);
+    case (slice)
+      0: begin
+        count = int'(u_dut.u_ret.g_slice[0].count_q[0]);
+        head  = int'(u_dut.u_ret.g_slice[0].head_q[0]);
+      end
+      1: begin
+        count = int'(u_dut.u_ret.g_slice[1].count_q[0]);
+        head  = int'(u_dut.u_ret.g_slice[1].head_q[0]);
+      end
+      2: begin
+        count = int'(u_dut.u_ret.g_slice[2].count_q[0]);
+        head  = int'(u_dut.u_ret.g_slice[2].head_q[0]);
+      end
+      default: begin
+        count = int'(u_dut.u_ret.g_slice[3].count_q[0]);
+        head  = int'(u_dut.u_ret.g_slice[3].head_q[0]);
+      end
+    endcase
+  endtask
+
+  // Every slice answers port 0 on every cycle, so port 0's queues stay full,
+  // and the entry behind a full queue's head cannot be read in this cycle.
+  task automatic response_store_case(bit two_bits);
+    int slice;
+    int count;
+    int head;
+    int position;
+    int index;
+    default_settings();
+    reset_dut(5);
+    rsp_on       = 1'b1;
+    rsp_to_port0 = 1'b1;
+    run(20);
+    ecc_corr_count   = 0;
+    ecc_uncorr_count = 0;
+    err_slices.delete();
+    err_wheres.delete();
+
+    slice = -1;
+    while (slice < 0) begin
+      @(negedge clk);
+      for (int candidate = 0; candidate < NumSlices; candidate++) begin
+        ret_queue(candidate, count, head);
+        if (slice < 0 && count >= 2) slice = candidate;
+      end
+    end
+    ret_queue(slice, count, head);
+    position = (head + 1) % int'(Cfg.RetQueueDepth);
+    index    = rd_expect[slice][0].size() - count + 1;
+    rd_expect[slice][0][index].lost = two_bits;
+    case (slice)
+      0: u_dut.u_ret.g_slice[0].u_ram.g_model.inject_error(position, line_mask(two_bits));
+      1: u_dut.u_ret.g_slice[1].u_ram.g_model.inject_error(position, line_mask(two_bits));
+      2: u_dut.u_ret.g_slice[2].u_ram.g_model.inject_error(position, line_mask(two_bits));
+      default: u_dut.u_ret.g_slice[3].u_ram.g_model.inject_error(position, line_mask(two_bits));
+    endcase
+    run(20);
+    rsp_to_port0 = 1'b0;
+    drain();
+
+    $display("store ecc: response, %0d bits: %0d corrected, %0d uncorrectable, %0d lost lines",
+             two_bits ? 2 : 1, ecc_corr_count, ecc_uncorr_count, lost_returned);
+    if (ecc_corr_count != (two_bits ? 0 : 1) || ecc_uncorr_count != (two_bits ? 1 : 0) ||
+        lost_returned != (two_bits ? 1 : 0)) begin
+      fail($sformatf("store ecc: response with %0d bits counted wrongly", two_bits ? 2 : 1));
+    end
+    if (two_bits && (err_slices.size() != 1 || err_slices[0] != slice ||
+                     err_wheres[0] != expected_where(StoreResponse, 0, 0, position))) begin
+      fail("store ecc: lost response logged wrongly");
+    end else if (!two_bits && err_slices.size() != 0) begin
+      fail("store ecc: corrected response logged");
+    end
+  endtask
+
+  task automatic phase_store_ecc();
+    for (int two_bits = 0; two_bits < 2; two_bits++) begin
+      queue_store_case(StoreQueueRequest, two_bits != 0, OpWrite);
+      queue_store_case(StoreQueueRequest, two_bits != 0, OpRead);
+      queue_store_case(StoreQueueRequest, two_bits != 0, OpStash);
+      queue_store_case(StoreQueueRoute, two_bits != 0, OpWrite);
+      queue_store_case(StoreQueueRoute, two_bits != 0, OpRead);
+      queue_store_case(StoreRelease, two_bits != 0, OpWrite);
+      queue_store_case(StoreWriteData, two_bits != 0, OpWrite);
+      queue_store_case(StoreWriteData, two_bits != 0, OpStash);
+      response_store_case(two_bits != 0);
+    end
+  endtask
+
   // A blocked partition and heavy neighbours must not hold back installs.
   task automatic phase_installs();
     default_settings();
@@ -1295,6 +1639,7 @@ module tb_cb_arb;
     if (selected == "all" || selected == "rewind") phase_rewind();
     if (selected == "all" || selected == "reset") phase_reset();
     if (selected == "all" || selected == "queue_ecc") phase_queue_ecc();
+    if (selected == "all" || selected == "store_ecc") phase_store_ecc();
     if (selected == "all" || selected == "installs") phase_installs();
     if (selected == "all" || selected == "service") phase_service();
     if (selected == "all" || selected == "shares") phase_shares();
