@@ -127,8 +127,10 @@ Queue storage
    * - RAM (per slice)
      - Shape
    * - Queue RAM
-     - 512 rows (``{pid, position}``) of 132 bits: kind 4, line 42, tag 6,
-       write slot 5, port 2, byte mask 64 and SECDED 9
+     - 512 rows (``{pid, position}``) of 135 bits: the request part (stash
+       flag 1, line 42, byte mask 64 and SECDED 8) in bits 114:0 and the
+       routing part (write flag 1, port 2, tag 6, write slot 5 and SECDED 6)
+       in bits 134:115
    * - Release RAM
      - 512 rows of 12 bits: write flag 1, port 2, write slot 4 and SECDED 5
 
@@ -159,14 +161,27 @@ Commit frees an entry by moving the commit pointer, and a commit without
 retry also reads the committing row of the release RAM. In the next cycle a
 decoded write flag releases the named slot of the named port. A slot is
 therefore busy for one cycle after its commit. An uncorrectable release word
-is counted like an uncorrectable queue word and releases nothing, so the slot
-stays busy until reset.
+releases nothing, because the slot is not known, so the slot stays busy until
+reset.
 
-The queue words carry SECDED over their 123 data bits. The issued word is
-decoded between the RAM and the issue output, so a single-bit error is
-corrected in flight and counted. An uncorrectable word is counted and raises
-the interrupt, but its request still issues with the damaged fields (see the
-known issues).
+A queue word is two SECDED code words, so that a request whose own fields are
+lost can still be answered. The routing part holds what an answer needs and
+the request part what the lookup needs. Both are decoded between the RAM and
+the issue output, side by side, so a single-bit error in either is corrected
+in flight and counted. The op then goes out as follows:
+
+- Request part lost, routing part intact: the op is a read, or a write if the
+  write flag is set, with ``refuse`` set and no byte mask. K answers it as it
+  answers a miss beside an uncorrectable tag (``ActTagErr``), with SLVERR and
+  nothing else. It commits normally, so a write's slot is released.
+- Routing part lost: the op is a read with ``drop`` set and no requester. K
+  commits it with no action, so the partition's queue moves on. The release
+  word is a separate copy of the write flag, port and slot, so a write's slot
+  is still released. The requester is never answered.
+
+Both flags are cleared on installs and service ops. The line of a refused op
+is whatever the decoder gave, and only its lookup reads it, so a wrong line
+changes nothing.
 
 Issue
 ~~~~~
@@ -218,11 +233,11 @@ at both sizes. Only pointers, counts and busy bits stay in flops.
      - Word
    * - Write data, one per port and slice
      - ``WdataSlots`` (16), row = slot
-     - 512 data bits
+     - 576 bits, eight 64-bit words with SECDED each
    * - Read responses, one per slice
      - ``NumPorts * RetQueueDepth`` (16 full, 8 reduced), row
        ``port * RetQueueDepth + position``
-     - 520 bits (tag 6, response 2, data 512)
+     - 576 bits, eight 64-bit words with SECDED each
 
 Write data
 ^^^^^^^^^^
@@ -244,6 +259,15 @@ the registered port delivers it at K. There is no other 512-bit register on
 this path. The slice keeps the data in its own register from the first cycle
 at K, so a read for the next op at T3 while the pipeline is held does not
 change it.
+
+The crossbar zeroes the bytes outside a write's mask, and each write-data RAM
+has its own encoders, one per 64-bit word. The decoders sit after the 4:1
+select, eight per slice, so a single-bit error is corrected on the way to K.
+An uncorrectable word raises ``wd_rd_uncorr_o`` with the data. The slice
+holds the flag with the data and sets ``refuse`` on a write or stash at K1,
+so the write is answered SLVERR and its line is never written with the lost
+word. The flag reaches the K1 decision in the cycle the data arrives, behind
+the decoders, but it is one of the first conditions of that decision.
 
 A row is written when its write is accepted and read at T3, more than ten
 cycles after the enqueue. Its slot is not reallocated before the release that
@@ -272,6 +296,12 @@ matching between slices and ports, made in one round each cycle.
 3. An accepted pair reads the head row of that queue. A port's pointer moves
    past the slice only when its grant was accepted, so busy ports and slices
    fall into a rotation.
+
+Each response is encoded per 64-bit word as it is written, and decoded per
+slice at the RAM output, before the select. Its tag and response code are
+kept in flops beside the RAM (8 bits a row), so an upset in the RAM cannot
+send a line to another request. An uncorrectable word turns OKAY into SLVERR
+and leaves SLVERR and DECERR as they were.
 
 The matching sees only the queue counts, which are flops. The read data leaves
 the RAM's output register in the next cycle and reaches the port through a
@@ -882,6 +912,15 @@ with a poison check pattern, so later reads still fail. A writeback of a
 poisoned line is logged with an interrupt, since the memory port cannot carry
 poison.
 
+The crossbar's stores carry SECDED too: the partition-queue words in two
+parts, the release words, the write data and the read responses. Each slice's
+crossbar stores report through that slice, as kind XBAR, and the slice's own
+report wins a cycle they share. A lost request part or lost write data is
+refused at K as above. We refuse a write whose data is lost rather than store
+it poisoned, because the line then keeps valid data for every other reader,
+and a full-line write, which is acknowledged at K, would otherwise need its
+answer held back.
+
 After reset each slice clears its tag valid bits, reverse pointers and free
 bitmaps with a hardware walk (about 1,024 cycles at full size). No upstream or
 APB access completes until the walk ends, and the memory ports start idle.
@@ -928,13 +967,14 @@ slot busy bits, the ingress FIFOs and the write-acknowledge queues.
      - 64 x 512 bits
      - 1R1W
    * - Partition queue entries
-     - 384 x 132 bits with SECDED, and 384 x 12 bits for the release
+     - 384 x 135 bits with SECDED in two parts, and 384 x 12 bits for the
+       release
      - 1R1W, one enqueue, one issue read and one commit read per cycle
    * - Crossbar write data (per port)
-     - 16 x 512 bits
+     - 16 x 576 bits
      - 1R1W, one accepted write and one T3 read per cycle
    * - Crossbar read responses
-     - 16 x 520 bits
+     - 16 x 576 bits, with tag and response in flops
      - 1R1W, one response in and one port served per cycle
 
 Isolation

@@ -443,17 +443,31 @@ stores in RAM, before the RTL was built.
        fields. A damaged write slot makes T3 read another write's data,
        possibly another partition's, and store it with fresh SECDED and OKAY.
      - High
-     - Not built. The word is counted as uncorrectable and raises the
-       interrupt. Turning it into an op that answers SLVERR and frees its
-       slot needs an op kind that the slice pipeline does not have.
-     - Known issue
+     - Fixed. The queue word holds the fields that route the answer (write
+       flag, port, tag, write slot) and the request fields in separate SECDED
+       code words. A lost request part issues the request with ``refuse``,
+       which K answers SLVERR with no other effect, and it commits, so its
+       slot is released. A lost routing part issues it with ``drop``, which K
+       commits unanswered, and the release word still frees the slot. The
+       master of a dropped request waits until reset. Both are logged as
+       XBAR.
+     - The store phase of ``cb_xbar.arb.reduced`` and ``cb_xbar.arb.alt``
+       (one and two flipped bits in each part, for reads, writes and
+       stashes, with the slot checked free afterwards). Not tested at the
+       top level.
    * - X4
      - The write-data and response RAMs carry no ECC, so one upset in a row
        is stored or returned with a valid code and OKAY.
      - Medium
-     - Not built. SECDED per 64-bit word would add eight encoders and eight
-       decoders per 512-bit path.
-     - Known issue
+     - Fixed. Both RAMs hold eight 72-bit SECDED words a row, and a read
+       response's tag and code moved into flops beside its RAM. A lost
+       write-data word refuses the write at K (SLVERR, nothing written), and
+       a lost response word turns OKAY into SLVERR. Both are logged as XBAR.
+       The encoders and decoders took the reduced crossbar from 39,922 to
+       73,280 cells, so it is laid out unit by unit.
+     - The store phase of ``cb_xbar.arb.reduced`` and ``cb_xbar.arb.alt``
+       (one and two flipped bits in a write-data slot for a write and a
+       stash, and in a waiting response). Not tested at the top level.
    * - X5
      - With one op at K, the next at T3 and the pipeline held, a T3 read that
        still runs could replace the data of the op at K.

@@ -141,12 +141,12 @@ Targets not measured or not met
        - Inside cb_port, the AR queue's read pointer into its count. The
          reorder-buffer release, at -222 ps before, is registered now.
      * - ``cb_xbar``
-       - -314 ps
-       - +17 ps
-       - ``lreq_i`` through the slice hash and the enqueue arbiter into an
-         ingress FIFO entry. The port drives ``lreq_i`` from a flop. With
-         one enqueue per port it was at -0.3 ps, and before the enqueue was
-         staged at -1,363 ps.
+       - -262 ps
+       - +42 ps
+       - ``lreq_i`` through the slice hash and the enqueue arbiter into the
+         staged queue row. The port drives ``lreq_i`` from a flop. It was
+         -314 ps before the crossbar's stores took SECDED, -0.3 ps with one
+         enqueue per port, and -1,363 ps before the enqueue was staged.
      * - ``cb_tag``
        - -196 ps
        - +73 ps
@@ -213,19 +213,52 @@ Targets not measured or not met
   the pipeline model (review finding T7). It has not been attempted. The composed netlist has no reset tree, and the
   reset synchronizer's output is cut from timing in ``syn/cb_top.sdc`` for
   that reason.
-- The crossbar at the reduced configuration synthesizes to 39,922 cells
-  (every macro tile counted as one cell), against the 40,000-cell limit of
-  ``make pnr``, with a worst slack of -308 ps with wires by fan-out and +57 ps
-  by the estimate (``make synth SYNTH_TOP=cb_xbar
-  SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced``). It was 36,382 cells before the
-  enqueue in arrival order and before the synthesis script built buffer trees
-  in every part. The margin is 78 cells. It has not been placed and routed.
-- The crossbar's write-data and response RAMs carry no ECC, so an upset in
-  one of their rows reaches the line or the port with a valid code (review
-  finding X4).
+- The crossbar is above the 40,000-cell limit of ``make pnr`` for a block
+  laid out whole, since its stores took SECDED, so its layout is taken unit
+  by unit. Neither unit has been placed and routed. The cells below count
+  every macro tile as one cell, and the slacks are with wires by fan-out and
+  by the estimate (``make synth SYNTH_TOP=<unit>``, with
+  ``SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced`` for the reduced size).
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 28 36 36
+
+     * - Unit
+       - Reduced configuration
+       - Full size
+     * - ``cb_xbar_slice`` (one of four)
+       - 14,056 cells, -158 ps, +18 ps
+       - 22,327 cells, -231 ps, +1 ps
+     * - ``cb_xbar_ret``
+       - 20,163 cells, +329 ps, +19 ps
+       - 22,519 cells, +314 ps, +5 ps
+     * - ``cb_xbar`` whole
+       - 73,280 cells, -137 ps, +40 ps
+       - 107,466 cells, -262 ps, +42 ps
+
+  The reduced crossbar was 39,922 cells before. Most of the growth is the
+  encoders of every port's write data at every slice (32 per slice unit) and
+  the decoders of the write data and the responses.
 - An uncorrectable release word of the crossbar releases no write slot, so
-  the slot stays busy until reset. Errors in the issued and the released word
-  of one cycle are counted once.
+  the slot stays busy until reset and the port has one slot fewer at that
+  slice. An uncorrectable routing part of a partition-queue word leaves its
+  master's transaction unanswered until reset. Both are logged as XBAR and
+  interrupt.
+- The write-data check flag ``wd_rd_uncorr`` reaches the K1 decision of
+  cb_mshr behind the crossbar's eight decoders, in the cycle the data
+  arrives. cb_mshr alone (``make synth SYNTH_TOP=cb_mshr``) gave +6 ps with
+  wires by fan-out and +4 ps by the estimate with it, against +40 ps before,
+  on a path from ``rd_token_ok_i`` to ``mem_rd_o`` that the flag is not on.
+  That run puts a fifth of the period on the flag's port, while in the block
+  it comes from the crossbar's RAM output through the decoders, which only
+  the composed timing shows.
+- Errors of two crossbar stores in one cycle are counted once, and only the
+  first is logged, in the order routing part, request part, release word,
+  write data, response.
+- The crossbar's store errors are tested in the unit testbench only (the
+  store phase of ``cb_xbar.arb.reduced`` and ``cb_xbar.arb.alt``). No
+  top-level test injects into a crossbar store.
 - The maintenance walk's free-bitmap word select (one of 2,048 words at full
   size) was timed in a netlist of ``make synth SYNTH_TOP=cb_data`` taken
   before the last candidate changes, at +18 ps from port to port with the
@@ -341,15 +374,11 @@ Known weaknesses
   MSHR memory writes have, plus an encoder at the victim port and a decoder
   at the send port. Kept in flops, it would need 1,024 check-bit flops and
   one decoder on the send multiplexer.
-- An uncorrectable partition-queue word is counted and raises the interrupt,
-  but its request still issues with the damaged fields. A damaged write slot
-  or line can then store another write's data, or write another line, with
-  OKAY (review finding X3). Ending it at K with SLVERR needs a kill input at K
-  that the slice does not have.
-- A partition-queue ECC event in the same cycle as a slice ECC event of the
-  same kind is counted once, because each counter takes one event per slice
-  and cycle. The slice reports at most one error per cycle to the error log;
-  a second error in the same cycle is counted but not logged.
+- A crossbar ECC event in the same cycle as a slice ECC event of the same
+  kind is counted once, because each counter takes one event per slice and
+  cycle. The slice reports at most one error per cycle to the error log, and
+  its own report goes before the crossbar's, so a second error in the same
+  cycle is counted but not logged.
 - A relocation breaks a placement tie with a bit of its next-key ciphertext,
   not with a drawn bit, because it belongs to no partition stream. The bit is
   secret under the key but fixed for the line.

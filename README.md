@@ -97,17 +97,17 @@ by fan-out, and the block's slack counts pin loads alone.
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights.alt` of `dv/tests/top_full.list`, and `m_drr_weights_reduced` in `make test` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
-| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | crossbar -314 ps, cb_top with ports and registers -100 ps, cb_mem +128 ps, cb_evict -65 ps, cb_cipher +184 ps, cb_tag -196 ps, cb_mshr +40 ps, cb_data -131 ps, cb_rekey +365 ps, cb_maint +1,073 ps | `make synth` |
+| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | crossbar -262 ps, cb_top with ports and registers -100 ps, cb_mem +128 ps, cb_evict -65 ps, cb_cipher +184 ps, cb_tag -196 ps, cb_mshr +40 ps, cb_data -131 ps, cb_rekey +365 ps, cb_maint +1,073 ps | `make synth` |
 | 400 MHz clock, worst slack of the whole block of 6,483,692 cells (0 ps or more) | -1,685 ps, from cb_mshr's K1 register through the commit into other units | `make synth` |
-| Crossbar at the reduced configuration under the layout limit (40,000 cells) | 39,922 cells | `make synth SYNTH_TOP=cb_xbar SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced` |
+| Crossbar units at the reduced configuration under the layout limit (40,000 cells each) | `cb_xbar_slice` 14,056 cells, `cb_xbar_ret` 20,163 cells (whole crossbar 73,280) | `make synth SYNTH_TOP=cb_xbar_slice SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced`, and the same for `cb_xbar_ret` and `cb_xbar` |
 | cb_port laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | setup +621.3 ps and +1,274.2 ps, hold +93.4 ps and +17.1 ps, 51,364 of 51,364 signal nets routed, 0 violations | `make pnr` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
 
 The clock is missed in several units and on paths across their borders; see the known issues.
 
-The layout takes the crossbar (`cb_xbar`) as a unit at the reduced configuration (`CbCfgReduced`), which
-has 24 queue entries per partition, no ingress FIFO, 16 write-data slots per port and slice and 2
-return-queue entries per slice and port. At these sizes every 512-bit store of the crossbar maps to the same
+The layout takes the crossbar unit by unit (`cb_xbar_slice` and `cb_xbar_ret`) at the reduced configuration
+(`CbCfgReduced`), which has 24 queue entries per partition, no ingress FIFO, 16 write-data slots per port and
+slice and 2 return-queue entries per slice and port. At these sizes every line-wide store of the crossbar maps to the same
 macros as at full size. The SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the
 data store.
 
