@@ -252,7 +252,8 @@ Targets not measured or not met
   on a path from ``rd_token_ok_i`` to ``mem_rd_o`` that the flag is not on.
   That run puts a fifth of the period on the flag's port, while in the block
   it comes from the crossbar's RAM output through the decoders, which only
-  the composed timing shows.
+  the composed timing of ``make synth`` shows, and that has not been run on
+  this RTL.
 - Errors of two crossbar stores in one cycle are counted once, and only the
   first is logged, in the order routing part, request part, release word,
   write data, response.

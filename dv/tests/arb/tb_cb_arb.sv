@@ -1398,9 +1398,15 @@ module tb_cb_arb;
       queue_mask[RouteLsb+3] = 1'b1;
       if (two_bits) queue_mask[QueueWordW-2] = 1'b1;
     end
+    // Two flipped check bits leave the slot readable, so only the check
+    // keeps it from being released.
     release_mask = '0;
-    release_mask[1] = 1'b1;
-    if (two_bits) release_mask[ReleaseWordW-1] = 1'b1;
+    if (two_bits) begin
+      release_mask[ReleaseWordW-1] = 1'b1;
+      release_mask[ReleaseWordW-4] = 1'b1;
+    end else begin
+      release_mask[1] = 1'b1;
+    end
 
     @(negedge clk);
     case (store)
