@@ -347,9 +347,10 @@ side effects:
   T2. Its causes are a read of a declared tag set, a tag bank conflict, the
   init walk, and an empty system stream at an SAE.
 - ``hold_back`` is the OR of the response hold of ``cb_mshr`` (a D3 response
-  that the return queue cannot take) and ``hold_o`` of ``cb_data`` (a bank write
-  that must take a frozen cycle). It freezes every stage from I to D3.
-  ``cb_data``'s hold is a function of registers only, so the OR has no loop.
+  that the return queue cannot take, or a full-line write hit at K1 while the
+  acknowledge queue is full) and ``hold_o`` of ``cb_data`` (a bank write that
+  must take a frozen cycle). It freezes every stage from I to D3. Both holds
+  are functions of registers only (see Registered stall and commit).
 
 Hazards
 ~~~~~~~
@@ -410,6 +411,62 @@ K is where a queued request commits or retries.
 A retry touches only the retrying partition's queue and share. The queue depth
 of 24 covers the issue-to-commit latency of about 17 cycles, so one partition
 alone can issue every cycle.
+
+Registered stall and commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The K1 decision is the deepest logic of the slice, and it must not reach the
+state of another unit in the cycle it is made. In the composed block of
+``make synth`` the decision ran through ``hold_back`` into every stage, through
+``tinv_req`` and the front stall into the crossbar's install take, and through
+``commit_o`` into the partition queues, about 4.1 ns in all. We cut it at two
+points.
+
+- The back stall is formed from registers. The only part of ``hold_back``
+  that depended on the decision was the acknowledge queue of ``cb_mshr``: a
+  full-line write hit is acknowledged at K1, so it must hold while that queue
+  is full. The flag that asks for the hold is now registered as the op enters
+  K1 (a valid full-line write or stash that hit), without the generation
+  compare and the retry causes of K1. Everything that ``hold_back`` stops
+  (``tinv_req``, the front stall, ``issue_ready_o``, the cipher, the walker,
+  maintenance) therefore starts from flops.
+- The commit message ``commit_o`` and the wake vector ``wake_o`` leave
+  ``cb_mshr`` from registers loaded at the K1 edge. The crossbar moves its
+  commit pointer, reads the release RAM, rewinds the issue pointer, bumps the
+  generation and blocks the partition one cycle after K1.
+
+Neither register adds to the hit latency, which stays at 27 cycles
+(``m_hit_latency``). The extra cycle opens these hazards, each closed as
+stated:
+
+- The op right behind a retrying op of the same partition reaches K1 before
+  the bumped generation reaches ``part_gen_i``. ``cb_mshr`` keeps the
+  registered retry and its partition, and K1 takes an op of that partition
+  as stale in that cycle. From the next cycle on the generation compare
+  covers it, also when the op is held at K1.
+- Ops of the partition issued in the cycle after the retry carry the old
+  generation, as those of the retry cycle always did, and are dropped at K.
+  The issue pointer does not move for an issue in the cycle the crossbar
+  takes the retry.
+- The wake is delayed with the retry, so a wake still never reaches the
+  crossbar before the retry that it ends. A partition is blocked one cycle
+  longer.
+- A queue entry is freed one cycle later, and the write-data slot of a
+  committed write is released two cycles after K1. A full queue or a port
+  without a free slot therefore waits one cycle more. The issue-to-commit
+  latency is now about 18 cycles, still below the queue depth of 24.
+- A stale or retrying full-line write hit at K1 holds the pipeline while the
+  acknowledge queue is full, where it did not before. The queue drains on
+  the write channel without the pipeline, because D3 sends no response
+  while the pipeline is held, so the hold always ends.
+
+Claims, the line choice and the quota stay in the K1 cycle. The free-line
+claim moves the partition's candidate in ``cb_data`` in the same edge as the
+decision, so the next miss of the partition sees the following line. The
+quota of the next cycle is precomputed for both outcomes of K1 in
+``cb_mshr_part``, so it reads one flop. The pipeline model covers the late
+commit, the late wake and the local stale rule (see *Cutbank-SLC protocol
+models*).
 
 Tags
 ----
