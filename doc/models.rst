@@ -90,19 +90,24 @@ It models only the stalls and bypasses of the architecture:
 - a retry rewinds the partition's issue pointer, flips its generation so
   younger queued ops are dropped at K, and blocks the partition until its
   wake-up. Installs are never dropped or blocked.
+- the queues take a commit, a retry and a wake one cycle after K, as the
+  crossbar does from the registered ``commit_o`` and ``wake_o``. An issue in
+  that cycle carries the old generation and does not move the pointer. The
+  wake-up logic at K marks the partition as waiting at once, and a wake in
+  the cycle of the retry reaches the queue one cycle after the retry.
 
 Besides the ownership and data invariants of the message model, it checks
 that every request is answered exactly once or is still held by its queue or
 an MSHR target, that the reverse pointer a hit reads at D1 names the hit
-address, and that a blocked partition can be woken.
+address, that a waiting partition can be woken, and that a partition whose
+queue is blocked has a wake on its way.
 
 Results
 -------
 
 Times are from ``make model`` on an 8-core machine with rumur 2025.02.02.
-The slice_pipe time was taken at a load average near 60. A version of it
-with a dirty start state, and twice the states, ran in 49 s on a lightly
-loaded machine.
+The slice_pipe time was taken at a load average near 25, with the late
+commit in the model.
 
 .. list-table::
    :header-rows: 1
@@ -118,9 +123,9 @@ loaded machine.
      - 37 s
      - no error
    * - slice_pipe
-     - 1,088,082
-     - 2,403,760
-     - 67 s
+     - 1,314,072
+     - 2,926,157
+     - 183 s
      - no error
 
 Each rule below was missing from the architecture and was found by a
@@ -168,6 +173,16 @@ replay the failure.
        partition that is not blocked yet, and no other MSHR is left to wake
        it. Fix: a wake in the cycle of the retry releases the partition.
        The cb_mshr unit testbench replays this case (``wake_race``).
+   * - ``LATE_STALE``
+     - slice_pipe
+     - The queue takes a retry one cycle after K. Partition 0 issues a read
+       that retries on a line declared by the INVAL and, one cycle behind
+       it, a read miss of the other address. The miss still carries the
+       current generation at K, allocates and commits. The queue then
+       rewinds past it and issues it again, and it is answered twice. Fix:
+       K treats an op of the partition whose retry the queue has not taken
+       yet as stale. The cb_mshr unit testbench checks the rule with a hit
+       right behind a quota retry (``retry_behind``).
 
 The rule that an INVAL leaves a claimed line's free bit clear was confirmed.
 Without it the message model reaches a line that is both free and claimed in

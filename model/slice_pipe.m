@@ -27,6 +27,8 @@ const
   DECLARE_AFTER_D3: true; -- a declared line stays declared until younger
                           -- ops that read the old tag have passed K
   WAKE_SAME_CYCLE: true;  -- a wake in the retry cycle is not lost
+  LATE_STALE: true;       -- K drops the op behind a retry that the queue
+                          -- has not yet taken
 
 type
   addr_t: 0..NADDR-1;
@@ -89,7 +91,8 @@ type
     issue: count_t;
     commit: count_t;
     gen: boolean;
-    blocked: boolean;
+    blocked: boolean;      -- the queue's own bit, set a cycle after the retry
+    waiting: boolean;      -- the wake-up logic at K waits for the cause below
     wait: wait_t;
     wait_mshr: mshr_t;
     wait_line: line_t;
@@ -126,6 +129,11 @@ var
   answered: array [part_t] of count_t;
   maint_left: 0..1;
   hold: array [line_t] of hold_t;   -- declaration tail after D3
+  -- Commit, retry and wake reach the queues from registers, a cycle after K.
+  late_commit: array [part_t] of boolean;
+  late_retry: array [part_t] of boolean;
+  late_wake: array [part_t] of boolean;
+  wake_carry: array [part_t] of boolean;  -- a wake in the retry cycle, one more cycle
   owned1: boolean;                  -- line 1 is partition 0's too
 
 -- HELPERS
@@ -202,7 +210,7 @@ begin
   for p: part_t do
     mshr[m].read_target[p] := 0;
     mshr[m].write_target[p] := 0;
-    if queue[p].blocked then
+    if queue[p].waiting then
       if queue[p].wait = WAIT_ANY_MSHR then
         woken[p] := true;
       elsif queue[p].wait = WAIT_MSHR then
@@ -337,6 +345,7 @@ ruleset issue: 0..4; fill: 0..NMSHR; bresp: 0..NMSHR; victim_pick: line_t do
       d3_writes: boolean;
       woken: array [part_t] of boolean;
       retried: array [part_t] of boolean;
+      committed: array [part_t] of boolean;
       op: op_r;
       newop: op_r;
       e: bank_r;
@@ -351,6 +360,7 @@ ruleset issue: 0..4; fill: 0..NMSHR; bresp: 0..NMSHR; victim_pick: line_t do
     for q: part_t do
       woken[q] := false;
       retried[q] := false;
+      committed[q] := false;
     endfor;
 
     -- memory
@@ -486,7 +496,7 @@ ruleset issue: 0..4; fill: 0..NMSHR; bresp: 0..NMSHR; victim_pick: line_t do
       op := pipe[S_K];
       if op.valid & (op.kind = RD | op.kind = WR) then
         p := op.part;
-        if op.gen != queue[p].gen then
+        if op.gen != queue[p].gen | (LATE_STALE & late_retry[p]) then
           -- squashed by an older retry
           clear_op(pipe[S_K]);
         elsif op.hit then
@@ -503,7 +513,7 @@ ruleset issue: 0..4; fill: 0..NMSHR; bresp: 0..NMSHR; victim_pick: line_t do
               answer(p);
             endif;
             pipe[S_K].reads_bank := true;
-            queue[p].commit := queue[p].commit + 1;
+            committed[p] := true;
           endif;
         else
           found := false;
@@ -534,7 +544,7 @@ ruleset issue: 0..4; fill: 0..NMSHR; bresp: 0..NMSHR; victim_pick: line_t do
             endif;
           endfor;
           if merged & !retried[p] then
-            queue[p].commit := queue[p].commit + 1;
+            committed[p] := true;
             clear_op(pipe[S_K]);
           elsif !found then
             -- allocate
@@ -592,16 +602,14 @@ ruleset issue: 0..4; fill: 0..NMSHR; bresp: 0..NMSHR; victim_pick: line_t do
                 clear_op(pipe[S_K]);
               endif;
               if !retried[p] then
-                queue[p].commit := queue[p].commit + 1;
+                committed[p] := true;
               endif;
             endif;
           endif;
         endif;
         if retried[p] then
           clear_op(pipe[S_K]);
-          queue[p].issue := queue[p].commit;
-          queue[p].gen := !queue[p].gen;
-          queue[p].blocked := true;
+          queue[p].waiting := true;
         endif;
       endif;
 
@@ -664,6 +672,23 @@ ruleset issue: 0..4; fill: 0..NMSHR; bresp: 0..NMSHR; victim_pick: line_t do
       endif;
     endif;
 
+    -- the queues take last cycle's commit, retry and wake; an issue of this
+    -- cycle carries the old generation and does not move the pointer
+    for q: part_t do
+      if late_retry[q] then
+        queue[q].issue := queue[q].commit;
+        queue[q].gen := !queue[q].gen;
+        queue[q].blocked := true;
+      elsif late_commit[q] then
+        queue[q].commit := queue[q].commit + 1;
+      endif;
+      if late_wake[q] & !late_retry[q] then
+        queue[q].blocked := false;
+      endif;
+      late_commit[q] := committed[q];
+      late_retry[q] := retried[q];
+    endfor;
+
     -- retirement and wake-up
     for i: mshr_t do
       if mshr[i].phase = M_DONE & !mshr[i].victim then
@@ -672,16 +697,20 @@ ruleset issue: 0..4; fill: 0..NMSHR; bresp: 0..NMSHR; victim_pick: line_t do
     endfor;
     for q: part_t do
       if retried[q] & woken[q] & !WAKE_SAME_CYCLE then
-        -- the wake went to a partition that was not yet marked blocked
+        -- the wake went to a partition that was not yet marked waiting
         woken[q] := false;
       endif;
-      if queue[q].blocked & !woken[q] then
+      if queue[q].waiting & !woken[q] then
         if queue[q].wait = WAIT_LINE then
           if !line_declared(queue[q].wait_line) then woken[q] := true; endif;
         endif;
       endif;
+      -- A wake in the retry cycle is sent a cycle later, behind the retry,
+      -- which the queue would otherwise take last and stay blocked.
+      late_wake[q] := (woken[q] & !retried[q]) | wake_carry[q];
+      wake_carry[q] := woken[q] & retried[q];
       if woken[q] then
-        queue[q].blocked := false;
+        queue[q].waiting := false;
         undefine queue[q].wait;
         undefine queue[q].wait_mshr;
         undefine queue[q].wait_line;
@@ -751,6 +780,11 @@ ruleset two_lines: boolean do
       queue[p].commit := 0;
       queue[p].gen := false;
       queue[p].blocked := false;
+      queue[p].waiting := false;
+      late_commit[p] := false;
+      late_retry[p] := false;
+      late_wake[p] := false;
+      wake_carry[p] := false;
       undefine queue[p].wait;
       undefine queue[p].wait_mshr;
       undefine queue[p].wait_line;
@@ -836,9 +870,14 @@ invariant "a resident idle line holds the last acknowledged value"
 
 -- A blocked partition always has a wake-up still to come, and a finished
 -- run has answered every request.
-invariant "a blocked partition can be woken"
+invariant "a blocked partition has a wake on its way"
   forall p: part_t do
-    queue[p].blocked ->
+    queue[p].blocked -> (queue[p].waiting | late_wake[p] | wake_carry[p])
+  endforall;
+
+invariant "a waiting partition can be woken"
+  forall p: part_t do
+    queue[p].waiting ->
       ((queue[p].wait = WAIT_ANY_MSHR & exists m: mshr_t do mshr[m].phase != M_FREE endexists) |
        (queue[p].wait = WAIT_MSHR & mshr[queue[p].wait_mshr].phase != M_FREE) |
        (queue[p].wait = WAIT_LINE & line_declared(queue[p].wait_line)))
@@ -846,5 +885,6 @@ invariant "a blocked partition can be woken"
 
 invariant "no request is lost or answered twice"
   forall p: part_t do
-    answered[p] + (queue[p].count - queue[p].commit) + targets(p) = queue[p].count
+    answered[p] + (queue[p].count - queue[p].commit) + targets(p) =
+      queue[p].count + (late_commit[p] ? 1 : 0)
   endforall;

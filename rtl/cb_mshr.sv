@@ -146,6 +146,7 @@ module cb_mshr
   logic k1_line_ok_q;
   logic k1_same_line_q;  // same line as the op ahead
   logic k1_fresh_q;  // write data arrives this cycle
+  logic k1_may_ack_q;  // a full-line write hit, which is acknowledged at K1 unless stale
   line_t k1_wdata_q;
   logic prev_alloc_q;  // the op ahead allocated prev_idx_q for its line
   logic [IdxW-1:0] prev_idx_q;
@@ -178,7 +179,6 @@ module cb_mshr
   logic k1_valid;
   logic is_request;
   logic stale;
-  logic full_line;
   line_t wdata;
   logic any_fill_match;
   logic [IdxW-1:0] match_idx;
@@ -200,7 +200,6 @@ module cb_mshr
 
   assign op = k1_q.op;
   assign k1_valid = k1_valid_q;
-  assign full_line = &op.mask;
   assign wdata = k1_fresh_q ? wd_rd_data_i : k1_wdata_q;
   assign inst_idx = IdxW'(op.mshr);
   assign is_maint = op.kind == OpMaintAddr || op.kind == OpMaintLine;
@@ -213,6 +212,8 @@ module cb_mshr
       .k1_valid_i      (k1_valid),
       .k1_i            (k1_q),
       .part_gen_i      (part_gen_i),
+      .retry_ahead_i   (retry_q),
+      .retry_pid_i     (commit_q.pid),
       .fill_match_i    (k1_fill_match_q),
       .vic_match_i     (k1_vic_match_q),
       .wb_match_i      (k1_wb_match_q),
@@ -267,13 +268,36 @@ module cb_mshr
 
   assign commit_k1 = advance && k1_valid;
 
+  // The crossbar sees the commit and the wake a cycle after K1, so its
+  // generation count is a cycle late for the op right behind a retry. That op
+  // is made stale here from retry_q instead.
+  cb_commit_t                commit;
+  cb_commit_t                commit_q;
+  logic       [NumParts-1:0] wake;
+  logic       [NumParts-1:0] wake_q;
+  logic                      retry_q;
+
   always_comb begin
-    commit_o = '0;
-    commit_o.valid = commit_k1 && is_request && !stale;
-    commit_o.pid = op.pid;
-    commit_o.retry = act == ActRetry;
-    commit_o.cause = retry_cause;
+    commit = '0;
+    commit.valid = commit_k1 && is_request && !stale;
+    commit.pid = op.pid;
+    commit.retry = act == ActRetry;
+    commit.cause = retry_cause;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q <= '0;
+      wake_q   <= '0;
+    end else begin
+      commit_q <= commit;
+      wake_q   <= wake;
+    end
+  end
+
+  assign retry_q = commit_q.valid && commit_q.retry;
+  assign commit_o = commit_q;
+  assign wake_o = wake_q;
 
   assign part_pop_o = commit_k1 && act == ActAlloc;
   assign part_pop_pid_o = op.pid;
@@ -342,15 +366,18 @@ module cb_mshr
     if (!rst_ni) begin
       k1_valid_q   <= 1'b0;
       k1_fresh_q   <= 1'b0;
+      k1_may_ack_q <= 1'b0;
       prev_alloc_q <= 1'b0;
       prev_sae_q   <= 1'b0;
     end else begin
       k1_fresh_q <= 1'b0;
       if (advance) begin
-        k1_valid_q   <= t3_i.valid;
-        k1_fresh_q   <= t3_i.valid;
+        k1_valid_q <= t3_i.valid;
+        k1_fresh_q <= t3_i.valid;
+        k1_may_ack_q <= t3_i.valid && t3_i.hit && (t3_i.op.kind inside {OpWrite, OpStash}) &&
+            (&t3_i.op.mask);
         prev_alloc_q <= commit_k1 && alloc_new;
-        prev_sae_q   <= commit_k1 && sae_commit;
+        prev_sae_q <= commit_k1 && sae_commit;
       end
     end
   end
@@ -517,7 +544,10 @@ module cb_mshr
   logic ack_need;
 
   assign ack_push = advance && ack_now;
-  assign ack_need = k1_valid && k1_q.hit && !stale && op.kind != OpRead && is_request && full_line;
+  // The hold for a full acknowledge queue comes from a flag set at K0, not from
+  // the K1 decision, so hold_back starts at registers. A stale or retrying write
+  // hit therefore also waits for room, which the queue makes without the pipeline.
+  assign ack_need = k1_may_ack_q;
 
   cb_mshr_rsp #(
       .Cfg(Cfg)
@@ -654,7 +684,7 @@ module cb_mshr
       .rand_avail_i    (rand_avail_i[NumParts-1:0]),
       .wb_busy_i       (wb_busy),
       .quota_ok_o      (quota_ok),
-      .wake_o          (wake_o),
+      .wake_o          (wake),
       .stall_quota_o   (stall_quota_o),
       .stall_hazard_o  (stall_hazard_o),
       .stall_rand_o    (stall_rand_o)

@@ -17,6 +17,8 @@ module cb_mshr_decide
     input cb_pipe_t k1_i,
     // verilator lint_on UNUSEDSIGNAL
     input gen_t [NumParts-1:0] part_gen_i,
+    input logic retry_ahead_i,  // the crossbar has not yet seen this retry
+    input pid_t retry_pid_i,
     input logic [Entries-1:0] fill_match_i,
     input logic [Entries-1:0] vic_match_i,
     input logic wb_match_i,
@@ -104,7 +106,8 @@ module cb_mshr_decide
 
   assign op = k1_i.op;
   assign is_request = op.kind == OpRead || op.kind == OpWrite || op.kind == OpStash;
-  assign stale = is_request && (op.gen != part_gen_i[op.pid]);
+  assign stale = is_request && ((op.gen != part_gen_i[op.pid]) ||
+                                 (retry_ahead_i && retry_pid_i == op.pid));
   assign full_line = &op.mask;
   assign inst_idx = IdxW'(op.mshr);
   assign ahead_maint_line = (ahead_i.op.kind == OpMaintAddr) ? ahead_i.hit_line : ahead_i.op.dline;

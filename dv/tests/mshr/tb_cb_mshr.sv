@@ -552,8 +552,9 @@ module tb_cb_mshr;
     end
   end
 
-  // Wake-ups, memory errors and check-bit events seen since the last clear
+  // Wake-ups, commits, memory errors and check-bit events seen since the last clear
   logic [NumParts-1:0] woken;
+  int unsigned part_commits[NumParts];
   int unsigned mem_errs;
   int unsigned ecc_corrs;
   int unsigned ecc_uncorrs;
@@ -561,6 +562,7 @@ module tb_cb_mshr;
   always @(posedge clk) begin
     if (rst_n) begin
       woken <= woken | wake;
+      if (commit.valid) part_commits[commit.pid]++;
       if (mem_err) mem_errs++;
       if (ecc_corr) ecc_corrs++;
       if (ecc_uncorr) ecc_uncorrs++;

@@ -252,7 +252,7 @@ task automatic random_step();
   if (miss_stat) miss_pulses++;
 
   // a retry blocks the partition from its commit on, as in the crossbar
-  if (commit.valid && commit.retry && !hold_back) begin
+  if (commit.valid && commit.retry) begin
     part_blocked[commit.pid]  = 1'b1;
     part_retry_at[commit.pid] = cycle;
   end

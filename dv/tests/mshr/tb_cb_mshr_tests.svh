@@ -742,6 +742,40 @@ task automatic test_wake_race();
   part_cfg[15].mshr_max = MshrCountW'(Cfg.NumMshr);
 endtask
 
+// OP RIGHT BEHIND A RETRY
+// The crossbar takes a retry a cycle after K1, so the hit right behind the
+// retrying miss still carries the current generation. It must be dropped, or
+// it commits ahead of the retried miss.
+task automatic test_retry_behind();
+  int r1;
+  int r2;
+  int r3;
+  k_result_t result;
+  k_result_t first;
+  test_name = "retry_behind";
+  $display("TEST %0d %s", cycle, test_name);
+  part_cfg[3].mshr_max = 7'd1;
+  auto_install = 1'b0;
+  send_read(4'd3, 42'h700, r1);
+  expect_act(r1, ActAlloc, first);
+  expect_read(r1, RespOkay, pattern(42'h700));
+  repeat (4) @(negedge clk);
+  part_commits[3] = 0;
+  send_read(4'd3, 42'h701, r2);
+  send(request(OpRead, 4'd3, 42'h702, '0, 1'b1, r3));
+  expect_retry(r2, RetryQuota);
+  repeat (12) @(negedge clk);
+  if (k_results.exists(r3)) fail($sformatf("the hit behind the retry left K as %s",
+                                           k_results[r3].act.name()));
+  if (rd_rsps.exists(r3)) fail("the hit behind the retry was answered");
+  if (part_commits[3] != 1) fail($sformatf("%0d commits of partition 3, expected the retry alone",
+                                           part_commits[3]));
+  auto_install = 1'b1;
+  wait_install(first.mshr, result);
+  settle();
+  part_cfg[3].mshr_max = MshrCountW'(Cfg.NumMshr);
+endtask
+
 task automatic run_tests();
   test_read_miss();
   test_merge(1);
@@ -769,6 +803,7 @@ task automatic run_tests();
   test_sae_pair();
   test_reset();
   test_wake_race();
+  test_retry_behind();
   test_ecc_fill();
   test_ecc_merge();
   test_ecc_memory();
