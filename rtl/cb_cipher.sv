@@ -149,21 +149,32 @@ module cb_cipher
   // keep the cluster map and the search off the counters, so a stream joins or
   // leaves the rotation a cycle after its clusters change. The system stream is
   // always enabled and comes last, so the search never has to wrap.
-  always_comb begin
+  // Both pointers are searched, because during a rekey the slot follows the
+  // front stall, which arrives late in the cycle and only selects.
+  logic [StreamW-1:0] rotation_moved;
+  logic [StreamW-1:0] slot_kept;
+  logic [StreamW-1:0] slot_moved;
+  logic               rotation_move;
+
+  function automatic logic [StreamW-1:0] first_enabled(logic [StreamW-1:0] from,
+                                                       logic [NumStreams-1:0] enable);
     logic found;
-    rotation_next = rotation_q;
-    if (!rand_key_load_i && rand_slot && !rand_busy) begin
-      rotation_next = (32'(slot_stream) == NumStreams - 1) ? '0 : slot_stream + 1'b1;
-    end
     found = 1'b0;
-    slot_next = SysStream[StreamW-1:0];
+    first_enabled = SysStream[StreamW-1:0];
     for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-      if (!found && StreamW'(stream) >= rotation_next && stream_enable[stream]) begin
+      if (!found && StreamW'(stream) >= from && enable[stream]) begin
         found = 1'b1;
-        slot_next = StreamW'(stream);
+        first_enabled = StreamW'(stream);
       end
     end
-  end
+  endfunction
+
+  assign rotation_moved = (32'(slot_stream) == NumStreams - 1) ? '0 : slot_stream + 1'b1;
+  assign slot_kept = first_enabled(rotation_q, stream_enable);
+  assign slot_moved = first_enabled(rotation_moved, stream_enable);
+  assign rotation_move = !rand_key_load_i && rand_slot && !rand_busy;
+  assign rotation_next = rotation_move ? rotation_moved : rotation_q;
+  assign slot_next = rotation_move ? slot_moved : slot_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
