@@ -52,10 +52,33 @@ module cb_slice
 
   logic     issue_hold;
   logic     cipher_issue;
+  cb_op_t   cipher_op;
 
-  assign hold_back     = rsp_hold || data_hold;
-  assign issue_ready_o = !hold_front && !issue_hold;
-  assign cipher_issue  = issue_valid_i && !issue_hold;
+  assign hold_back = rsp_hold || data_hold;
+
+  // ISSUE SKID
+  // issue_ready_o comes from registers, so the front stall never reaches the
+  // crossbar's grant and install take in the same cycle. An op handed over while
+  // the front is held waits here and enters C1 ahead of the next one, as it
+  // would have waited in the crossbar's issue register.
+  logic   skid_valid_q;
+  cb_op_t skid_op_q;
+
+  assign issue_ready_o = !skid_valid_q && !issue_hold;
+  assign cipher_issue  = (skid_valid_q || issue_valid_i) && !issue_hold;
+  assign cipher_op     = skid_valid_q ? skid_op_q : issue_op_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+    end else begin
+      skid_valid_q <= (skid_valid_q || cipher_issue) && !(cipher_issue && !hold_front);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!skid_valid_q) skid_op_q <= issue_op_i;
+  end
 
   // RANDOMNESS
   logic         [NumStreams-1:0] rand_avail;
@@ -197,7 +220,7 @@ module cb_slice
       .rst_ni         (rst_ni),
       .hold_front_i   (hold_front),
       .issue_valid_i  (cipher_issue),
-      .issue_op_i     (issue_op_i),
+      .issue_op_i     (cipher_op),
       .c11_o          (c11),
       .key_load_i     (rekey_ctl.key_load),
       .key_i          (rekey_ctl.next_key),
@@ -210,7 +233,7 @@ module cb_slice
       .rand_pop_i     (rand_pop),
       .rand_avail_o   (rand_avail),
       .rand_head_o    (rand_head),
-      .rand_slot_i    (cipher_issue && (issue_op_i.kind inside {OpWalk, OpReloc})),
+      .rand_slot_i    (cipher_issue && (cipher_op.kind inside {OpWalk, OpReloc})),
       .empty_o        (cipher_empty),
       .key_busy_o     (key_busy)
   );
@@ -489,6 +512,13 @@ module cb_slice
   end
 
   // ASSERTIONS
+  skid_no_handover_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> !issue_ready_o);
+
+  skid_waits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      skid_valid_q && (hold_front || issue_hold) |=> skid_valid_q && $stable(skid_op_q));
+
   claim_is_free_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> !alloc_rsp.no_cluster);
 
