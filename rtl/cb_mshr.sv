@@ -197,6 +197,15 @@ module cb_mshr
   logic [IdxW-1:0] inst_idx;
   logic ack_now;
   logic is_maint;
+  cb_commit_t commit;
+  cb_commit_t commit_q;
+  logic retry_q;  // the crossbar takes this retry in the current cycle
+  logic [NumParts-1:0] wake;
+  logic [NumParts-1:0] wake_q;
+  logic k1_hit;
+  logic k1_miss;
+  logic hit_q;
+  logic miss_q;
 
   assign op = k1_q.op;
   assign k1_valid = k1_valid_q;
@@ -270,13 +279,8 @@ module cb_mshr
 
   // The crossbar sees the commit and the wake a cycle after K1, so its
   // generation count is a cycle late for the op right behind a retry. That op
-  // is made stale here from retry_q instead.
-  cb_commit_t                commit;
-  cb_commit_t                commit_q;
-  logic       [NumParts-1:0] wake;
-  logic       [NumParts-1:0] wake_q;
-  logic                      retry_q;
-
+  // is made stale here from retry_q instead. The hit and miss events leave
+  // with the commit, so a checker sees both in one cycle.
   always_comb begin
     commit = '0;
     commit.valid = commit_k1 && is_request && !stale;
@@ -289,9 +293,13 @@ module cb_mshr
     if (!rst_ni) begin
       commit_q <= '0;
       wake_q   <= '0;
+      hit_q    <= 1'b0;
+      miss_q   <= 1'b0;
     end else begin
       commit_q <= commit;
       wake_q   <= wake;
+      hit_q    <= k1_hit;
+      miss_q   <= k1_miss;
     end
   end
 
@@ -742,12 +750,15 @@ module cb_mshr
   assign ecc_corr_o = (install_new && d1_corr) || ans_corr || (wr_take && mw_corr);
   assign ecc_uncorr_o = install_bad || ans_bad || (wr_take && mw_bad);
 
+  assign k1_hit = commit_k1 && is_request && !stale &&
+      (act == ActReadHit || act == ActWriteHit || (act == ActMerge && !alloc_new));
+  assign k1_miss = commit_k1 && is_request && !stale && (alloc_new || act == ActTagErr);
+
   always_comb begin
-    hit_o = commit_k1 && is_request && !stale && (act == ActReadHit || act == ActWriteHit ||
-                                                 (act == ActMerge && !alloc_new));
-    hit_pid_o = op.pid;
-    miss_o = commit_k1 && is_request && !stale && (alloc_new || act == ActTagErr);
-    miss_pid_o = op.pid;
+    hit_o = hit_q;
+    hit_pid_o = commit_q.pid;
+    miss_o = miss_q;
+    miss_pid_o = commit_q.pid;
     wback_o = (wr_take && wr_offer_victim) || (wb_wr_take && wb_wr_maint);
     wback_pid_o = wb_wr_take ? wb_wr.pid : pid_q[wr_offer_idx];
     mem_err_o = (mem_rret_i.valid && mem_rret_i.resp != RespOkay) ||
@@ -796,6 +807,16 @@ module cb_mshr
   reloc_take_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       reloc_wb_take_i |-> !take_any && wb_free_any);
+
+  // One commit message per op that leaves K1, whatever hold_back does next,
+  // and only queued requests are ever stale.
+  commit_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_q.valid |-> $past(
+      commit_k1 && is_request
+  ));
+
+  stale_request_only_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stale |-> is_request);
 
   sae_relocation_reserved_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -745,7 +745,8 @@ endtask
 // OP RIGHT BEHIND A RETRY
 // The crossbar takes a retry a cycle after K1, so the hit right behind the
 // retrying miss still carries the current generation. It must be dropped, or
-// it commits ahead of the retried miss.
+// it commits ahead of the retried miss. An install of the same partition right
+// behind a retry is no queued request and must still install.
 task automatic test_retry_behind();
   int r1;
   int r2;
@@ -756,23 +757,34 @@ task automatic test_retry_behind();
   $display("TEST %0d %s", cycle, test_name);
   part_cfg[3].mshr_max = 7'd1;
   auto_install = 1'b0;
-  send_read(4'd3, 42'h700, r1);
-  expect_act(r1, ActAlloc, first);
-  expect_read(r1, RespOkay, pattern(42'h700));
-  repeat (4) @(negedge clk);
-  part_commits[3] = 0;
-  send_read(4'd3, 42'h701, r2);
-  send(request(OpRead, 4'd3, 42'h702, '0, 1'b1, r3));
-  expect_retry(r2, RetryQuota);
-  repeat (12) @(negedge clk);
-  if (k_results.exists(r3)) fail($sformatf("the hit behind the retry left K as %s",
-                                           k_results[r3].act.name()));
-  if (rd_rsps.exists(r3)) fail("the hit behind the retry was answered");
-  if (part_commits[3] != 1) fail($sformatf("%0d commits of partition 3, expected the retry alone",
-                                           part_commits[3]));
+  for (int behind_hit = 0; behind_hit < 2; behind_hit++) begin
+    send_read(4'd3, 42'h700 + 42'(behind_hit), r1);
+    expect_act(r1, ActAlloc, first);
+    expect_read(r1, RespOkay, pattern(42'h700 + 42'(behind_hit)));
+    repeat (4) @(negedge clk);
+    part_commits[3] = 0;
+    send_read(4'd3, 42'h710 + 42'(behind_hit), r2);
+    if (behind_hit == 0) begin
+      auto_install = 1'b1;
+      @(negedge clk);
+      auto_install = 1'b0;
+      expect_retry(r2, RetryQuota);
+      expect_act(1000 + int'(first.mshr), ActInstall, result);
+    end else begin
+      send(request(OpRead, 4'd3, 42'h720, '0, 1'b1, r3));
+      expect_retry(r2, RetryQuota);
+      repeat (12) @(negedge clk);
+      if (k_results.exists(r3))
+        fail($sformatf("the hit behind the retry left K as %s", k_results[r3].act.name()));
+      if (rd_rsps.exists(r3)) fail("the hit behind the retry was answered");
+      if (part_commits[3] != 1)
+        fail($sformatf("%0d commits of partition 3, expected the retry alone", part_commits[3]));
+      auto_install = 1'b1;
+      wait_install(first.mshr, result);
+    end
+    settle();
+  end
   auto_install = 1'b1;
-  wait_install(first.mshr, result);
-  settle();
   part_cfg[3].mshr_max = MshrCountW'(Cfg.NumMshr);
 endtask
 
