@@ -192,10 +192,12 @@ issue op, no read is started and the RAM output stays as it is.
 
 A retry rewinds the partition's issue pointer to its commit row. The entries
 between commit and write pointers are still in the RAM, so the next grant
-simply reads the commit row again. The generation is bumped at the retry, and
-every op of the partition already granted, including one whose RAM read is in
-flight in the retry cycle, carries the old generation and is dropped at K. An
-issue in the retry cycle does not move the issue pointer.
+simply reads the commit row again. The crossbar takes the retry one cycle
+after the op's K1 decision (see Registered stall and commit) and bumps the
+3-bit generation then. Every op of the partition already granted, including
+those granted in the cycle of the decision and in the next, carries the old
+generation and is dropped at K. An issue in the cycle the crossbar takes the
+retry does not move the issue pointer.
 
 A partition is skipped while it is blocked after a retry, until the event it
 waits for (a wake from K) is seen. Its installs are never blocked by a retry.
@@ -409,18 +411,18 @@ K is where a queued request commits or retries.
   retired). Installs and service ops are never squashed.
 
 A retry touches only the retrying partition's queue and share. The queue depth
-of 24 covers the issue-to-commit latency of about 17 cycles, so one partition
+of 24 covers the issue-to-commit latency of about 18 cycles, so one partition
 alone can issue every cycle.
 
 Registered stall and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The K1 decision is the deepest logic of the slice, and it must not reach the
-state of another unit in the cycle it is made. In the composed block of
+pipeline holds or the crossbar in the cycle it is made. In the composed block of
 ``make synth`` the decision ran through ``hold_back`` into every stage, through
 ``tinv_req`` and the front stall into the crossbar's install take, and through
-``commit_o`` into the partition queues, about 4.1 ns in all. We cut it at two
-points.
+``commit_o`` into the partition queues, about 4.1 ns in all. We cut it at
+three points.
 
 - The back stall is formed from registers. The only part of ``hold_back``
   that depended on the decision was the acknowledge queue of ``cb_mshr``: a
@@ -431,19 +433,35 @@ points.
   (``tinv_req``, the front stall, ``issue_ready_o``, the cipher, the walker,
   maintenance) therefore starts from flops.
 - The commit message ``commit_o`` and the wake vector ``wake_o`` leave
-  ``cb_mshr`` from registers loaded at the K1 edge. The crossbar moves its
-  commit pointer, reads the release RAM, rewinds the issue pointer, bumps the
-  generation and blocks the partition one cycle after K1.
+  ``cb_mshr`` from registers. ``commit_o`` is valid for exactly the cycle
+  after a queued request leaves K1 (K1 valid and ``hold_back`` low), and is
+  cleared in every other cycle, so a held op sends nothing twice. The
+  crossbar acts on it in every cycle it is valid, whatever ``hold_back``
+  does then. It moves its commit pointer, reads the release RAM, rewinds the
+  issue pointer, bumps the generation and blocks the partition one cycle
+  after K1. The hit and miss events of the statistics leave with it.
+- ``issue_ready_o`` comes from a register in ``cb_slice``. An op that the
+  crossbar hands over while the front is held waits in a one-entry skid
+  register and enters C1 ahead of the next op, as it would have waited in the
+  crossbar's issue register, so neither latency nor issue rate changes. The
+  front stall therefore no longer reaches the crossbar's grant and install
+  take in the same cycle.
 
-Neither register adds to the hit latency, which stays at 27 cycles
+During a rekey the cipher's refill slot follows the front stall, so
+``cb_cipher`` searches the next refill stream from both possible rotation
+pointers and the stall only selects between them.
+
+None of these registers adds to the hit latency, which stays at 27 cycles
 (``m_hit_latency``). The extra cycle opens these hazards, each closed as
 stated:
 
 - The op right behind a retrying op of the same partition reaches K1 before
   the bumped generation reaches ``part_gen_i``. ``cb_mshr`` keeps the
-  registered retry and its partition, and K1 takes an op of that partition
-  as stale in that cycle. From the next cycle on the generation compare
-  covers it, also when the op is held at K1.
+  registered retry and its partition, and K1 takes a queued request of that
+  partition as stale in that cycle. Installs and service ops are never
+  stale, and only retries of queued requests, which are the only ones that
+  ``commit_o`` sends, arm the rule. From the next cycle on the generation
+  compare covers the request, also when it is held at K1.
 - Ops of the partition issued in the cycle after the retry carry the old
   generation, as those of the retry cycle always did, and are dropped at K.
   The issue pointer does not move for an issue in the cycle the crossbar
@@ -460,9 +478,10 @@ stated:
   the write channel without the pipeline, because D3 sends no response
   while the pipeline is held, so the hold always ends.
 
-Claims, the line choice and the quota stay in the K1 cycle. The free-line
-claim moves the partition's candidate in ``cb_data`` in the same edge as the
-decision, so the next miss of the partition sees the following line. The
+Claims, the draw pop, the line choice and the quota stay in the K1 cycle.
+The free-line claim moves the partition's candidate in ``cb_data`` in the
+same edge as the decision, so the next miss of the partition sees the
+following line. The
 quota of the next cycle is precomputed for both outcomes of K1 in
 ``cb_mshr_part``, so it reads one flop. The pipeline model covers the late
 commit, the late wake and the local stale rule (see *Cutbank-SLC protocol

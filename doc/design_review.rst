@@ -567,3 +567,41 @@ names the checks that ran on the result.
        cb_mshr, so at least two of those need a register, with the
        bypasses that the pipeline model then needs.
      - Known issue, ``make synth``
+   * - T8
+     - The note on the registered commit said that K1 takes "an op of that
+       partition" behind a retry as stale. Read literally, an install or a
+       maintenance op by data line right behind a retry of its partition is
+       dropped and never offered again, so its MSHR or line hangs.
+     - High
+     - Only queued requests are ever stale, and only retries of queued
+       requests (the only ones ``commit_o`` sends) arm the rule. The RTL
+       already qualified both with the request kind, and the note now says
+       so. The assertion ``stale_request_only_a`` checks it.
+     - ``cb_mshr`` case ``retry_behind`` (a hit and an install right behind
+       a quota retry), the pipeline model's ``LATE_STALE``
+   * - T9
+     - The note did not say how ``commit_o`` and ``wake_o`` behave while
+       ``hold_back`` is asserted. A register enabled like a stage repeats
+       the commit, and one gated by the hold loses it.
+     - Medium
+     - ``commit_o`` is valid for exactly the cycle after a queued request
+       leaves K1 and the crossbar acts on it whatever the hold does. The
+       note states this and the 3-bit generation, and ``commit_once_a``
+       checks one message per op that leaves K1.
+     - ``cb_mshr`` random test (random ``hold_back``), ``slice_pair.alt``
+   * - T10
+     - The note's rule that the K1 decision reaches no other unit in its
+       cycle is broken by the paths it keeps (the free-line claim into
+       cb_data, the draw pop into cb_cipher, the relocation's tag posts).
+     - Low
+     - The rule is narrowed to the holds and the crossbar. The slack of the
+       kept paths is read from the same ``make synth`` run in the known
+       issues.
+     - ``make synth``
+   * - T11
+     - The Issue and Commit and retry sections still gave the generation
+       bump at the retry cycle and an issue-to-commit latency of 17 cycles.
+     - Low
+     - Both now give the crossbar's cycle after K1, the two cycles of ops
+       that carry the old generation, and 18 cycles.
+     - Text only
