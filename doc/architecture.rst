@@ -481,7 +481,10 @@ stated:
 Claims, the draw pop, the line choice and the quota stay in the K1 cycle.
 The free-line claim moves the partition's candidate in ``cb_data`` in the
 same edge as the decision, so the next miss of the partition sees the
-following line. The
+following line. A claim always takes its cluster's queue head, so
+``cb_data`` forms the bitmaps of the cycle without the claim and whether
+each cluster still has a free line both with and without its head. The late
+claim then clears one known bit and selects. The
 quota of the next cycle is precomputed for both outcomes of K1 in
 ``cb_mshr_part``, so it reads one flop. The pipeline model covers the late
 commit, the late wake and the local stale rule (see *Cutbank-SLC protocol

@@ -74,23 +74,6 @@ module cb_data_free
     assign release_offset[r]  = release_line_q[r][LineBits-1:0];
   end
 
-  always_comb begin
-    free_d = free_q;
-    for (int unsigned r = 0; r < 3; r++) begin
-      if (release_q[r] && 32'(release_cluster[r]) < Clusters) begin
-        free_d[release_cluster[r]][release_offset[r]] = 1'b1;
-      end
-    end
-    // A victim drawn while the free count was a cycle old can be a free
-    // line, and every allocation clears the bit of the line it takes.
-    if (take_i && 32'(take_cluster) < Clusters) begin
-      free_d[take_cluster][take_offset] = 1'b0;
-    end
-    if (claim_i && 32'(claim_cluster) < Clusters) begin
-      free_d[claim_cluster][claim_offset] = 1'b0;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < Clusters; c++) begin
@@ -129,6 +112,31 @@ module cb_data_free
   logic         [Clusters-1:0]                 settle_q;  // the summary is a cycle behind a flush
   logic         [Clusters-1:0]                 push;
   line_t        [Clusters-1:0]                 found;
+
+  // BITMAP UPDATE
+  // The claim comes late from the K1 decision and always takes its cluster's
+  // queue head, so the bitmaps without it are formed first and the claim only
+  // clears the head's bit of its cluster.
+  logic         [Clusters-1:0][     Lines-1:0] free_kept;
+  logic         [Clusters-1:0][     Lines-1:0] head_bit;
+
+  always_comb begin
+    free_kept = free_q;
+    for (int unsigned r = 0; r < 3; r++) begin
+      if (release_q[r] && 32'(release_cluster[r]) < Clusters) begin
+        free_kept[release_cluster[r]][release_offset[r]] = 1'b1;
+      end
+    end
+    // A victim drawn while the free count was a cycle old can be a free
+    // line, and every allocation clears the bit of the line it takes.
+    if (take_i && 32'(take_cluster) < Clusters) begin
+      free_kept[take_cluster][take_offset] = 1'b0;
+    end
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      head_bit[c] = Lines'(1) << queue_q[c][0];
+      free_d[c]   = pop[c] ? (free_kept[c] & ~head_bit[c]) : free_kept[c];
+    end
+  end
 
   always_comb begin
     for (int unsigned c = 0; c < Clusters; c++) begin
@@ -261,6 +269,8 @@ module cb_data_free
   // The clusters after the last claim and after the candidate are kept as
   // masks, so no cluster number is compared at the start of the search.
   logic          [NumParts-1:0][Clusters-1:0] usable_q;
+  logic          [Clusters-1:0]               any_kept;
+  logic          [Clusters-1:0]               any_after_pop;
   logic          [NumParts-1:0][Clusters-1:0] after_last_q;
   logic          [NumParts-1:0][Clusters-1:0] after_cand_q;
   cb_free_cand_t [NumParts-1:0]               cand_q;
@@ -284,6 +294,10 @@ module cb_data_free
     for (int unsigned p = 0; p < NumParts; p++) begin
       claimed_by[p] = claim_i && cand_q[p].valid && claim_line_i == cand_q[p].line;
     end
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      any_kept[c]      = |free_kept[c];
+      any_after_pop[c] = |(free_kept[c] & ~head_bit[c]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -297,7 +311,7 @@ module cb_data_free
       for (int unsigned p = 0; p < NumParts; p++) begin
         for (int unsigned c = 0; c < Clusters; c++) begin
           usable_q[p][c] <= owned_i[c] && (owner_i[c] == pid_t'(p)) && !draining_i[c] &&
-              (|free_d[c]);
+              (pop[c] ? any_after_pop[c] : any_kept[c]);
         end
       end
       for (int unsigned p = 0; p < NumParts; p++) begin
