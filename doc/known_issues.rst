@@ -264,7 +264,8 @@ Targets not measured or not met
   ``slice_copy.sv`` leaves ``wd_rd_uncorr_i`` of the slice unconnected. With
   those three changes made in a copy under ``build/``, ``port_order``
   (435 s), ``mshr_lines`` (189 s), ``noninterference`` (574 s, depth 14) and
-  ``pointers`` (816 s, depth 22) passed. The other proofs were not run.
+  ``pointers`` (816 s, depth 22) passed, and ``queue_pointers`` passed
+  unchanged (15 s). The arbiter proofs and ``slice_persist`` were not run.
 - The crossbar's store errors are tested in the unit testbench only (the
   store phase of ``cb_xbar.arb.reduced`` and ``cb_xbar.arb.alt``). No
   top-level test injects into a crossbar store.
