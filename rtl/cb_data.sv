@@ -13,7 +13,7 @@ module cb_data
     input  logic          [MaxClusters-1:0] draining_i,
     output cb_free_cand_t [   NumParts-1:0] free_cand_o,
     output logic          [   NumParts-1:0] free_any_o,
-    input  logic          [   ClusterW-1:0] walk_cluster_i,  // free-bitmap word for maintenance
+    input  logic          [   ClusterW-1:0] walk_cluster_i,    // free-bitmap word for maintenance
     input  logic          [            4:0] walk_word_i,
     output logic          [           31:0] walk_free_o,
     input  logic                            claim_i,
@@ -744,21 +744,21 @@ module cb_data
 
   // HOLD
   // hold_o stops the whole slice, so it comes from a few bits registered
-  // for it and one cluster compare. It assumes that a D3 op of a writing
-  // kind writes, and that a full pending entry holds another line, so it can
-  // stop a cycle that the bank would have handled. The exact conflicts of
-  // the banks are asserted to be covered.
-  cluster_t d1_cluster_q;
-  logic     d1_reads_data_q;
-  logic     d1_reads_rptr_q;
-  cluster_t d3_cluster_q;
-  cluster_t d3_sae_cluster_q;
-  logic     d3_data_kind_q;
-  logic     d3_rptr_kind_q;
-  logic     d3_frees_q;
-  logic     d3_tracks_q;
-  logic     d3_rptr_pair_q;
-  logic     d2_tracks;
+  // for it. The clusters of D3 are kept one-hot beside the one-hot bank reads
+  // of D1, so a bank conflict is an AND-OR of registers with no cluster
+  // select. It assumes that a D3 op of a writing kind writes, and that a
+  // full pending entry holds another line, so it can stop a cycle that the
+  // bank would have handled. The exact conflicts of the banks are asserted
+  // to be covered.
+  logic [Clusters-1:0] d3_main_at_q;  // cluster of the D3 line
+  logic [Clusters-1:0] d3_sae_at_q;  // cluster of the D3 SAE victim
+  logic                d3_same_cluster_q;
+  logic                d3_data_kind_q;
+  logic                d3_rptr_kind_q;
+  logic                d3_frees_q;
+  logic                d3_tracks_q;
+  logic                d3_rptr_pair_q;
+  logic                d2_tracks;
 
   assign d2_tracks = is_act(
       d2_q, ActReadHit
@@ -778,22 +778,20 @@ module cb_data
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d1_cluster_q     <= '0;
-      d1_reads_data_q  <= 1'b0;
-      d1_reads_rptr_q  <= 1'b0;
-      d3_cluster_q     <= '0;
-      d3_sae_cluster_q <= '0;
-      d3_data_kind_q   <= 1'b0;
-      d3_rptr_kind_q   <= 1'b0;
-      d3_frees_q       <= 1'b0;
-      d3_tracks_q      <= 1'b0;
-      d3_rptr_pair_q   <= 1'b0;
+      d3_main_at_q      <= '0;
+      d3_sae_at_q       <= '0;
+      d3_same_cluster_q <= 1'b0;
+      d3_data_kind_q    <= 1'b0;
+      d3_rptr_kind_q    <= 1'b0;
+      d3_frees_q        <= 1'b0;
+      d3_tracks_q       <= 1'b0;
+      d3_rptr_pair_q    <= 1'b0;
     end else if (advance) begin
-      d1_cluster_q <= cluster_of(read_line(k_i));
-      d1_reads_data_q <= reads_data(k_i);
-      d1_reads_rptr_q <= reads_rptr(k_i);
-      d3_cluster_q <= cluster_of(main_line(d2_q));
-      d3_sae_cluster_q <= cluster_of(d2_q.sae_dline);
+      for (int unsigned c = 0; c < Clusters; c++) begin
+        d3_main_at_q[c] <= cluster_of(main_line(d2_q)) == cluster_t'(c);
+        d3_sae_at_q[c]  <= cluster_of(d2_q.sae_dline) == cluster_t'(c);
+      end
+      d3_same_cluster_q <= cluster_of(main_line(d2_q)) == cluster_of(d2_q.sae_dline);
       d3_data_kind_q <= is_act(d2_q, ActWriteHit) || is_act(d2_q, ActInstall);
       d3_rptr_kind_q <= (is_act(
           d2_q, ActWriteHit
@@ -843,14 +841,14 @@ module cb_data
   logic sae_busy;
   logic two_rptr_writes;
 
-  assign data_busy = d3_data_kind_q && !data_done_q && d1_reads_data_q &&
-                     d1_cluster_q == d3_cluster_q && data_pending[d3_cluster_q];
-  assign rptr_busy = d3_rptr_kind_q && !main_rptr_done_q && d1_reads_rptr_q &&
-                     d1_cluster_q == d3_cluster_q && rptr_pending[d3_cluster_q];
-  assign sae_busy = d3_frees_q && !sae_rptr_done_q && d1_reads_rptr_q &&
-                    d1_cluster_q == d3_sae_cluster_q && rptr_pending[d3_sae_cluster_q];
+  assign data_busy = d3_data_kind_q && !data_done_q &&
+                     (|(d1_data_read_q & d3_main_at_q & data_pending));
+  assign rptr_busy = d3_rptr_kind_q && !main_rptr_done_q &&
+                     (|(d1_rptr_read_q & d3_main_at_q & rptr_pending));
+  assign sae_busy = d3_frees_q && !sae_rptr_done_q &&
+                    (|(d1_rptr_read_q & d3_sae_at_q & rptr_pending));
   assign two_rptr_writes = d3_rptr_pair_q && !main_rptr_done_q && !sae_rptr_done_q &&
-                           d3_cluster_q == d3_sae_cluster_q;
+                           d3_same_cluster_q;
 
   assign hold_o = data_busy || rptr_busy || sae_busy || two_rptr_writes ||
                   (track_full && d3_tracks_q);
