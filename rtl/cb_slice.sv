@@ -393,7 +393,13 @@ module cb_slice
 
   // A free line is claimed in the cycle its miss leaves K with a line that
   // holds nothing, so the next miss at K already sees the following free line.
+  // The claimed line is the partition's candidate, taken here by the registered
+  // partition of K1 rather than from the response, which waits for the victim
+  // draw.
+  line_idx_t claim_line;
+
   assign claim = alloc_req.valid && alloc_rsp.ok && !alloc_rsp.victim && !hold_back;
+  assign claim_line = free_cand[alloc_req.pid].line;
 
   cb_data #(
       .Cfg(Cfg)
@@ -408,7 +414,7 @@ module cb_slice
       .free_cand_o     (free_cand),
       .free_any_o      (free_any),
       .claim_i         (claim),
-      .claim_line_i    (alloc_rsp.line),
+      .claim_line_i    (claim_line),
       .k_hit_line_i    (t3.hit_line),
       .decl_hit_o      (decl_hit),
       .k_inst_line_i   (t3.op.dline),
@@ -521,6 +527,9 @@ module cb_slice
 
   claim_is_free_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> !alloc_rsp.no_cluster);
+
+  claim_is_response_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> claim_line == alloc_rsp.line);
 
   if (SliceId >= NumSlices) begin : g_slice_check
     $error("cb_slice: SliceId out of range");
