@@ -429,9 +429,11 @@ three points.
   full-line write hit is acknowledged at K1, so it must hold while that queue
   is full. The flag that asks for the hold is now registered as the op enters
   K1 (a valid full-line write or stash that hit), without the generation
-  compare and the retry causes of K1. Everything that ``hold_back`` stops
-  (``tinv_req``, the front stall, ``issue_ready_o``, the cipher, the walker,
-  maintenance) therefore starts from flops.
+  compare and the retry causes of K1. ``cb_data`` keeps the clusters of D3
+  one-hot beside the one-hot bank reads of D1, so its bank conflict is an
+  AND-OR of flops with no cluster select. Everything that ``hold_back``
+  stops (``tinv_req``, the front stall, the cipher, the walker, maintenance)
+  therefore starts from flops.
 - The commit message ``commit_o`` and the wake vector ``wake_o`` leave
   ``cb_mshr`` from registers. ``commit_o`` is valid for exactly the cycle
   after a queued request leaves K1 (K1 valid and ``hold_back`` low), and is
@@ -484,7 +486,9 @@ same edge as the decision, so the next miss of the partition sees the
 following line. A claim always takes its cluster's queue head, so
 ``cb_data`` forms the bitmaps of the cycle without the claim and whether
 each cluster still has a free line both with and without its head. The late
-claim then clears one known bit and selects. The
+claim then clears one known bit and selects. The claimed line is the
+partition's candidate, which ``cb_slice`` selects by the registered
+partition of K1, so the victim draw of ``cb_evict`` is not on the claim. The
 quota of the next cycle is precomputed for both outcomes of K1 in
 ``cb_mshr_part``, so it reads one flop. The pipeline model covers the late
 commit, the late wake and the local stale rule (see *Cutbank-SLC protocol
