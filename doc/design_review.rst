@@ -562,11 +562,21 @@ names the checks that ran on the result.
        register). Each unit's own synthesis budgets its ports as if they
        were registered, so no unit run shows them.
      - High
-     - Not fixed. The worst chain runs through cb_data's invalidation
-       request, cb_tag's stall and the crossbar's install take back into
-       cb_mshr, so at least two of those need a register, with the
-       bypasses that the pipeline model then needs.
-     - Known issue, ``make synth``
+     - Partly fixed in two attempts. ``hold_back`` is formed from
+       registers, ``commit_o`` and ``wake_o`` are registered (the op right
+       behind a retry is made stale in cb_mshr), ``issue_ready_o`` comes
+       from a skid register, and the claim no longer waits for the victim
+       draw. The worst slack went from -1,685 ps to -868 ps (attempt 1) and
+       -1,179 ps (attempt 2). cb_mshr, cb_xbar, cb_data, cb_rekey, cb_maint
+       and cb_regs no longer fail on this chain. The hold chain through
+       ``tinv_req``, cb_tag's front stall and the cipher's refill counters
+       still fails (cb_cipher -1,179 ps, cb_evict -460 ps, cb_tag -312 ps),
+       as the known issues record.
+     - ``make synth``, ``make model`` (``LATE_STALE``), ``cb_mshr`` case
+       ``retry_behind``, ``slice_pair.alt``, ``m_hit_latency.alt``,
+       ``m_all_hit.alt``, ``m_rekey_lookups.alt``,
+       ``r12_write_hit_throughput.alt``, ``r9_port_bandwidth.alt``,
+       ``s3_noninterference``
    * - T8
      - The note on the registered commit said that K1 takes "an op of that
        partition" behind a retry as stale. Read literally, an install or a
@@ -594,9 +604,12 @@ names the checks that ran on the result.
        cycle is broken by the paths it keeps (the free-line claim into
        cb_data, the draw pop into cb_cipher, the relocation's tag posts).
      - Low
-     - The rule is narrowed to the holds and the crossbar. The slack of the
-       kept paths is read from the same ``make synth`` run in the known
-       issues.
+     - The rule is narrowed to the holds and the crossbar. In the last
+       ``make synth`` run the claim path ends in cb_data at +107 ps, and the
+       worst paths into cb_cipher and cb_tag start at the holds, not at the
+       draw pop or the relocation's tag posts, so those kept paths are
+       shorter than the failing hold chain. Their own slack was not reported
+       apart.
      - ``make synth``
    * - T11
      - The Issue and Commit and retry sections still gave the generation

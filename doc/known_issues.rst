@@ -192,27 +192,102 @@ Targets not measured or not met
        - ``cmd_i`` into ``todo_q``.
 
 - Across unit borders the block misses the clock by more. ``make synth``
-  times the composed netlist of 6,483,692 cells with pin loads alone,
-  because a wire estimate from the area of the whole block (mostly macros)
-  does not fit the short nets inside a unit. The worst slack is -1,685 ps.
-  Every failing path starts at bit 901 of ``k1_q`` in cb_mshr and runs
-  through the commit decision, ``commit_o`` and the slice into the state of
-  another unit in the same cycle. The worst of the four copies of each unit
-  is: cb_mshr -1,685 ps (into ``inst_q`` of ``cb_mshr_entry``), cb_cipher
-  -1,245 ps (``slot_stream``), cb_rekey -978 ps (``outstanding_q``),
-  cb_xbar -841 ps (``issue_op_q``), cb_data -810 ps (``usable_q``), cb_maint
-  -714 ps (``inflight_q``), cb_evict -190 ps (``occ_q``), cb_tag -87 ps and
-  cb_regs -62 ps (``evt_q``). cb_mem (+89 ps) and cb_port (+461 ps) meet.
-  The worst path runs from ``k1_q`` through ``commit_o`` into cb_data,
-  whose tag-invalidation request ``tinv_req_o`` it forms in the same cycle,
-  then through cb_tag's stall of the front, the crossbar's install take
-  ``inst_take_o`` and back into cb_mshr, about 4.1 ns in all. Buffering the
-  ``commit_o`` net (88 to 124 loads) saves about 140 ps. The fix needs at
-  least two registers on that chain, for example on the invalidation request
-  and on the install take, with the hazards of the extra cycles checked by
-  the pipeline model (review finding T7). It has not been attempted. The composed netlist has no reset tree, and the
-  reset synchronizer's output is cut from timing in ``syn/cb_top.sdc`` for
-  that reason.
+  times the composed netlist (about 6.49 million cells) with pin loads
+  alone, because a wire estimate from the area of the whole block (mostly
+  macros) does not fit the short nets inside a unit. The composed netlist
+  has no reset tree, and the reset synchronizer's output is cut from timing
+  in ``syn/cb_top.sdc`` for that reason. The K1 decision of cb_mshr used to
+  reach every unit in its own cycle through ``hold_back``, ``commit_o`` and
+  the front stall (review finding T7). Two attempts cut it (see Registered
+  stall and commit in the architecture). The worst of the four copies of
+  each unit, in ps, is:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 16 14 14 14 42
+
+     * - Unit
+       - Before
+       - Attempt 1
+       - Attempt 2
+       - Worst path of attempt 2
+     * - cb_cipher
+       - -1,245
+       - -868
+       - -1,179
+       - cb_mshr's target registers through its response hold,
+         ``hold_back``, cb_data's ``tinv_req``, cb_tag's front stall and
+         the refill counters (``carry_q``)
+     * - cb_evict
+       - -190
+       - -155
+       - -460
+       - the same hold into ``occ_q``
+     * - cb_tag
+       - -87
+       - -1
+       - -312
+       - the same hold into the write buffer's ``loc_q``
+     * - cb_mshr
+       - -1,685
+       - -32
+       - -32
+       - a writeback-buffer state bit through the install offer, the
+         crossbar's grant and ``inst_take`` into ``inst_q``
+     * - cb_xbar
+       - -841
+       - +3
+       - +3
+       - a port's request queue into the enqueue stage
+     * - cb_data
+       - -810
+       - -788
+       - +107
+       - ``k1_q`` through the claim into ``cand_q``
+     * - cb_rekey
+       - -978
+       - +202
+       - +254
+       - the hold into ``buf_q``
+     * - cb_regs
+       - -62
+       - +299
+       - +299
+       - ``apb_req_i`` into ``part_count_q``
+     * - cb_maint
+       - -714
+       - +723
+       - +723
+       - ``maint_cmd_q`` of cb_regs into ``todo_q``
+     * - cb_mem
+       - +89
+       - +70
+       - +70
+       - its own token flags
+     * - cb_port
+       - +461
+       - +461
+       - +461
+       - the reorder buffer's release
+
+  Before is commit 15177fe (worst -1,685 ps). Attempt 1 registered the
+  acknowledge hold, ``commit_o`` and ``wake_o``, added the issue skid and
+  searched the refill stream from both pointers (worst -868 ps). Attempt 2
+  formed the data hold from one-hot registers, took the claimed line from the
+  candidate and precomputed the free bitmaps without the claim (worst
+  -1,179 ps). The claim path of cb_data closed, and no path from the K1
+  decision into another unit fails any more. What fails is the hold chain:
+  a hold formed from registers (cb_mshr's response hold over its targets,
+  about 0.6 ns, or cb_data's bank hold) still runs through the ``hold_back``
+  fan-out in cb_data to ``tinv_req`` (0.5 to 0.8 ns), through cb_tag's front
+  stall (0.9 ns) and into the cipher's refill counters (1.2 ns), about 3.5 ns
+  in all. Attempt 2 is worse than attempt 1 on that chain because the data
+  hold no longer hides the deeper response hold, and the fan-out tree in
+  cb_data came out 300 ps slower in the new build. Closing it needs a
+  register on the chain itself, for example ``tinv_req`` registered in
+  cb_data (the invalidation a cycle later, with the SAE watchers and the
+  declaration tails one cycle longer), or the refill counters of cb_cipher
+  made independent of the same-cycle front stall. Neither has been tried.
 - The crossbar at the reduced configuration synthesizes to 39,922 cells
   (every macro tile counted as one cell), against the 40,000-cell limit of
   ``make pnr``, with a worst slack of -308 ps with wires by fan-out and +57 ps
