@@ -70,9 +70,33 @@ TOP_UNITS := regs=u_regs xbar=u_xbar $(foreach port,0 1 2 3,port$(port)=g_port[$
 SYNTH_UNITS ?= $(if $(filter cb_top,$(SYNTH_TOP)),$(TOP_UNITS),$(SYNTH_TOP)=)
 
 # LAYOUT
-# make pnr lays out one block from its synthesis netlist, with the settings of
-# pnr/<block>/config.mk.
+# make pnr synthesizes, lays out and checks every block of PNR_BLOCKS, each with
+# its own pnr/<block>/config.mk and the constraints of pnr/block.sdc. A block is
+# the module PNR_MODULE_<block> (the block's own name by default) with the
+# parameters PNR_PARAMS_<block> that it has in the reduced configuration. The
+# slice is past the layout limit of 40,000 cells there, so its units are laid
+# out one by one, and cb_tag, cb_mshr and cb_data, which are past it too, by
+# their own units. The crossbar is within a few cells of the limit and is laid
+# out by its two units.
+SLICE_BLOCKS := cb_rekey cb_maint cb_mem cb_evict \
+  cb_mshr_entry cb_mshr_decide cb_mshr_mem cb_mshr_wb cb_mshr_rsp cb_mshr_buf cb_mshr_part \
+  cb_data_track cb_data_check cb_data_merge cb_data_bank cb_data_bank_rptr cb_data_free \
+  cb_data_resv cb_tag_wbuf cb_tag_bank cb_tag_sel cb_aes_keyexp
+PNR_BLOCKS ?= cb_port cb_xbar_slice cb_xbar_ret $(SLICE_BLOCKS)
 PNR_TOP ?= cb_port
+PNR_MODULE = $(or $(PNR_MODULE_$(PNR_TOP)),$(PNR_TOP))
+PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
+
+$(foreach block,cb_xbar_slice cb_xbar_ret cb_rekey cb_maint cb_mem cb_evict cb_mshr_entry \
+  cb_mshr_decide cb_mshr_mem cb_mshr_wb cb_mshr_rsp cb_mshr_buf cb_mshr_part cb_data_free \
+  cb_data_resv,$(eval PNR_PARAMS_$(block) := Cfg=cb_pkg::CbCfgReduced))
+PNR_PARAMS_cb_data_track := Watchers=4
+PNR_PARAMS_cb_data_bank := Depth=32 Width=576 Copies=9
+PNR_MODULE_cb_data_bank_rptr := cb_data_bank
+PNR_PARAMS_cb_data_bank_rptr := Depth=32 Width=25
+PNR_PARAMS_cb_tag_wbuf := Depth=32 Lanes=4 Probes=4
+PNR_PARAMS_cb_tag_bank := Depth=16 Ways=6 CodeWidth=68
+PNR_PARAMS_cb_tag_sel := BaseWays=4 ReserveWays=2
 
 include tools/tools.mk
 

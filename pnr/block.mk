@@ -1,0 +1,19 @@
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../block.sdc)
+
+# The RAM tiles have an abstract view only.
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for optimization, and both corners for sign-off. The RAM tiles
+# have one Liberty view, which serves both.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The RAM tiles are small, so a narrow halo keeps their pins close to the logic.
+export MACRO_PLACE_HALO = 4 4
+
+export PLACE_DENSITY ?= 0.60
+export HOLD_SLACK_MARGIN ?= 20

@@ -1,0 +1,5 @@
+export DESIGN_NAME = cb_data_check
+include $(dir $(DESIGN_CONFIG))../block.mk
+
+# The die is sized for the 1,686 port pins rather than the cells.
+export CORE_UTILIZATION = 15

@@ -1,0 +1,5 @@
+export DESIGN_NAME = cb_tag_sel
+include $(dir $(DESIGN_CONFIG))../block.mk
+
+# The die is sized for the 889 port pins rather than the cells.
+export CORE_UTILIZATION = 23

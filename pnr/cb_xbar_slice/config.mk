@@ -1,0 +1,9 @@
+export DESIGN_NAME = cb_xbar_slice
+include $(dir $(DESIGN_CONFIG))../block.mk
+
+# Queue and write-data RAM tiles
+export ADDITIONAL_LEFS = $(addprefix $(PLATFORM_DIR)/lef/,fakeregfile_128x64.lef fakeregfile_32x46.lef)
+export ADDITIONAL_LIBS = $(addprefix $(LIB_DIR)/,fakeregfile_128x64.lib fakeregfile_32x46.lib)
+
+# The die is sized for the 6,324 port pins rather than the cells.
+export CORE_UTILIZATION = 25
