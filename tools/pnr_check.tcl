@@ -9,7 +9,64 @@ foreach lib $::env(PNR_WC_LIBS) {
 foreach lib $::env(PNR_BC_LIBS) {
   read_liberty -corner BC $lib
 }
+
+# PORT DELAYS
+# Every port but the clock's must get a minimum and a maximum delay. The delay
+# commands are wrapped while the constraints are read, to see which they set.
+set delay_kinds [dict create]
+proc names_of {objects} {
+  set names {}
+  foreach object $objects {
+    lappend names [get_full_name $object]
+  }
+  return $names
+}
+proc record_delay {direction arguments} {
+  set kinds {}
+  foreach word $arguments {
+    if {$word in {-min -max}} {
+      lappend kinds [string range $word 1 end]
+    }
+  }
+  if {$kinds eq {}} {
+    set kinds {min max}
+  }
+  foreach port [names_of [lindex $arguments end]] {
+    foreach kind $kinds {
+      dict set ::delay_kinds $direction $port $kind 1
+    }
+  }
+}
+foreach {command direction} {set_input_delay input set_output_delay output} {
+  rename $command ::plain_$command
+  proc ::$command args "record_delay $direction \$args; ::plain_$command {*}\$args"
+}
 read_sdc $results/6_final.sdc
+
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [names_of $source]
+  }
+}
+foreach {direction ports} [list input [all_inputs] output [all_outputs]] {
+  set missing 0
+  foreach port [names_of $ports] {
+    if {$port in $clock_ports} {
+      continue
+    }
+    foreach kind {min max} {
+      if {![dict exists $delay_kinds $direction $port $kind]} {
+        incr missing
+      }
+    }
+  }
+  if {$missing} {
+    puts "${direction}_delays missing_$missing"
+  } else {
+    puts "${direction}_delays both"
+  }
+}
 read_spef -corner WC $results/6_final.spef
 read_spef -corner BC $results/6_final.spef
 set_propagated_clock [all_clocks]

@@ -170,21 +170,51 @@ synth:
 	@tools/synth_summary.sh $(SYNTH_OUT) "$(SYNTH_UNITS)" $(SYNTH_ENDPOINTS)
 
 # LAYOUT
-# make pnr: the stock OpenROAD flow scripts with laypnr in place of openroad, from
-# the synthesis netlist of PNR_TOP (make synth SYNTH_TOP=<top> first) to GDS, then the
-# sign-off figures of both corners. The layout's own settings are in pnr/<top>/.
+# make pnr runs pnr-block for every block of PNR_BLOCKS and fails if any fails.
+# pnr-block synthesizes PNR_TOP flat with its PNR_PARAMS, lays it out with the
+# stock OpenROAD flow scripts and laypnr in place of openroad, reads the sign-off
+# figures of both corners and proves the routed netlist equal to the RTL. The
+# layout's own settings are in pnr/<top>/config.mk.
 LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
 PNR_OUT = $(abspath $(OUT))/pnr/$(PNR_TOP)
-PNR_NETLIST = $(abspath $(OUT))/synth/$(PNR_TOP)/$(PNR_TOP).v
+PNR_SYNTH_OUT = $(abspath $(OUT))/synth/$(PNR_TOP)
+PNR_NETLIST = $(PNR_SYNTH_OUT)/$(PNR_MODULE).v
 PNR_RESULTS = $(PNR_OUT)/results/asap7/$(PNR_TOP)/base
+# Wall-clock limit of one equivalence check, in seconds
+EQ_WALL ?= 3000
 
-.PHONY: pnr
+.PHONY: pnr pnr-block pnr-synth pnr-layout pnr-signoff eqcheck
 pnr:
+	@failed=""; \
+	for block in $(PNR_BLOCKS); do \
+	  $(MAKE) -s --no-print-directory pnr-block PNR_TOP=$$block || failed="$$failed $$block"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL pnr:$$failed"; exit 1; fi; \
+	echo "PASS pnr: $(PNR_BLOCKS)"
+
+pnr-block:
+	@$(MAKE) -s --no-print-directory pnr-synth
+	@$(MAKE) -s --no-print-directory pnr-layout
+	@$(MAKE) -s --no-print-directory eqcheck
+
+# The synthesis figures are printed but do not stop the layout, whose timing is
+# the one that counts.
+pnr-synth:
+	@rm -f $(PNR_NETLIST)
+	@$(MAKE) -s --no-print-directory synth SYNTH_TOP=$(PNR_MODULE) SYNTH_PARAMS="$(PNR_PARAMS)" \
+	  SYNTH_OUT=$(PNR_SYNTH_OUT) SYNTH_PARTS=$(PNR_MODULE) SYNTH_UNITS="$(PNR_MODULE)=" || true
+	@test -s $(PNR_NETLIST) || { echo "FAIL pnr: $(PNR_TOP) not synthesized"; exit 1; }
+
+pnr-layout:
 	@test -s $(PNR_NETLIST) || { echo "FAIL pnr: no netlist $(PNR_NETLIST)"; exit 1; }
 	@rm -rf $(PNR_OUT) && mkdir -p $(PNR_OUT)
 	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath pnr/$(PNR_TOP)/config.mk) WORK_HOME=$(PNR_OUT) \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(JOBS) \
 	  > $(PNR_OUT)/flow.log 2>&1 || { tail -20 $(PNR_OUT)/flow.log; echo "FAIL pnr: $(PNR_TOP)"; exit 1; }
+	@$(MAKE) -s --no-print-directory pnr-signoff
+
+pnr-signoff:
 	@PNR_RESULTS=$(PNR_RESULTS) PNR_WC_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" \
 	  PNR_BC_LIBS="$(subst _SS_,_FF_,$(ASAP7_CELL_LIBS)) $(ASAP7_MACRO_LIBS)" \
 	  $(LAYPNR) -no_init -exit tools/pnr_check.tcl > $(PNR_OUT)/check.log 2>&1 \
@@ -192,13 +222,26 @@ pnr:
 	@drc_report=$(PNR_OUT)/reports/asap7/$(PNR_TOP)/base/5_route_drc.rpt; \
 	test -f $$drc_report || { echo "FAIL pnr: no DRC report of the router"; exit 1; }; \
 	drc=$$(grep -c 'violation type' $$drc_report || true); \
-	grep -E '^(setup|hold)_(WC|BC) |^signal_nets |^unrouted_nets ' $(PNR_OUT)/check.log \
-	  > $(PNR_OUT)/summary.txt; echo "route_drc $$drc" >> $(PNR_OUT)/summary.txt; cat $(PNR_OUT)/summary.txt; \
+	grep -E '^(setup|hold)_(WC|BC) |^signal_nets |^unrouted_nets |^(input|output)_delays ' \
+	  $(PNR_OUT)/check.log > $(PNR_OUT)/summary.txt; \
+	echo "route_drc $$drc" >> $(PNR_OUT)/summary.txt; \
+	sed "s/^/$(PNR_TOP) /" $(PNR_OUT)/summary.txt; \
 	awk '{ seen[$$1] = 1 } \
-	  /^(setup|hold)_/ && $$2 < 0 { print "FAIL pnr: " $$1 " " $$2 " ps"; bad = 1 } \
-	  /^(unrouted_nets|route_drc) / && $$2 > 0 { print "FAIL pnr: " $$1 " " $$2; bad = 1 } \
+	  /^(setup|hold)_/ && $$2 < 0 { print "FAIL pnr: $(PNR_TOP) " $$1 " " $$2 " ps"; bad = 1 } \
+	  /^(unrouted_nets|route_drc) / && $$2 > 0 { print "FAIL pnr: $(PNR_TOP) " $$1 " " $$2; bad = 1 } \
+	  /^(input|output)_delays / && $$2 != "both" { print "FAIL pnr: $(PNR_TOP) " $$1 " " $$2; bad = 1 } \
 	  END { \
 	    if (!seen["setup_WC"] || !seen["hold_WC"] || !seen["setup_BC"] || !seen["hold_BC"] || \
-	        !seen["unrouted_nets"] || !seen["route_drc"]) { print "FAIL pnr: a figure is missing"; bad = 1 } \
+	        !seen["unrouted_nets"] || !seen["route_drc"] || !seen["input_delays"] || \
+	        !seen["output_delays"]) { print "FAIL pnr: $(PNR_TOP) a figure is missing"; bad = 1 } \
 	    exit bad }' $(PNR_OUT)/summary.txt
-	@echo "PASS pnr: $(PNR_TOP)"
+	@echo "PASS pnr: $(PNR_TOP) laid out"
+
+# EQUIVALENCE
+# make eqcheck PNR_TOP=<top> proves the routed netlist of that block equal to its
+# RTL in the synthesis view, with the macros compared at their pins.
+eqcheck:
+	@EQ_DEFINE=$(MACRO_DEFINE) EQ_MACROS="$(MACRO_NAMES)" EQ_MODELS="$(MACRO_MODEL_FILES)" \
+	  EQ_FLISTS="$(SYNTH_FLIST) $(MACRO_FLIST)" EQ_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" \
+	  EQ_THREADS=$(JOBS) EQ_WALL=$(EQ_WALL) GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) TMPDIR=/tmp \
+	  tools/eqcheck.sh $(PNR_MODULE) "$(PNR_PARAMS)" $(PNR_RESULTS)/6_final.v $(PNR_OUT)/eqcheck

@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+# $1 top, $2 parameters, $3 netlist, $4 work folder
+top=$1
+params=$2
+netlist=$3
+work=$(realpath -m "$4")
+
+fail() {
+  echo "FAIL eqcheck: $top: $*"
+  exit 1
+}
+
+[[ -s $netlist ]] || fail "no netlist $netlist"
+rm -rf "$work"
+mkdir -p "$work/in"
+cp "$netlist" "$work/in/net.v"
+
+# REFERENCE
+# The RTL in its synthesis view, with the RAM macros as black boxes whose
+# pins the check compares.
+ref_args=(--top "$top" -D "$EQ_DEFINE")
+for param in $params; do
+  ref_args+=(-G "$param")
+done
+for macro in $EQ_MACROS; do
+  ref_args+=(--blackbox "$macro")
+done
+for lib in $EQ_LIBS; do
+  ref_args+=(--lib "$lib")
+done
+"$GATESYN" ref "${ref_args[@]}" --findings "$work/in/findings.txt" -o "$work/in/ref.v" \
+  $(for flist in $EQ_FLISTS; do echo -f "$flist"; done) $EQ_MODELS > "$work/ref.log" 2>&1 \
+  || { tail -20 "$work/ref.log"; fail "reference not written"; }
+
+# JOB
+# An x of the RTL (a unique case without a match, for one) lets synthesis pick
+# any value there, so such a reference is judged with golden_x dont_care.
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case|z) ' "$work/in/findings.txt"; then
+  golden_x=dont_care
+fi
+{
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
+  echo "liberty_files: [$(sed -e 's/ \+/, /g' <<<"$(echo $EQ_LIBS)")]"
+  echo "mode: replace"
+  echo "golden_x: $golden_x"
+  echo "coarse_cells: true"
+  echo "clock: ['clk_i']"
+  echo "threads: $EQ_THREADS"
+  echo "budget_wall_s: $EQ_WALL"
+  echo "report_json: report.json"
+  echo "log_file: eqcheck.log"
+} > "$work/job.yaml"
+
+# CHECK
+# Only exit 0 is a proof; 2 is no answer and counts as a failure.
+(cd "$work" && "$EQCHECK" --config job.yaml) > "$work/run.log" 2>&1
+status=$?
+grep -m1 "Verdict" "$work/run.log"
+[[ $status -eq 0 ]] || fail "exit $status (see $work/run.log)"
+echo "PASS eqcheck: $top (golden_x $golden_x)"
