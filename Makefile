@@ -98,6 +98,14 @@ PNR_PARAMS_cb_tag_wbuf := Depth=32 Lanes=4 Probes=4
 PNR_PARAMS_cb_tag_bank := Depth=16 Ways=6 CodeWidth=68
 PNR_PARAMS_cb_tag_sel := BaseWays=4 ReserveWays=2
 
+# NETLIST SIMULATION
+# make gl-sim runs the reset check from unknown register values and one top-level
+# test in the second simulator on the netlist of
+# make synth SYNTH_TOP=cb_top SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced SYNTH_OUT=build/synth/cb_top_reduced
+GL_NETLIST ?= $(OUT)/synth/cb_top_reduced/cb_top.v
+GL_TEST ?= d_read_miss_hit
+GL_SEED ?= 100
+
 include tools/tools.mk
 
 .PHONY: lint test elab model mutants coverage ci file-lists
