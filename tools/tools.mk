@@ -245,3 +245,17 @@ eqcheck:
 	  EQ_FLISTS="$(SYNTH_FLIST) $(MACRO_FLIST)" EQ_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" \
 	  EQ_THREADS=$(JOBS) EQ_WALL=$(EQ_WALL) GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) TMPDIR=/tmp \
 	  tools/eqcheck.sh $(PNR_MODULE) "$(PNR_PARAMS)" $(PNR_RESULTS)/6_final.v $(PNR_OUT)/eqcheck
+
+# NETLIST SIMULATION
+# make gl-sim runs, in Poppy, the reset check of dv/gl from unknown register
+# values and one top-level test on the cb_top netlist GL_NETLIST, in a build
+# folder of its own.
+.PHONY: gl-sim
+gl-sim:
+	@list=$$(tools/gl_list.sh $(GL_NETLIST) $(OUT)/gl); \
+	status=0; \
+	$(MAKE) -s --no-print-directory sim SIM=alt TB=tb_reset_x TEST=reset_x.gl FLIST=$$list \
+	  SOURCES=dv/gl/tb_reset_x.sv OUT=$(OUT)/gl || status=1; \
+	RTL_F=$$list SIM=alt BUILD=$(abspath $(OUT))/gl/dv_top \
+	  dv/tests/run_top.sh $(GL_TEST) $(GL_SEED) reduced $(GL_TEST).gl || status=1; \
+	exit $$status
