@@ -17,3 +17,8 @@ export MACRO_PLACE_HALO = 4 4
 
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
+
+# A block whose inputs reach many registers directly can take more hold
+# buffers than the flow's repair allows, and then misses hold at the fast
+# corner by a few picoseconds. Such a block sets POST_CTS_TCL to this script.
+HOLD_REPAIR_TCL = $(abspath $(dir $(DESIGN_CONFIG))../hold_repair.tcl)

@@ -6,3 +6,4 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_128x64.lib
 
 export CORE_UTILIZATION = 40
+export POST_CTS_TCL = $(HOLD_REPAIR_TCL)

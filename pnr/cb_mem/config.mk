@@ -6,4 +6,4 @@ export CORE_UTILIZATION = 12
 
 # The flow's hold repair stopped at its buffer limit with the fast corner
 # 4.8 ps short on the AXI request outputs, so it runs again with more room.
-export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))../hold_repair.tcl
+export POST_CTS_TCL = $(HOLD_REPAIR_TCL)

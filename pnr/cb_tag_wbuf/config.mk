@@ -2,3 +2,4 @@ export DESIGN_NAME = cb_tag_wbuf
 include $(dir $(DESIGN_CONFIG))../block.mk
 
 export CORE_UTILIZATION = 40
+export POST_CTS_TCL = $(HOLD_REPAIR_TCL)
