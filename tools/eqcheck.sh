@@ -51,7 +51,10 @@ fi
   echo "mode: replace"
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
-  echo "clock: ['clk_i']"
+  # A unit of logic alone has no clock.
+  if grep -qE '^\s*input\s.*\bclk_i\b' "$work/in/ref.v"; then
+    echo "clock: ['clk_i']"
+  fi
   echo "threads: $EQ_THREADS"
   echo "budget_wall_s: $EQ_WALL"
   echo "report_json: report.json"
