@@ -1,5 +1,5 @@
 export PLATFORM = asap7
-export DESIGN_NICKNAME = $(DESIGN_NAME)
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../block.sdc)
 
 # The RAM tiles have an abstract view only.
