@@ -24,9 +24,18 @@ Not built
   16 only with 1-bit weights. ``slice_persist`` gave no answer within 1,100 s
   on the crossbar slice with one queue RAM, so eligibility persistence is
   checked in simulation only. See *Cutbank-SLC proofs*.
-- ``make pnr`` lays out cb_port alone. One slice at reduced array sizes and
-  the crossbar at the reduced configuration are not laid out, no equivalence
-  check of a netlist has run, and no netlist has been simulated.
+- ``make pnr`` lays out cb_port, the crossbar as its two units and the slice
+  unit by unit at the reduced configuration (see the README). cb_cipher
+  (171,776 cells there) is not laid out, because its AES pipeline is written
+  in cb_cipher itself and only its key expansion is a unit under the
+  40,000-cell limit. The logic that cb_tag, cb_mshr, cb_data and cb_slice
+  hold around their units (32,573, 10,337, 14,588 and 571 cells) is not laid
+  out either, because no abstract of a laid-out unit is made to place it
+  with. Paths between units are timed only against the port delays of
+  ``pnr/block.sdc``.
+- Only the netlist of ``make synth`` has been simulated (``make gl-sim``, the
+  reset check and ``d_read_miss_hit``), with zero delays. No routed netlist
+  has been simulated, and no other top-level test has run on a netlist.
 - ``make coverage`` and ``make formal`` exist but are not in CI. The last
   whole ``make formal JOBS=2`` run (10 proofs, about 22 minutes) passed 9 and
   failed ``slice_persist``. It ran with the crossbar of this round merged but
@@ -219,7 +228,17 @@ Targets not measured or not met
   by the estimate (``make synth SYNTH_TOP=cb_xbar
   SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced``). It was 36,382 cells before the
   enqueue in arrival order and before the synthesis script built buffer trees
-  in every part. The margin is 78 cells. It has not been placed and routed.
+  in every part. The margin is 78 cells. ``make pnr`` lays it out as its two
+  units instead.
+- cb_xbar_slice fails the layout with 681 violations in the router's DRC
+  report. In a layout with the same halo and utilisation and the first
+  router seed, 674 of the 681 lay at the M4 pins of two of its sixteen
+  128-entry RAM tiles (``fakeregfile_128x64``), whose power stripes end
+  24 nm from the pins. Timing is met (setup +286.4 ps and +892.9 ps, hold
+  +53.0 ps and +19.2 ps) and every net is routed. Six other layouts with
+  other halos, utilisations, router settings and seeds left 653 to 2,109
+  violations. A tile of another shape in the RAM wrapper, or a placement of
+  these tiles by hand, has not been tried.
 - The crossbar's write-data and response RAMs carry no ECC, so an upset in
   one of their rows reaches the line or the port with a valid code (review
   finding X4).
@@ -391,6 +410,16 @@ Known weaknesses
   held at the front reads its RAMs again each cycle.
 - The carry into the upper 32 bits of a stream's block counter, after 2^32
   blocks, is not reached in simulation.
+- The port delays of ``pnr/block.sdc`` are taken from the clock pin of the
+  first register of each block, which stands for the neighbour's register on
+  the same tree. Where the tree reaches that register early or late against
+  the block's other registers, every port path of the block is shifted by
+  the difference, which the composed block would not see.
+- Some layouts meet hold at the fast corner by a few picoseconds only
+  (+4.4 ps in cb_mshr_entry, +5.9 ps in cb_rekey). The flow repairs hold to
+  a margin of 20 ps on wires estimated before detailed routing, and on
+  blocks with many inputs it stops at its buffer limit. cb_mem needed a
+  second hold repair with more buffers (``pnr/hold_repair.tcl``).
 
 Expected to fail
 ----------------

@@ -52,6 +52,7 @@ and the protocol models [doc/models.rst](doc/models.rst). The C register header 
 | `doc/` | specification and design notes |
 | `sw/` | register header |
 | `syn/` | timing constraints of the block |
+| `pnr/` | layout settings of each block laid out and the constraints of every layout |
 | `tools/` | every command of the synthesis, simulation and equivalence tools, with their versions |
 
 ## Building and testing
@@ -60,8 +61,9 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 `make test`, `make elab` and the mutants of the units whose own tests pass, and ends with a line
 `N passed, N failed`. Single steps: `make lint`, `make test`, `make elab`, `make model`,
 `make mutants UNITS="..."`, and `make sim TB=... FLIST=...` for one testbench. `make synth` synthesizes the
-block (about 15 minutes and 6.3 GB on two cores), and `make pnr` lays out cb_port from the netlist of
-`make synth SYNTH_TOP=cb_port`. Which tool runs each step is
+block (about 15 minutes and 6.3 GB on two cores), and `make pnr` synthesizes, lays out and checks the blocks of
+the place-and-route table below (`make pnr PNR_BLOCKS=cb_port` for one). `make gl-sim` runs two tests on the
+netlist of the block at the reduced configuration. Which tool runs each step is
 in [tools/README.rst](tools/README.rst).
 
 Every testbench runs in Verilator in CI. The top-level testbench is built once for the reduced configuration
@@ -100,16 +102,73 @@ by fan-out, and the block's slack counts pin loads alone.
 | 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | crossbar -314 ps, cb_top with ports and registers -100 ps, cb_mem +128 ps, cb_evict -65 ps, cb_cipher +184 ps, cb_tag -196 ps, cb_mshr +40 ps, cb_data -131 ps, cb_rekey +365 ps, cb_maint +1,073 ps | `make synth` |
 | 400 MHz clock, worst slack of the whole block of 6,483,692 cells (0 ps or more) | -1,685 ps, from cb_mshr's K1 register through the commit into other units | `make synth` |
 | Crossbar at the reduced configuration under the layout limit (40,000 cells) | 39,922 cells | `make synth SYNTH_TOP=cb_xbar SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced` |
-| cb_port laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | setup +621.3 ps and +1,274.2 ps, hold +93.4 ps and +17.1 ps, 51,364 of 51,364 signal nets routed, 0 violations | `make pnr` |
+| Blocks laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | 24 of 25 blocks pass, cb_xbar_slice has 681 DRC violations (see the place-and-route table) | `make pnr` |
+| Slice at the reduced configuration under the layout limit (40,000 cells) | 463,084 cells on commit 15177fe, so laid out unit by unit | `make synth SYNTH_TOP=cb_slice SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced` |
+| Synthesis netlist of the whole block at the reduced configuration (1,998,671 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset, on commit 15177fe | `reset_x.gl` of `make gl-sim` |
+| The same netlist passes a top-level test | `d_read_miss_hit` passes in 505 cycles, on commit 15177fe | `d_read_miss_hit.gl` of `make gl-sim` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
 
 The clock is missed in several units and on paths across their borders; see the known issues.
 
-The layout takes the crossbar (`cb_xbar`) as a unit at the reduced configuration (`CbCfgReduced`), which
-has 24 queue entries per partition, no ingress FIFO, 16 write-data slots per port and slice and 2
-return-queue entries per slice and port. At these sizes every 512-bit store of the crossbar maps to the same
-macros as at full size. The SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the
-data store.
+The layout takes the crossbar and the slice at the reduced configuration (`CbCfgReduced`), which has 24 queue
+entries per partition, no ingress FIFO, 16 write-data slots per port and slice and 2 return-queue entries per
+slice and port. At these sizes every 512-bit store of the crossbar maps to the same macros as at full size. The
+SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the data store.
+
+## Place and route
+
+`make pnr` synthesizes each block flat, places and routes it in the ASAP7 platform of the OpenROAD flow
+scripts at 400 MHz and signs it off from the routed parasitics at the slow (WC) and fast (BC) corners. It then
+proves the routed netlist equal to the block's RTL, with the RAM macros compared at their pins. A block passes
+with setup and hold slack of 0 ps or more at both corners, every signal net routed, no violation in the
+router's DRC report and a minimum and a maximum delay on every port.
+
+Every block takes its constraints from `pnr/block.sdc`. A port has a maximum delay of a fifth of the period,
+as in synthesis, and a minimum delay of 50 ps at an input and -25 ps at an output. These delays are taken from
+the clock pin of one register of the block, which stands for the neighbour's register on the same clock tree.
+
+The slice at the reduced configuration has 463,084 cells, mostly in cb_cipher (171,776), cb_tag (146,399),
+cb_data (60,479) and cb_mshr (59,641), so we lay it out unit by unit. cb_rekey, cb_maint, cb_mem and cb_evict
+are laid out whole, and cb_tag, cb_data and cb_mshr by their own units, each with the parameters it has in the
+reduced slice. The crossbar (39,922 cells) is laid out as its two units, because the ECC being added to it
+would take it past the limit. Only the key expansion of cb_cipher is laid out (see the known issues). A unit
+without a clock input is timed port to port on a virtual clock of the same period, and where a block's config
+names `pnr/hold_repair.tcl` hold is repaired a second time with room for more buffers.
+
+Every figure below was measured on the RTL of commit 15177fe by `make pnr-layout PNR_TOP=<block>` and
+`make eqcheck PNR_TOP=<block>`, the layout and equivalence steps of `make pnr`. Slacks are in ps.
+
+| Block | Cells in synthesis | Setup WC, BC | Hold WC, BC | Signal nets routed | Router DRC | Equivalence |
+|---|---|---|---|---|---|---|
+| cb_port | 32,744 | +678.8, +1,247.3 | +36.1, +16.7 | 53,432 of 53,432 | 0 | proved |
+| cb_xbar_slice | 8,289 | +286.4, +892.9 | +53.0, +19.2 | 27,816 of 27,816 | 681 | proved |
+| cb_xbar_ret | 6,175 | +1,302.1, +1,584.0 | +63.1, +12.8 | 26,629 of 26,629 | 0 | proved |
+| cb_rekey | 7,276 | +987.4, +1,348.8 | +44.2, +5.9 | 14,025 of 14,025 | 0 | proved |
+| cb_maint | 914 | +1,319.7, +1,390.6 | +38.2, +19.8 | 1,867 of 1,867 | 0 | proved |
+| cb_mem | 14,553 | +370.1, +1,179.4 | +29.5, +15.5 | 26,765 of 26,765 | 0 | proved |
+| cb_evict | 1,483 | +265.1, +869.8 | +46.1, +18.8 | 3,036 of 3,036 | 0 | proved |
+| cb_mshr_entry | 16,143 | +728.1, +1,289.0 | +49.4, +4.4 | 23,403 of 23,403 | 0 | proved |
+| cb_mshr_decide | 916 | +426.5, +954.1 | +87.3, +30.3 | 3,319 of 3,319 | 0 | proved |
+| cb_mshr_mem | 2,012 | +475.8, +977.0 | +51.9, +20.1 | 8,347 of 8,347 | 0 | proved |
+| cb_mshr_wb | 8,732 | +988.6, +1,224.7 | +53.7, +19.1 | 16,727 of 16,727 | 0 | proved |
+| cb_mshr_rsp | 2,811 | +650.2, +1,061.1 | +40.7, +18.8 | 7,704 of 7,704 | 0 | proved |
+| cb_mshr_buf | 17,416 | +540.7, +1,119.5 | +29.5, +16.6 | 31,903 of 31,903 | 0 | proved |
+| cb_mshr_part | 2,624 | +561.8, +1,225.9 | +40.3, +19.6 | 3,918 of 3,918 | 0 | proved |
+| cb_data_track | 11,664 | +682.2, +1,077.2 | +46.3, +19.0 | 20,741 of 20,741 | 0 | proved |
+| cb_data_check | 3,078 | +249.3, +882.2 | +66.6, +18.8 | 6,230 of 6,230 | 0 | proved |
+| cb_data_merge | 2,090 | +334.1, +901.8 | +65.0, +19.7 | 5,140 of 5,140 | 0 | proved |
+| cb_data_bank | 3,105 | +1,129.9, +1,296.6 | +36.5, +17.0 | 7,820 of 7,820 | 0 | proved |
+| cb_data_bank_rptr | 3,168 | +1,156.5, +1,309.2 | +45.1, +19.7 | 5,164 of 5,164 | 0 | proved |
+| cb_data_free | 5,104 | +1,098.7, +1,281.3 | +44.4, +18.7 | 6,313 of 6,313 | 0 | proved |
+| cb_data_resv | 1,506 | +931.6, +1,198.3 | +37.9, +20.3 | 1,823 of 1,823 | 0 | proved |
+| cb_tag_wbuf | 16,578 | +471.7, +972.5 | +48.8, +18.3 | 22,887 of 22,887 | 0 | proved |
+| cb_tag_bank | 24,264 | +1,332.7, +1,647.0 | +39.5, +15.6 | 41,000 of 41,000 | 0 | proved |
+| cb_tag_sel | 1,283 | +647.5, +1,064.1 | +81.7, +26.9 | 3,005 of 3,005 | 0 | proved |
+| cb_aes_keyexp | 6,442 | +1,114.4, +1,346.7 | +53.8, +16.7 | 11,849 of 11,849 | 0 | proved |
+
+cb_xbar_slice fails on 681 violations in the router's DRC report at two of its RAM tiles, with its timing met
+(see the known issues).
+
 
 ## Known issues
 
