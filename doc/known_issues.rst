@@ -24,9 +24,18 @@ Not built
   16 only with 1-bit weights. ``slice_persist`` gave no answer within 1,100 s
   on the crossbar slice with one queue RAM, so eligibility persistence is
   checked in simulation only. See *Cutbank-SLC proofs*.
-- ``make pnr`` lays out cb_port alone. One slice at reduced array sizes and
-  the crossbar at the reduced configuration are not laid out, no equivalence
-  check of a netlist has run, and no netlist has been simulated.
+- ``make pnr`` lays out cb_port, the crossbar as its two units and the slice
+  unit by unit at the reduced configuration (see the README). cb_cipher
+  (171,776 cells there) is not laid out, because its AES pipeline is written
+  in cb_cipher itself and only its key expansion is a unit under the
+  40,000-cell limit. The logic that cb_tag, cb_mshr, cb_data and cb_slice
+  hold around their units (32,573, 10,337, 14,588 and 571 cells) is not laid
+  out either, because no abstract of a laid-out unit is made to place it
+  with. Paths between units are timed only against the port delays of
+  ``pnr/block.sdc``.
+- Only the netlist of ``make synth`` has been simulated (``make gl-sim``, the
+  reset check and ``d_read_miss_hit``), with zero delays. No routed netlist
+  has been simulated, and no other top-level test has run on a netlist.
 - ``make coverage`` and ``make formal`` exist but are not in CI. The last
   whole ``make formal JOBS=2`` run (10 proofs, about 22 minutes) passed 9 and
   failed ``slice_persist``. It ran with the crossbar of this round merged but
@@ -290,7 +299,8 @@ Targets not measured or not met
   made independent of the same-cycle front stall. Neither has been tried.
 - The crossbar is above the 40,000-cell limit of ``make pnr`` for a block
   laid out whole, since its stores took SECDED, so its layout is taken unit
-  by unit. Neither unit has been placed and routed. The cells below count
+  by unit. Both units were laid out only on the RTL before the check bits
+  (commit 15177fe, see the next item). The cells below count
   every macro tile as one cell, and the slacks are with wires by fan-out and
   by the estimate (``make synth SYNTH_TOP=<unit>``, with
   ``SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced`` for the reduced size).
@@ -315,6 +325,16 @@ Targets not measured or not met
   The reduced crossbar was 39,922 cells before. Most of the growth is the
   encoders of every port's write data at every slice (32 per slice unit) and
   the decoders of the write data and the responses.
+- cb_xbar_slice, laid out on commit 15177fe (8,289 cells, before the check
+  bits of its stores), fails the layout with 681 violations in the router's DRC
+  report. In a layout with the same halo and utilisation and the first
+  router seed, 674 of the 681 lay at the M4 pins of two of its sixteen
+  128-entry RAM tiles (``fakeregfile_128x64``), whose power stripes end
+  24 nm from the pins. Timing is met (setup +286.4 ps and +892.9 ps, hold
+  +53.0 ps and +19.2 ps) and every net is routed. Six other layouts with
+  other halos, utilisations, router settings and seeds left 653 to 2,109
+  violations. A tile of another shape in the RAM wrapper, or a placement of
+  these tiles by hand, has not been tried.
 - An uncorrectable release word of the crossbar releases no write slot, so
   the slot stays busy until reset and the port has one slot fewer at that
   slice. An uncorrectable routing part of a partition-queue word leaves its
@@ -501,6 +521,16 @@ Known weaknesses
   held at the front reads its RAMs again each cycle.
 - The carry into the upper 32 bits of a stream's block counter, after 2^32
   blocks, is not reached in simulation.
+- The port delays of ``pnr/block.sdc`` are taken from the clock pin of the
+  first register of each block, which stands for the neighbour's register on
+  the same tree. Where the tree reaches that register early or late against
+  the block's other registers, every port path of the block is shifted by
+  the difference, which the composed block would not see.
+- Some layouts meet hold at the fast corner by a few picoseconds only
+  (+4.4 ps in cb_mshr_entry, +5.9 ps in cb_rekey). The flow repairs hold to
+  a margin of 20 ps on wires estimated before detailed routing, and on
+  blocks with many inputs it stops at its buffer limit. cb_mem needed a
+  second hold repair with more buffers (``pnr/hold_repair.tcl``).
 
 Expected to fail
 ----------------
