@@ -475,6 +475,14 @@ stated:
   committed write is released two cycles after K1. A full queue or a port
   without a free slot therefore waits one cycle more. The issue-to-commit
   latency is now about 18 cycles, still below the queue depth of 24.
+- The op in the skid and the commit register each keep one more issued op
+  in its partition queue, so a partition at full rate has about four
+  unissued entries of its 24, fewer than the DRR quantum of 8 that the
+  heaviest weight of ``m_drr_weights`` needs. That partition then runs dry
+  within its quantum and loses the rest, and ``m_drr_weights_reduced``
+  measures shares of 0.40, 0.30, 0.15 and 0.15 for weights 8:4:2:2, outside
+  its 3 percent. The queue depth, or an entry freed at K1 rather than at
+  the registered commit, has to cover it (see the known issues).
 - A stale or retrying full-line write hit at K1 holds the pipeline while the
   acknowledge queue is full, where it did not before. The queue drains on
   the write channel without the pipeline, because D3 sends no response

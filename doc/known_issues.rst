@@ -288,6 +288,14 @@ Targets not measured or not met
   cb_data (the invalidation a cycle later, with the SAE watchers and the
   declaration tails one cycle longer), or the refill counters of cb_cipher
   made independent of the same-cycle front stall. Neither has been tried.
+- ``m_drr_weights_reduced`` fails since the issue skid and the registered
+  commit: it measures lookup shares of 0.40, 0.30, 0.15 and 0.15 for
+  weights 8:4:2:2 (target within 3 percent). Each keeps one more issued op
+  in the partition queue, so the partition of weight 8 has about four
+  unissued entries and runs dry within its quantum. It is listed in
+  ``dv/tests/known_fail.list``. A deeper partition queue, or freeing the
+  entry from the K1 decision instead of from ``commit_o``, would close it.
+  The full-size ``m_drr_weights`` was not run.
 - The crossbar at the reduced configuration synthesizes to 39,922 cells
   (every macro tile counted as one cell), against the 40,000-cell limit of
   ``make pnr``, with a worst slack of -308 ps with wires by fan-out and +57 ps
