@@ -571,7 +571,8 @@ names the checks that ran on the result.
        and cb_regs no longer fail on this chain. The hold chain through
        ``tinv_req``, cb_tag's front stall and the cipher's refill counters
        still fails (cb_cipher -1,179 ps, cb_evict -460 ps, cb_tag -312 ps),
-       as the known issues record.
+       as the known issues record. The skid and the registered commit cost
+       ``m_drr_weights_reduced``, which now fails (known failure).
      - ``make synth``, ``make model`` (``LATE_STALE``), ``cb_mshr`` case
        ``retry_behind``, ``slice_pair.alt``, ``m_hit_latency.alt``,
        ``m_all_hit.alt``, ``m_rekey_lookups.alt``,
