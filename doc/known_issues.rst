@@ -103,12 +103,14 @@ Tests not yet written or not run
          to 0.368 during it
        - 3 s
 
-- ``e_mshr_ecc`` flips stored words of the MSHR buffer RAM models directly.
-  The two-port RAM model now has the ``inject_error`` task of the
-  specification, but the test has not been moved to it. It covers a read
-  miss answered from the fill buffer and installed, a write-around and a
-  capacity victim. A write merged into an MSHR over a damaged word and a
-  dropped install with written bytes are not tested at the top level.
+- The MSHR buffer tests flip words through ``inject_error``. A fill can be
+  flipped one cycle after the buffer stores it at the earliest, and the
+  allocating read may take its answer in that cycle, so ``e_mshr_ecc`` no
+  longer requires that read's SLVERR. It requires it of a read sent at the
+  fill, which the MSHR or the poisoned line answers.
+  ``e_mshr_merge_damaged`` covers a write merged over part and over all of a
+  damaged word, and ``e_mshr_dropped_damaged`` a stash whose damaged written
+  word goes to memory when REASSIGN drops its install.
 - ``x_stalled_master`` holds ports 1 to 3 to 90% of their rate with port 0
   idle, because the specification gives no bound for a port that stops
   taking responses.

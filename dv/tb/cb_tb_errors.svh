@@ -345,29 +345,38 @@ class cb_error_tests extends cb_tests;
     if (id < 0) fail($sformatf("no fill of line 0x%011h in slice %0d", line, slice));
   endtask
 
-  // The fill buffer is written by the R beat, and a read waiting in the MSHR
-  // is answered from it a few cycles later, so the flip is armed ahead and
-  // made between clock edges right after the handshake.
-  task inject_fill(int slice, bit [41:0] line, int word, int count);
+  // One request to the RAM wrapper at a path below the design. A path with
+  // no RAM model fails the test, because the error could not be injected.
+  function void inject_at(string below_top, int addr, bit [575:0] mask, bit after_write = 0);
     cb_inject_t request;
-    int         id;
+    request.kind = InjectAt;
+    request.path = ram_path(below_top);
+    request.addr = addr;
+    request.mask = mask;
+    request.after_write = after_write;
+    if (!ram_models.exists(request.path)) begin
+      fail($sformatf("no RAM model at %s", below_top));
+      return;
+    end
+    inject_queue.push_back(request);
+  endfunction
+
+  function string mshr_buffer(int slice, string buffer);
+    return $sformatf("g_slice[%0d].u_slice.u_mshr.u_buf.%s", slice, buffer);
+  endfunction
+
+  // The fill buffer is written by the R beat, so the flip is armed for that
+  // write and lands one cycle after it
+  task inject_fill(int slice, bit [41:0] line, int word, int count);
+    int id;
     wait_fill_id(slice, line, id);
-    request.kind = InjectFill;
-    request.slice = slice;
-    request.addr = id;
-    request.mask = flips(DataCodeword * word + 3, count);
-    fill_armed.push_back(request);
+    inject_at(mshr_buffer(slice, "u_fill_ram"), id, flips(DataCodeword * word + 3, count), 1);
     while (env.mem[slice].line_in_flight(line)) env.tick();
   endtask
 
-  function void inject_buffers(inject_kind_e kind, int slice, int word, int count);
+  function void inject_buffers(string buffer, int slice, int word, int count);
     for (int id = 0; id < env.cfg.NumMshr; id++) begin
-      cb_inject_t request;
-      request.kind = kind;
-      request.slice = slice;
-      request.addr = id;
-      request.mask = flips(DataCodeword * word + 3, count);
-      inject_queue.push_back(request);
+      inject_at(mshr_buffer(slice, buffer), id, flips(DataCodeword * word + 3, count));
     end
   endfunction
 
@@ -416,7 +425,7 @@ class cb_error_tests extends cb_tests;
       env.send(b);
       wait_fill_id(2, fresh, id);
       env.tick(20);
-      inject_buffers(InjectVictim, 2, word, count);
+      inject_buffers("u_victim_ram", 2, word, count);
       env.wait_done(b);
       for (int cycle = 0; cycle < 1000 && victim == '1; cycle++) begin
         foreach (dirty[i]) begin
@@ -442,7 +451,7 @@ class cb_error_tests extends cb_tests;
     int        written_back[$];
     int        corrected = 0;
     int        uncorrectable = 0;
-    cb_burst   b, merged;
+    cb_burst   b, merged, late;
     env.bring_up();
     env.reg_write(RegIrqEnable, 32'h1 << IrqUncorr);
     env.program_part(1, clusters(1, 1));
@@ -457,8 +466,10 @@ class cb_error_tests extends cb_tests;
     expect_read(1, corrected_line, 1, 0, "hit on a line installed from a corrected fill");
     expect_counts(corrected, uncorrectable, 1, 2, 0, 0, "after a corrected fill word");
 
-    // fill buffer, two bits: the read and every later read get SLVERR, and a
-    // write merged into the MSHR away from the bad word keeps its OKAY
+    // fill buffer, two bits. The allocating read may take its answer before
+    // the flip lands, and is then data-checked. A read sent at the fill gets
+    // SLVERR from the MSHR or from the poisoned line, and a write merged
+    // into the MSHR away from the bad word keeps its OKAY.
     expect_uncorr[poisoned_line] = 1;
     b = env.new_read(0, {poisoned_line, 6'd0}, 1);
     merged = env.new_write(3, {poisoned_line, 6'd0}, 1);
@@ -467,12 +478,15 @@ class cb_error_tests extends cb_tests;
     env.tick(4);
     env.send(merged);
     inject_fill(1, poisoned_line, 6, 2);
+    late = env.new_read(1, {poisoned_line, 6'd0}, 1);
+    env.send(late);
     env.wait_done(b);
     env.wait_done(merged);
-    if (b.error_beats != 1 || b.resp_seen != RespSlvErr) fail("read of a damaged fill without SLVERR");
+    env.wait_done(late);
+    if (late.error_beats != 1 || late.resp_seen != RespSlvErr) fail("read after a damaged fill without SLVERR");
     if (merged.resp_seen != RespOkay) fail($sformatf("write merged beside a damaged fill word: B %0d, OKAY expected", merged.resp_seen));
     check_log(KindData, 1, 32'h1 << 10, 32'hffff_fc00, "uncorrectable fill word");
-    expect_counts(corrected, uncorrectable, 0, 0, 1, 2, "after an uncorrectable fill word");
+    expect_counts(corrected, uncorrectable, 0, 0, 2, 3, "after an uncorrectable fill word");
     expect_read(2, poisoned_line, 1, 1, "hit on a line installed from a damaged fill");
     if (env.mem[1].line_reads[poisoned_line] != 1) fail("line installed poisoned was fetched again");
     expect_counts(corrected, uncorrectable, 0, 0, 1, 1, "after a read of the poisoned line");
@@ -485,7 +499,7 @@ class cb_error_tests extends cb_tests;
     b.wstrb[0] = word2;
     env.send(b);
     env.tick(100);
-    inject_buffers(InjectWbuf, 3, 2, 1);
+    inject_buffers("u_wbuf_ram", 3, 2, 1);
     env.wait_done(b, 2000);
     if (b.resp_seen != RespOkay) fail("write-around with a corrected word not answered OKAY");
     expect_read(2, around_line, 2, 0, "read-through after a corrected write-around");
@@ -496,7 +510,7 @@ class cb_error_tests extends cb_tests;
     b.wstrb[0] = word2;
     env.send(b);
     env.tick(100);
-    inject_buffers(InjectWbuf, 3, 2, 2);
+    inject_buffers("u_wbuf_ram", 3, 2, 2);
     env.wait_done(b, 2000);
     if (b.resp_seen != RespSlvErr) fail($sformatf("write-around with a damaged word: B %0d, SLVERR expected", b.resp_seen));
     if (env.mem[3].line_writes[around_line] != 2) fail("damaged write-around not sent to memory");
@@ -526,6 +540,115 @@ class cb_error_tests extends cb_tests;
     cbm_drop_line(longint'(victim));
   endtask
 
+  // A miss whose fill is held back, with a partial write merged into its
+  // MSHR and that write's word damaged in the write buffer. A partial stash
+  // allocates by itself, and a write merges behind a read miss.
+  task damaged_merge(int port, bit [41:0] line, int pid, bit [63:0] strobes, bit stash,
+                     output cb_burst miss, output cb_burst write);
+    int slice = slice_of_line(line);
+    int id;
+    env.mem[slice].latency = 600;
+    write = env.new_write(port, {line, 6'd0}, pid, 0, 6, BurstIncr, 0, stash);
+    write.wstrb[0] = strobes;
+    miss = stash ? write : env.new_read(port, {line, 6'd0}, pid);
+    env.send(miss);
+    wait_fill_id(slice, line, id);
+    if (!stash) env.send(write);
+    env.tick(80);
+    inject_at(mshr_buffer(slice, "u_wbuf_ram"), id, flips(DataCodeword * 2 + 3, 2));
+    inject_settle();
+    env.mem[slice].latency = MemLatency;
+  endtask
+
+  // A second write over part of the damaged bytes keeps the word poisoned
+  // and is answered SLVERR, as a partial write into an uncorrectable word.
+  // One over every damaged byte repairs it. A read merged before the second
+  // write may be answered with or without its bytes.
+  task e_mshr_merge_damaged();
+    bit [41:0] cursor = 42'h1e8_0000;
+    bit [41:0] kept_line = env.line_in_slice(0, cursor);
+    bit [41:0] repaired_line = env.line_in_slice(1, cursor);
+    bit [63:0] word2_low = 64'h0000_0000_000f_0000;
+    bit [63:0] word2_first = 64'h0000_0000_0003_0000;
+    bit [63:0] word2_all = 64'h0000_0000_00ff_0000;
+    int        corrected = 0;
+    int        uncorrectable = 0;
+    cb_burst   read, first, second;
+    env.bring_up();
+    env.reg_write(RegIrqEnable, 32'h1 << IrqUncorr);
+    env.program_part(1, clusters(1, 1));
+
+    // part of the held bytes rewritten
+    expect_uncorr[kept_line] = 1;
+    damaged_merge(0, kept_line, 1, word2_low, 0, read, first);
+    second = env.new_write(1, {kept_line, 6'd0}, 1);
+    second.wstrb[0] = word2_first;
+    env.send(second);
+    env.wait_done(read);
+    env.wait_done(first);
+    env.wait_done(second);
+    if (read.resp_seen != RespSlvErr) fail($sformatf("read merged with a damaged written word: R %0d, SLVERR expected", read.resp_seen));
+    if (first.resp_seen != RespOkay) fail($sformatf("write whose merged word was damaged: B %0d, OKAY expected", first.resp_seen));
+    if (second.resp_seen != RespSlvErr) fail($sformatf("write merged over part of a damaged word: B %0d, SLVERR expected", second.resp_seen));
+    check_log(KindData, 0, 32'h1 << 10, 32'hffff_fc00, "merge over part of a damaged write-buffer word");
+    expect_read(2, kept_line, 1, 1, "read of a line installed with a damaged merged word");
+    if (env.mem[0].line_reads[kept_line] != 1) fail("line installed poisoned was fetched again");
+    expect_counts(corrected, uncorrectable, 0, 0, 3, 4, "after a merge over part of a damaged word");
+    expect_uncorr.delete(kept_line);
+    clear_log();
+
+    // every held byte rewritten
+    expect_uncorr[repaired_line] = 1;
+    damaged_merge(0, repaired_line, 1, word2_low, 0, read, first);
+    second = env.new_write(1, {repaired_line, 6'd0}, 1);
+    second.wstrb[0] = word2_all;
+    env.send(second);
+    env.wait_done(read);
+    env.wait_done(first);
+    env.wait_done(second);
+    expect_uncorr.delete(repaired_line);
+    if (first.resp_seen != RespOkay) fail($sformatf("write whose bytes were rewritten: B %0d, OKAY expected", first.resp_seen));
+    if (second.resp_seen != RespOkay) fail($sformatf("write over every damaged byte: B %0d, OKAY expected", second.resp_seen));
+    expect_read(2, repaired_line, 1, 0, "read of a line whose damaged word was rewritten");
+    expect_counts(corrected, uncorrectable, 0, 0, 0, 2, "after a merge over every damaged byte");
+  endtask
+
+  // A REASSIGN drains the cluster of a stash miss whose written word was
+  // damaged, so its bytes go to memory with their own strobes and POISON_WB
+  task e_mshr_dropped_damaged();
+    bit [41:0]   cursor = 42'h1f0_0000;
+    bit [41:0]   line = env.line_in_slice(2, cursor);
+    bit [63:0]   word2_low = 64'h0000_0000_000f_0000;
+    logic [31:0] value;
+    int          corrected = 0;
+    int          uncorrectable = 0;
+    bit          ok;
+    cb_burst     stash, write;
+    env.bring_up();
+    env.reg_write(RegIrqEnable, 32'h1 << IrqUncorr);
+    env.program_part(4, clusters(3, 1));
+    expect_uncorr[line] = 1;
+    damaged_merge(1, line, 4, word2_low, 1, stash, write);
+    maint(OpReassign, ScopeAddr, '0, 0, 3, 0, 1, ok);
+    env.wait_done(write, 2000);
+    wait_maint();
+    if (write.resp_seen != RespSlvErr) fail($sformatf("dropped install with a damaged written word: B %0d, SLVERR expected", write.resp_seen));
+    if (!env.mem[2].line_writes.exists(line) || env.mem[2].line_writes[line] != 1) begin
+      fail("written bytes of a dropped install not sent to memory once");
+    end else if (env.mem[2].line_strobes[line] != word2_low) begin
+      fail($sformatf("dropped install written with strobes %h, %h expected", env.mem[2].line_strobes[line], word2_low));
+    end
+    check_log(KindPoisonWb, 2, 32'(line), 32'hffff_ffff, "written bytes of a dropped install");
+    expect_counts(corrected, uncorrectable, 0, 0, 1, 1, "after a dropped install with a damaged word");
+    expect_uncorr.delete(line);
+    cbm_drop_line(longint'(line));
+    env.part_clusters[4] = '0;
+    env.reg_read(part_cfg_addr(4, PartClustersLo), value);
+    if (value != 32'h0) fail($sformatf("CLUSTERS_LO of partition 4 is 0x%08h after REASSIGN", value));
+    check_occupancy(4, 0, "after the only cluster was reassigned");
+    expect_read(3, line, 4, 0, "read-through after the dropped install");
+  endtask
+
   // DISPATCH
   virtual task run(string name);
     case (name)
@@ -534,6 +657,8 @@ class cb_error_tests extends cb_tests;
       "r10_poison": r10_poison();
       "s4_rptr_uncorr": s4_rptr_uncorr();
       "e_mshr_ecc": e_mshr_ecc();
+      "e_mshr_merge_damaged": e_mshr_merge_damaged();
+      "e_mshr_dropped_damaged": e_mshr_dropped_damaged();
       default: super.run(name);
     endcase
   endtask

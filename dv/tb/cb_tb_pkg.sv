@@ -278,14 +278,12 @@ package cb_tb_pkg;
 
   // ERROR INJECTION
   // Requests for the RAM models' inject_error task, taken one per clock by
-  // the testbench top
+  // the testbench top. InjectAt names the RAM wrapper by its instance path.
   typedef enum int {
     InjectData,
     InjectRptr,
     InjectTag,
-    InjectFill,
-    InjectWbuf,
-    InjectVictim
+    InjectAt
   } inject_kind_e;
 
   typedef struct {
@@ -296,10 +294,19 @@ package cb_tb_pkg;
     int           way;
     int           addr;
     bit [575:0]   mask;
+    string        path;
+    bit           after_write;  // wait for the next write of addr
   } cb_inject_t;
 
   cb_inject_t inject_queue[$];
-  cb_inject_t fill_armed[$];  // taken at the memory R handshake of MSHR addr
+  cb_inject_t inject;  // the request taken this clock
+  event       inject_go;
+  bit         ram_models[string];  // instance paths of the RAM models
+
+  // Path of a RAM wrapper below the design instance
+  function automatic string ram_path(string below_top);
+    return {"cb_tb_top.u_dut.", below_top};
+  endfunction
 
   // Where chisq_victims writes its victim positions (+VICTIMS=<path>)
   string victims_file = "victims.txt";
@@ -695,6 +702,7 @@ package cb_tb_pkg;
     longint          errors_sent;
     longint          line_reads[bit [41:0]];
     longint          line_writes[bit [41:0]];
+    bit [63:0]       line_strobes[bit [41:0]];  // of the last write
     int              mshr_peak;  // most MSHR IDs outstanding at once
     int              wb_peak;    // most writeback-buffer IDs outstanding at once
 
@@ -804,6 +812,7 @@ package cb_tb_pkg;
           if (rsp.b.resp == RespOkay || !drop_on_error) begin
             cbm_mem_write(longint'(b_cur.line), b_cur.data, b_cur.strb);
           end
+          line_strobes[b_cur.line] = b_cur.strb;
         end
       end
       rsp.b_valid = b_cur != null;

@@ -50,10 +50,8 @@ module cb_tb_top #(
 
   // ERROR INJECTION
   // The RAM models exist only in a build without macros. Each listener below
-  // calls the inject_error task of one RAM for the request taken this clock.
-  cb_inject_t inject;
-  event       inject_go;
-
+  // calls the inject_error task of one RAM for the request taken this clock,
+  // and the taps bound into the RAM wrappers take the requests by path.
   always @(posedge clk) begin
     if (inject_queue.size() > 0) begin
       inject = inject_queue.pop_front();
@@ -75,33 +73,7 @@ module cb_tb_top #(
         end
       end
     end
-    // The models of the MSHR buffers have no inject_error task, so their
-    // stored words are flipped directly, between clock edges to stay clear of
-    // the RAM's own write.
-    always @(posedge clk) begin
-      if (mem_rsp[s].r_valid && mem_req[s].r_ready) begin
-        foreach (fill_armed[i]) begin
-          if (fill_armed[i].slice == s && fill_armed[i].addr == int'(mem_rsp[s].r.id)) begin
-            automatic cb_inject_t request = fill_armed[i];
-            fill_armed.delete(i);
-            @(negedge clk);
-            u_dut.g_slice[s].u_slice.u_mshr.u_buf.u_fill_ram.g_model.memory_q[request.addr] ^= request.mask;
-            break;
-          end
-        end
-      end
-    end
-    always @(inject_go) begin
-      automatic cb_inject_t request = inject;
-      if (request.slice == s && request.kind == InjectWbuf) begin
-        @(negedge clk);
-        u_dut.g_slice[s].u_slice.u_mshr.u_buf.u_wbuf_ram.g_model.memory_q[request.addr] ^= request.mask;
-      end
-      if (request.slice == s && request.kind == InjectVictim) begin
-        @(negedge clk);
-        u_dut.g_slice[s].u_slice.u_mshr.u_buf.u_victim_ram.g_model.memory_q[request.addr] ^= request.mask;
-      end
-    end
+
     for (genvar k = 0; k < NumSkews; k++) begin : g_skew
       for (genvar b = 0; b < Cfg.TagBanks; b++) begin : g_bank
         for (genvar w = 0; w < cfg_ways(Cfg); w++) begin : g_way
