@@ -1552,6 +1552,10 @@ uncorrectable one. The data and reverse-pointer banks hold the last write in a
 pending entry until the bank's next idle cycle, so an error should be injected
 into a line that has not been written for a few cycles.
 
+The single-port model also has a function ``stored_word(addr)``, which
+returns the stored word without a port access. A mask built from two stored
+codewords turns one into the other.
+
 Reset and initialization
 ------------------------
 

@@ -46,9 +46,13 @@ Not built
 Tests not yet written or not run
 --------------------------------
 
-- A reverse pointer that an injected error turns into another valid pointer
-  (the mismatch case of the second review, case 4). Bit flips of the RAM
-  model give correctable or uncorrectable words only.
+- The specification gives the reverse pointer as one 25-bit codeword but
+  fixes neither its fields nor the SECDED code, so the testbench cannot
+  encode a chosen pointer. ``s4_rptr_mismatch`` and
+  ``s4_rptr_mismatch_full_write`` instead copy the stored codeword of
+  another resident line of the same cluster over the line's own, which is a
+  valid pointer naming that line's tag whatever the code. A pointer that
+  names a free way, or a tag whose line is in another cluster, is not tested.
 - The full-size top-level tests in Verilator (``dv/tests/top_full.list``)
   have not been run on the final RTL. ``r7_rekey_crowding`` among them ran
   802,091 cycles in Verilator with no SAE on the RTL of the relocation SAE,
@@ -397,7 +401,23 @@ Known weaknesses
 Expected to fail
 ----------------
 
-No test is expected to fail, and ``dv/tests/known_fail.list`` is empty.
-``s1_inval_reclaim`` now expects the installs that the reference model's
-line choice predicts, ``rnd_stress_sae`` adds CLEAN writebacks to its SAE
-victims, and ``c_rekey_full_sets`` passes with the relocation SAE.
+These tests fail in both simulators (the ``.alt`` entries too) and are
+listed in ``dv/tests/known_fail.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Reason
+   * - ``s4_rptr_mismatch``
+     - A hit whose reverse pointer names another resident tag is answered
+       SLVERR and logged as RPTR, but ``OCCUPANCY`` does not fall, and it
+       rises when the line is installed again, so the dropped data line is
+       not freed. The assertion ``hit_pointers_agree_a`` of cb_data fires
+       on the mismatch that the design then handles.
+   * - ``s4_rptr_mismatch_full_write``
+     - A full-line write hit whose reverse pointer names another tag is
+       acknowledged OKAY at commit, and its data is lost when the line is
+       dropped. The specification gives both the SLVERR of the mismatch and
+       the early acknowledgement of a full-line write.

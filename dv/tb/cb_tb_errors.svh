@@ -56,6 +56,18 @@ class cb_error_tests extends cb_tests;
     inject_queue.push_back(request);
   endfunction
 
+  // A pointer copied from another resident line of the same cluster is a
+  // valid codeword naming that line's tag, whatever the code and the layout.
+  function void copy_rptr(int slice, int cluster, int line, int source);
+    cb_inject_t request;
+    request.kind = InjectRptrCopy;
+    request.slice = slice;
+    request.unit = cluster;
+    request.addr = line;
+    request.source = source;
+    inject_queue.push_back(request);
+  endfunction
+
   task inject_settle();
     while (inject_queue.size() > 0) env.tick();
     env.tick(4);
@@ -279,6 +291,99 @@ class cb_error_tests extends cb_tests;
     expect_read(0, dirty_line, 1, 0, "read of a dirty line after it was dropped");
     if (env.mem[2].line_writes.exists(dirty_line)) fail("dropped dirty line was written back");
     check_global(RegEccUncorrCount, 2, "ECC_UNCORR_COUNT after two bad reverse pointers");
+  endtask
+
+  // A hit whose pointer names another resident tag drops its own line and
+  // leaves the named one alone. One cluster per slice makes the first two
+  // installs take data lines 0 and 1.
+  task s4_rptr_mismatch();
+    bit [41:0] cursor = 42'h1c8_0000;
+    bit [41:0] clean_line = env.line_in_slice(2, cursor);
+    bit [41:0] named_dirty = env.line_in_slice(2, cursor);
+    bit [41:0] dirty_line = env.line_in_slice(3, cursor);
+    bit [41:0] named_clean = env.line_in_slice(3, cursor);
+    bit [63:0] word3_half = 64'h0000_000f_0000_0000;
+    cb_burst   b;
+    env.bring_up();
+    env.reg_write(RegIrqEnable, 32'h1 << IrqUncorr);
+    env.program_part(1, clusters(1, 1));
+    env.line_access(0, clean_line, 1, KindRead, b);
+    env.line_access(1, named_dirty, 1, KindRead, b);
+    env.line_access(2, named_dirty, 1, KindWrite, b);
+    env.line_access(3, dirty_line, 1, KindRead, b);
+    env.line_access(0, named_clean, 1, KindRead, b);
+    env.line_access(1, dirty_line, 1, KindWrite, b);
+    env.tick(20);
+    copies_unchanged = 0;
+    copy_rptr(2, 1, 0, 1);
+    copy_rptr(3, 1, 0, 1);
+    inject_settle();
+    if (copies_unchanged != 0) fail("data lines 0 and 1 hold equal reverse pointers, nothing injected");
+
+    // read hit on a clean line whose pointer names a dirty line
+    expect_uncorr[clean_line] = 1;
+    expect_read(2, clean_line, 1, 1, "read hit whose reverse pointer names another tag");
+    expect_uncorr.delete(clean_line);
+    check_log(KindRptr, 2, 32'h1 << 10, 32'h0000_ffff, "read hit with a mismatched reverse pointer");
+    check_global(RegEccUncorrCount, 1, "ECC_UNCORR_COUNT after one pointer mismatch");
+    if (env.sys.irq !== 1'b1) fail("irq_o low after a pointer mismatch with IRQ_ENABLE.UNCORR set");
+    check_occupancy(1, 3, "after a line was dropped for a pointer mismatch");
+    expect_read(3, named_dirty, 1, 0, "read of the line that the bad pointer named");
+    if (env.mem[2].line_reads[named_dirty] != 1) fail("line named by the bad pointer was fetched again");
+    if (env.mem[2].line_writes.exists(named_dirty)) fail("line named by the bad pointer was written back");
+    expect_read(0, clean_line, 1, 0, "read after the mismatched line was dropped");
+    if (env.mem[2].line_reads[clean_line] != 2) fail("line dropped for a pointer mismatch was not fetched again");
+    check_occupancy(1, 4, "after the dropped line was installed again");
+    clear_log();
+
+    // partial write hit on a dirty line whose pointer names a clean line
+    expect_uncorr[dirty_line] = 1;
+    expect_write(1, dirty_line, 1, word3_half, 1, "partial write hit whose reverse pointer names another tag");
+    expect_uncorr.delete(dirty_line);
+    cbm_drop_line(longint'(dirty_line));
+    check_log(KindRptr, 3, 32'h1 << 10, 32'h0000_ffff, "write hit with a mismatched reverse pointer");
+    check_global(RegEccUncorrCount, 2, "ECC_UNCORR_COUNT after two pointer mismatches");
+    expect_read(2, named_clean, 1, 0, "read of the clean line that the bad pointer named");
+    if (env.mem[3].line_reads[named_clean] != 1) fail("clean line named by the bad pointer was fetched again");
+    expect_read(3, dirty_line, 1, 0, "read of a dirty line dropped for a pointer mismatch");
+    if (env.mem[3].line_reads[dirty_line] != 2) fail("dirty line dropped for a pointer mismatch was not fetched again");
+    if (env.mem[3].line_writes.exists(dirty_line)) fail("dirty line dropped for a pointer mismatch was written back");
+    check_global(RegEccCorrCount, 0, "ECC_CORR_COUNT after pointer mismatches");
+    check_occupancy(1, 4, "after the dropped dirty line was installed again");
+  endtask
+
+  // The Errors rule answers a hit with a mismatched pointer SLVERR, and a
+  // full-line write hit is otherwise acknowledged at commit, before the
+  // pointer is read. The line is dropped either way, so an OKAY loses data.
+  task s4_rptr_mismatch_full_write();
+    bit [41:0] cursor = 42'h1cc_0000;
+    bit [41:0] line = env.line_in_slice(1, cursor);
+    bit [41:0] named = env.line_in_slice(1, cursor);
+    cb_burst   b;
+    env.bring_up();
+    env.reg_write(RegIrqEnable, 32'h1 << IrqUncorr);
+    env.program_part(1, clusters(1, 1));
+    env.line_access(0, line, 1, KindRead, b);
+    env.line_access(1, named, 1, KindRead, b);
+    env.tick(20);
+    copies_unchanged = 0;
+    copy_rptr(1, 1, 0, 1);
+    inject_settle();
+    if (copies_unchanged != 0) fail("data lines 0 and 1 hold equal reverse pointers, nothing injected");
+    expect_uncorr[line] = 1;
+    b = env.new_write(2, {line, 6'd0}, 1);
+    env.run(b);
+    expect_uncorr.delete(line);
+    if (b.resp_seen != RespSlvErr) begin
+      fail($sformatf("full-line write hit whose reverse pointer names another tag: B %0d, SLVERR expected", b.resp_seen));
+    end else begin
+      cbm_drop_line(longint'(line));
+    end
+    check_log(KindRptr, 1, 32'h1 << 10, 32'h0000_ffff, "full-line write hit with a mismatched reverse pointer");
+    check_global(RegEccUncorrCount, 1, "ECC_UNCORR_COUNT after a full-line write hit with a mismatched pointer");
+    expect_read(3, line, 1, 0, "read after a full-line write hit with a mismatched pointer");
+    expect_read(0, named, 1, 0, "read of the line that the bad pointer named");
+    if (env.mem[1].line_reads[named] != 1) fail("line named by the bad pointer was fetched again");
   endtask
 
   // TAGS
@@ -656,6 +761,8 @@ class cb_error_tests extends cb_tests;
       "e_tag_ecc": e_tag_ecc();
       "r10_poison": r10_poison();
       "s4_rptr_uncorr": s4_rptr_uncorr();
+      "s4_rptr_mismatch": s4_rptr_mismatch();
+      "s4_rptr_mismatch_full_write": s4_rptr_mismatch_full_write();
       "e_mshr_ecc": e_mshr_ecc();
       "e_mshr_merge_damaged": e_mshr_merge_damaged();
       "e_mshr_dropped_damaged": e_mshr_dropped_damaged();

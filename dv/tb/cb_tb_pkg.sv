@@ -282,6 +282,7 @@ package cb_tb_pkg;
   typedef enum int {
     InjectData,
     InjectRptr,
+    InjectRptrCopy,
     InjectTag,
     InjectAt
   } inject_kind_e;
@@ -293,6 +294,7 @@ package cb_tb_pkg;
     int           bank;  // tag bank
     int           way;
     int           addr;
+    int           source;  // line whose stored pointer a copy takes
     bit [575:0]   mask;
     string        path;
     bit           after_write;  // wait for the next write of addr
@@ -302,6 +304,7 @@ package cb_tb_pkg;
   cb_inject_t inject;  // the request taken this clock
   event       inject_go;
   bit         ram_models[string];  // instance paths of the RAM models
+  int         copies_unchanged;  // pointer copies that found both words equal
 
   // Path of a RAM wrapper below the design instance
   function automatic string ram_path(string below_top);

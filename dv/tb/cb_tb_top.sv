@@ -71,6 +71,17 @@ module cb_tb_top #(
           u_dut.g_slice[s].u_slice.u_data.g_cluster[c].u_rptr_bank.u_ram.g_model.inject_error(
               inject.addr, inject.mask);
         end
+        if (inject.slice == s && inject.unit == c && inject.kind == InjectRptrCopy) begin
+          automatic bit [575:0] mask;
+          mask = 576'(
+              u_dut.g_slice[s].u_slice.u_data.g_cluster[c].u_rptr_bank.u_ram.g_model.stored_word(
+              inject.addr) ^
+              u_dut.g_slice[s].u_slice.u_data.g_cluster[c].u_rptr_bank.u_ram.g_model.stored_word(
+              inject.source));
+          if (mask == '0) copies_unchanged++;
+          u_dut.g_slice[s].u_slice.u_data.g_cluster[c].u_rptr_bank.u_ram.g_model.inject_error(
+              inject.addr, mask);
+        end
       end
     end
 

@@ -184,6 +184,12 @@ module cb_ram_sp #(
       inject_mask = mask;
       inject_requests++;
     endtask
+
+    // Returns the stored word without a port access, so that a testbench can
+    // build a mask from codewords the design wrote.
+    function automatic logic [Width-1:0] stored_word(input logic [AddrWidth-1:0] addr);
+      return memory_q[addr];
+    endfunction
 `endif
 
     always_ff @(posedge clk_i) begin
