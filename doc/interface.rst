@@ -1451,7 +1451,7 @@ Errors
 
 Tags, reverse pointers and data words (64 bits each) carry SECDED, and so
 does every 64-bit word of the line buffers of the MSHRs (fill, write and
-victim). In the crossbar, a partition-queue word holds two SECDED codewords.
+victim) and of the writeback buffer. In the crossbar, a partition-queue word holds two SECDED codewords.
 The routing part covers what an answer needs (write flag, port, ID tag and
 write slot), and the request part covers the stash flag, line address and byte
 mask. The release word of every queue position, every 64-bit word of a
@@ -1539,6 +1539,14 @@ meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
    * - Uncorrectable word in a read response in a return queue
      - The line's R beats carry SLVERR, or DECERR if the slice answered
        DECERR, and the word is undefined. Logged as XBAR.
+   * - Uncorrectable word in a victim waiting in the writeback buffer
+     - The line is written to memory with the word undefined, counted in
+       ``ECC_UNCORR_COUNT`` and logged as POISON_WB with
+       ``IRQ_STATUS.UNCORR``, as a writeback of a poisoned line is. A
+       correctable word is corrected in the line sent and counted in
+       ``ECC_CORR_COUNT``. The words are checked once per writeback, on the
+       line that memory accepts, and the count and log follow the accepted
+       write by one cycle.
    * - Memory error on a fill (RRESP SLVERR or DECERR)
      - Every read target gets that response, write targets get SLVERR on B,
        and the line is not installed. A request that meets the failed MSHR
@@ -1603,6 +1611,9 @@ such task. Paths are below the ``cb_top`` instance, for slice s.
      - ``u_xbar.u_ret.g_slice[s].u_ram.g_model``
      - Address: port times ``RetQueueDepth`` plus queue position. The words
        are laid out as in a data line
+   * - Writeback buffer
+     - ``g_slice[s].u_slice.u_mshr.u_wb.u_ram.g_model``
+     - Address: writeback entry. The words are laid out as in a data line
 
 One flipped bit in a codeword is a correctable error and two are an
 uncorrectable one. The data and reverse-pointer banks hold the last write in a
