@@ -40,8 +40,9 @@ module cb_tb_ram_tap
 
 endmodule
 
-// Each tap takes the widths of its own wrapper. With one tap module for all,
-// Verilator took the task's argument widths from another RAM and cut the mask.
+// Each tap takes the widths of its own wrapper. With one tap module for all
+// of them, one simulator took the task's argument widths from another RAM and
+// cut the mask.
 `ifndef CB_SYNTH_MACROS
 bind cb_ram_1r1w cb_tb_ram_tap #(
     .Width    (Width),
