@@ -115,6 +115,19 @@ Tests not yet written or not run
   ``e_mshr_merge_damaged`` covers a write merged over part and over all of a
   damaged word, and ``e_mshr_dropped_damaged`` a stash whose damaged written
   word goes to memory when REASSIGN drops its install.
+- The tests of the crossbar's stores (``x_queue_ecc``, ``x_queue_routing``,
+  ``x_wdata_ecc``, ``x_return_ecc``) follow the specification's rules and
+  have not passed on any RTL, because the design of those rules has not
+  landed. A queued request is held by ``MSHR_MAX`` of 1 while the
+  partition's one MSHR waits for a slow fill. A response waits in a return
+  queue only while every slice answers port 0 at once. On the present RTL
+  the flips do reach waiting responses, which come back with wrong data and
+  OKAY.
+- A victim waits in the writeback buffer's RAM only while the memory port's
+  write queue is full, so ``e_wb_buffer_ecc`` fills that queue with
+  write-arounds under a held AWREADY before a CLEAN sends its lines. It
+  checks the counts, the log and the other words of each line, but not
+  which bits of a codeword are data, which the specification leaves open.
 - ``x_stalled_master`` holds ports 1 to 3 to 90% of their rate with port 0
   idle, because the specification gives no bound for a port that stops
   taking responses.
@@ -417,3 +430,6 @@ listed in ``dv/tests/known_fail.list``.
        acknowledged OKAY at commit, and its data is lost when the line is
        dropped. The specification gives both the SLVERR of the mismatch and
        the early acknowledgement of a full-line write.
+   * - ``x_queue_ecc``, ``x_queue_routing``, ``x_wdata_ecc``,
+       ``x_return_ecc``
+     - The design of this rule has not landed.

@@ -87,6 +87,7 @@ class cb_error_tests extends cb_tests;
   endfunction
 
   // ERROR LOG
+  // A slice of -1 accepts a report from any slice
   task check_log(int kind, int slice, logic [31:0] where, logic [31:0] where_mask, string what);
     logic [31:0] info;
     logic [31:0] location;
@@ -95,7 +96,7 @@ class cb_error_tests extends cb_tests;
     env.reg_read(RegErrInfo, info);
     env.reg_read(RegErrInfo + 12'h4, location);
     env.reg_read(RegIrqStatus, irq);
-    if (!info[0] || int'(info[6:4]) != kind || int'(info[9:8]) != slice) begin
+    if (!info[0] || int'(info[6:4]) != kind || (slice >= 0 && int'(info[9:8]) != slice)) begin
       fail($sformatf("%s: ERR_INFO 0x%08h, kind %0d from slice %0d expected", what, info, kind,
                      slice));
     end else if ((location & where_mask) != (where & where_mask)) begin

@@ -1015,6 +1015,7 @@ package cb_tb_pkg;
   `include "cb_tb_env.svh"
   `include "cb_tb_tests.svh"
   `include "cb_tb_errors.svh"
+  `include "cb_tb_stores.svh"
   `include "cb_tb_random.svh"
   `include "cb_tb_service.svh"
 

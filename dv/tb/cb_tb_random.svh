@@ -1,5 +1,5 @@
 // LONG RANDOM TESTS
-class cb_random_tests extends cb_error_tests;
+class cb_random_tests extends cb_store_tests;
   int stress_pids[$] = '{0, 1, 2, 3, 4, 5};
   int mshr_min[NumParts];
   int config_writes;
