@@ -114,15 +114,18 @@ Tests not yet written or not run
   fill, which the MSHR or the poisoned line answers.
   ``e_mshr_merge_damaged`` covers a write merged over part and over all of a
   damaged word, and ``e_mshr_dropped_damaged`` a stash whose damaged written
-  word goes to memory when REASSIGN drops its install.
-- The tests of the crossbar's stores (``x_queue_ecc``, ``x_queue_routing``,
-  ``x_wdata_ecc``, ``x_return_ecc``) follow the specification's rules and
-  have not passed on any RTL, because the design of those rules has not
-  landed. A queued request is held by ``MSHR_MAX`` of 1 while the
-  partition's one MSHR waits for a slow fill. A response waits in a return
-  queue only while every slice answers port 0 at once. On the present RTL
-  the flips do reach waiting responses, which come back with wrong data and
-  OKAY.
+  word goes to memory when REASSIGN drops its install. The specification
+  does not give the B of a write that merges over part of a damaged word.
+  The test expects SLVERR, as for a partial write into an uncorrectable word
+  of a data line.
+- The top-level tests of the crossbar's stores (``x_queue_ecc``,
+  ``x_queue_routing``, ``x_wdata_ecc``, ``x_return_ecc``) hold a queued
+  request by ``MSHR_MAX`` of 1 while the partition's one MSHR waits for a
+  slow fill. A response waits in a return queue only while every slice
+  answers port 0 at once, so ``x_return_ecc`` flips a position in the cycle
+  after it is written and tries until a response is damaged (7 of 8 at the
+  first try). A request refused for its queue word may be answered before
+  or after the holding miss retires, which the rule leaves open.
 - A victim waits in the writeback buffer's RAM only while the memory port's
   write queue is full, so ``e_wb_buffer_ecc`` fills that queue with
   write-arounds under a held AWREADY before a CLEAN sends its lines. It
@@ -276,9 +279,10 @@ Targets not measured or not met
 - Errors of two crossbar stores in one cycle are counted once, and only the
   first is logged, in the order routing part, request part, release word,
   write data, response.
-- The crossbar's store errors are tested in the unit testbench only (the
-  store phase of ``cb_xbar.arb.reduced`` and ``cb_xbar.arb.alt``). No
-  top-level test injects into a crossbar store.
+- The crossbar's store errors are tested in the unit testbench (the store
+  phase of ``cb_xbar.arb.reduced`` and ``cb_xbar.arb.alt``) and at the top
+  by ``x_queue_ecc``, ``x_queue_routing``, ``x_wdata_ecc`` and
+  ``x_return_ecc`` in both simulators.
 - The maintenance walk's free-bitmap word select (one of 2,048 words at full
   size) was timed in a netlist of ``make synth SYNTH_TOP=cb_data`` taken
   before the last candidate changes, at +18 ps from port to port with the
@@ -416,8 +420,9 @@ Known weaknesses
   the entry file and the memory traffic moved to files of their own. That is
   a little past the split guide of about 600.
 - The reference model knows which data line a miss takes only when a test
-  fixes the commit order in each slice. The error-injection tests do not, so
-  they flip the same bits in every line of the cluster.
+  fixes the commit order in each slice. The error-injection tests other than
+  ``s4_rptr_mismatch`` do not, so they flip the same bits in every line of
+  the cluster.
 - ``rnd_stress_sae`` fills the writeback buffer of every slice with SAE
   victims and CLEAN writebacks together. Every SAE starts a rekey that
   spreads later installs over other sets, so no test fills the buffer with
@@ -460,6 +465,3 @@ listed in ``dv/tests/known_fail.list``.
        acknowledged OKAY at commit, and its data is lost when the line is
        dropped. The specification gives both the SLVERR of the mismatch and
        the early acknowledgement of a full-line write.
-   * - ``x_queue_ecc``, ``x_queue_routing``, ``x_wdata_ecc``,
-       ``x_return_ecc``
-     - The design of this rule has not landed.
