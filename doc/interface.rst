@@ -1451,13 +1451,15 @@ Errors
 
 Tags, reverse pointers and data words (64 bits each) carry SECDED, and so
 does every 64-bit word of the line buffers of the MSHRs (fill, write and
-victim) and of the writeback buffer. In the crossbar, a partition-queue word holds two SECDED codewords.
-The routing part covers what an answer needs (write flag, port, ID tag and
-write slot), and the request part covers the stash flag, line address and byte
-mask. The release word of every queue position, every 64-bit word of a
-write-data slot and every 64-bit word of a read response waiting in a return
-queue carry SECDED too. The ID tag and response code of a waiting read
-response are held in registers beside the return-queue RAM. A correctable error is corrected for the op that reads it and counted in
+victim) and of the writeback buffer. In the crossbar, a partition-queue word
+holds two SECDED codewords. The routing part covers what an answer needs
+(write flag, port, ID tag and write slot), and the request part covers the
+stash flag, line address and byte mask. The release word of every queue
+position, every 64-bit word of a write-data slot and every 64-bit word of a
+read response waiting in a return queue carry SECDED too. The ID tag and
+response code of a waiting read response are held in registers beside the
+return-queue RAM. A correctable error is corrected for the op that reads it
+and counted in
 ``ECC_CORR_COUNT``. The RAM is not scrubbed, so every later op that reads the
 word counts it again. Every uncorrectable error is reported to the request that
 meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
@@ -1619,6 +1621,10 @@ One flipped bit in a codeword is a correctable error and two are an
 uncorrectable one. The data and reverse-pointer banks hold the last write in a
 pending entry until the bank's next idle cycle, so an error should be injected
 into a line that has not been written for a few cycles.
+
+The single-port model also has a function ``stored_word(addr)``, which
+returns the stored word without a port access. A mask built from two stored
+codewords turns one into the other.
 
 Reset and initialization
 ------------------------

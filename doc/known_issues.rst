@@ -55,9 +55,13 @@ Not built
 Tests not yet written or not run
 --------------------------------
 
-- A reverse pointer that an injected error turns into another valid pointer
-  (the mismatch case of the second review, case 4). Bit flips of the RAM
-  model give correctable or uncorrectable words only.
+- The specification gives the reverse pointer as one 25-bit codeword but
+  fixes neither its fields nor the SECDED code, so the testbench cannot
+  encode a chosen pointer. ``s4_rptr_mismatch`` and
+  ``s4_rptr_mismatch_full_write`` instead copy the stored codeword of
+  another resident line of the same cluster over the line's own, which is a
+  valid pointer naming that line's tag whatever the code. A pointer that
+  names a free way, or a tag whose line is in another cluster, is not tested.
 - The full-size top-level tests in Verilator (``dv/tests/top_full.list``)
   have not been run on the final RTL. ``r7_rekey_crowding`` among them ran
   802,091 cycles in Verilator with no SAE on the RTL of the relocation SAE,
@@ -112,12 +116,30 @@ Tests not yet written or not run
          to 0.368 during it
        - 3 s
 
-- ``e_mshr_ecc`` flips stored words of the MSHR buffer RAM models directly.
-  The two-port RAM model now has the ``inject_error`` task of the
-  specification, but the test has not been moved to it. It covers a read
-  miss answered from the fill buffer and installed, a write-around and a
-  capacity victim. A write merged into an MSHR over a damaged word and a
-  dropped install with written bytes are not tested at the top level.
+- The MSHR buffer tests flip words through ``inject_error``. A fill can be
+  flipped one cycle after the buffer stores it at the earliest, and the
+  allocating read may take its answer in that cycle, so ``e_mshr_ecc`` no
+  longer requires that read's SLVERR. It requires it of a read sent at the
+  fill, which the MSHR or the poisoned line answers.
+  ``e_mshr_merge_damaged`` covers a write merged over part and over all of a
+  damaged word, and ``e_mshr_dropped_damaged`` a stash whose damaged written
+  word goes to memory when REASSIGN drops its install. The specification
+  does not give the B of a write that merges over part of a damaged word.
+  The test expects SLVERR, as for a partial write into an uncorrectable word
+  of a data line.
+- The top-level tests of the crossbar's stores (``x_queue_ecc``,
+  ``x_queue_routing``, ``x_wdata_ecc``, ``x_return_ecc``) hold a queued
+  request by ``MSHR_MAX`` of 1 while the partition's one MSHR waits for a
+  slow fill. A response waits in a return queue only while every slice
+  answers port 0 at once, so ``x_return_ecc`` flips a position in the cycle
+  after it is written and tries until a response is damaged (7 of 8 at the
+  first try). A request refused for its queue word may be answered before
+  or after the holding miss retires, which the rule leaves open.
+- A victim waits in the writeback buffer's RAM only while the memory port's
+  write queue is full, so ``e_wb_buffer_ecc`` fills that queue with
+  write-arounds under a held AWREADY before a CLEAN sends its lines. It
+  checks the counts, the log and the other words of each line, but not
+  which bits of a codeword are data, which the specification leaves open.
 - ``x_stalled_master`` holds ports 1 to 3 to 90% of their rate with port 0
   idle, because the specification gives no bound for a port that stops
   taking responses.
@@ -369,9 +391,10 @@ Targets not measured or not met
   (435 s), ``mshr_lines`` (189 s), ``noninterference`` (574 s, depth 14) and
   ``pointers`` (816 s, depth 22) passed, and ``queue_pointers`` passed
   unchanged (15 s). The arbiter proofs and ``slice_persist`` were not run.
-- The crossbar's store errors are tested in the unit testbench only (the
-  store phase of ``cb_xbar.arb.reduced`` and ``cb_xbar.arb.alt``). No
-  top-level test injects into a crossbar store.
+- The crossbar's store errors are tested in the unit testbench (the store
+  phase of ``cb_xbar.arb.reduced`` and ``cb_xbar.arb.alt``) and at the top
+  by ``x_queue_ecc``, ``x_queue_routing``, ``x_wdata_ecc`` and
+  ``x_return_ecc`` in both simulators.
 - The maintenance walk's free-bitmap word select (one of 2,048 words at full
   size) was timed in a netlist of ``make synth SYNTH_TOP=cb_data`` taken
   before the last candidate changes, at +18 ps from port to port with the
@@ -509,8 +532,9 @@ Known weaknesses
   the entry file and the memory traffic moved to files of their own. That is
   a little past the split guide of about 600.
 - The reference model knows which data line a miss takes only when a test
-  fixes the commit order in each slice. The error-injection tests do not, so
-  they flip the same bits in every line of the cluster.
+  fixes the commit order in each slice. The error-injection tests other than
+  ``s4_rptr_mismatch`` do not, so they flip the same bits in every line of
+  the cluster.
 - ``rnd_stress_sae`` fills the writeback buffer of every slice with SAE
   victims and CLEAN writebacks together. Every SAE starts a rekey that
   spreads later installs over other sets, so no test fills the buffer with
@@ -543,7 +567,23 @@ Known weaknesses
 Expected to fail
 ----------------
 
-No test is expected to fail, and ``dv/tests/known_fail.list`` is empty.
-``s1_inval_reclaim`` now expects the installs that the reference model's
-line choice predicts, ``rnd_stress_sae`` adds CLEAN writebacks to its SAE
-victims, and ``c_rekey_full_sets`` passes with the relocation SAE.
+These tests fail in both simulators (the ``.alt`` entries too) and are
+listed in ``dv/tests/known_fail.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Reason
+   * - ``s4_rptr_mismatch``
+     - A hit whose reverse pointer names another resident tag is answered
+       SLVERR and logged as RPTR, but ``OCCUPANCY`` does not fall, and it
+       rises when the line is installed again, so the dropped data line is
+       not freed. The assertion ``hit_pointers_agree_a`` of cb_data fires
+       on the mismatch that the design then handles.
+   * - ``s4_rptr_mismatch_full_write``
+     - A full-line write hit whose reverse pointer names another tag is
+       acknowledged OKAY at commit, and its data is lost when the line is
+       dropped. The specification gives both the SLVERR of the mismatch and
+       the early acknowledgement of a full-line write.
