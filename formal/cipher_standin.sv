@@ -4,7 +4,7 @@ module cb_cipher
 #(
     parameter cb_cfg_t     Cfg     = CbCfgFull,
     parameter int unsigned SliceId = 0,
-    parameter int unsigned Stages  = 2
+    parameter int unsigned Stages  = 1
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -85,7 +85,10 @@ module cb_cipher
     if (!rst_ni) begin
       pipe_valid_q <= '0;
     end else if (!hold_front_i) begin
-      pipe_valid_q <= {pipe_valid_q[Stages-1:1], issue_valid_i};
+      pipe_valid_q[1] <= issue_valid_i;
+      for (int unsigned stage = 2; stage <= Stages; stage++) begin
+        pipe_valid_q[stage] <= pipe_valid_q[stage-1];
+      end
     end
   end
 

@@ -18,18 +18,18 @@ FORMAL_RTL := rtl/cb_pkg.sv rtl/common/cb_fifo.sv rtl/common/cb_rr_arb.sv \
     rtl/cb_data_bank.sv rtl/cb_data_free.sv rtl/cb_data_resv.sv rtl/cb_data_track.sv \
     rtl/cb_data_check.sv rtl/cb_data_merge.sv rtl/cb_data.sv \
     rtl/cb_evict.sv rtl/cb_mem.sv rtl/cb_maint.sv rtl/cb_slice.sv
-# The noninterference proof takes longest and starts first, and the pointer
-# proof runs last, after the short proofs on the other job.
+# The two whole-slice proofs and slice_persist take longest, so they start
+# first and the short proofs fill in behind them.
 FORMAL_PROOFS ?= noninterference:noninterference:bmc \
+    pointers:pointers:bmc \
+    slice_persist:slice_grants: \
+    mshr_lines:mshr_lines: \
+    port_order:port_order: \
     issue_arb_grants:issue_arb_bound:grants \
     issue_arb_slots:issue_arb_bound:slots \
     issue_arb_grants8:issue_arb_bound:grants8 \
     issue_arb_grants16:issue_arb_bound:grants16 \
-    queue_pointers:queue_pointers: \
-    mshr_lines:mshr_lines: \
-    port_order:port_order: \
-    slice_persist:slice_grants: \
-    pointers:pointers:bmc
+    queue_pointers:queue_pointers:
 
 .PHONY: formal
 

@@ -4,7 +4,8 @@ module noninterference
 #(
     parameter int unsigned Requests = 4,
     parameter int unsigned Clusters = 2,
-    parameter int unsigned Reads = 4
+    parameter int unsigned Reads = 4,
+    parameter int unsigned Reach = 0  // goal that the reach task refutes, 0 for none
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -264,12 +265,41 @@ module noninterference
   );
 
   // REACHABILITY
-  always_comb begin
-    if (rst_ni) begin
-      cover (u_check.read_seen_q[0][0]);
-      cover (u_check.read_seen_q[0][0] && u_check.read_seen_q[0][1] && u_check.outcome_q[0][1].hit);
-      cover (u_check.read_seen_q[0] == '1 && u_check.read_seen_q[1] == '1);
+  // A hit counts as a resident hit when the watched partition already held a
+  // line at its commit, which needs a miss of its own to have been installed.
+  logic [Requests-1:0] resident_hit_q;
+  logic                resident;
+
+  assign resident = g_copy[0].status.occ[part] != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resident_hit_q <= '0;
+    end else if (u_check.part_commit[0] && u_check.outcome[0].hit && resident &&
+                 32'(u_check.committed_q[0]) < Requests) begin
+      resident_hit_q[$clog2(Requests)'(u_check.committed_q[0])] <= 1'b1;
     end
   end
+
+  logic [Requests-1:0] miss_read;
+
+  for (genvar index = 0; index < Requests; index++) begin : g_miss
+    assign miss_read[index] = u_check.outcome_seen_q[0][index] &&
+        u_check.outcome_q[0][index].miss && u_check.read_seen_q[0][index];
+  end
+
+  logic [2:0] goal;
+
+  assign goal[0] = (miss_read & u_check.read_seen_q[1]) != '0;
+  assign goal[1] = goal[0] && resident;
+  assign goal[2] = (resident_hit_q & u_check.read_seen_q[0] & u_check.read_seen_q[1]) != '0;
+
+  reach_goals #(
+      .Goals(3),
+      .Reach(Reach)
+  ) u_reach (
+      .rst_ni(rst_ni),
+      .goal_i(goal)
+  );
 
 endmodule

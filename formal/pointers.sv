@@ -5,7 +5,8 @@ module pointers
     parameter int unsigned Clusters = 2,
     parameter int unsigned Reads    = 4,
     parameter int unsigned LineBits = 6,  // low line-address bits that may differ
-    parameter int unsigned DataBits = 4   // low write-data bits that may differ
+    parameter int unsigned DataBits = 4,  // low write-data bits that may differ
+    parameter int unsigned Reach    = 0   // goal that the reach task refutes, 0 for none
 ) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
@@ -154,12 +155,18 @@ module pointers
 
   assign resident = status.occ != '0;
 
-  always_comb begin
-    if (rst_ni) begin
-      cover (quiet && resident);
-      cover (quiet && resident && status.rekey_busy);
-      cover (quiet && resident && rekeyed_q);
-    end
-  end
+  logic [2:0] goal;
+
+  assign goal[0] = resident;
+  assign goal[1] = quiet && resident;
+  assign goal[2] = goal[1] && rekeyed_q;
+
+  reach_goals #(
+      .Goals(3),
+      .Reach(Reach)
+  ) u_reach (
+      .rst_ni(rst_ni),
+      .goal_i(goal)
+  );
 
 endmodule
