@@ -191,7 +191,7 @@ We read the RTL with four changes, each in a file of its own under
   word n mod 4 of the random key, XORed with a constant of the stream. A
   stream refills at any time the solver chooses, in each copy on its own. The
   real refill order is fixed by the rotation and never by demand, so free
-  refill covers it. The front pipeline is 2 stages instead of 11. It is a
+  refill covers it. The front pipeline is one stage instead of 11. It is a
   delay line under one hold, so its length moves ops in time without changing
   their order or spacing. Neither property relies on the strength of AES, and
   both copies use the same keys.

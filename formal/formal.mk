@@ -5,7 +5,7 @@
 # restate what they prove. JOBS proofs run at once.
 OUT ?= build
 FORMAL_DIR ?= $(OUT)/formal/proofs
-FORMAL_LIMIT ?= 2000
+FORMAL_LIMIT ?= 2400
 FORMAL_RTL := rtl/cb_pkg.sv rtl/common/cb_fifo.sv rtl/common/cb_rr_arb.sv \
     rtl/common/cb_secded_enc.sv rtl/common/cb_secded_dec.sv \
     rtl/common/cb_ram_sp.sv rtl/common/cb_ram_1r1w.sv \

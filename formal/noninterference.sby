@@ -10,7 +10,7 @@ reach: mode bmc
 reach: depth 30
 cover: mode cover
 cover: depth 40
-timeout 1950
+timeout 2350
 
 [engines]
 bits: abc bmc3

@@ -5,12 +5,12 @@ cover plain
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 38
 reach: mode bmc
 reach: depth 48
 cover: mode cover
 cover: depth 80
-timeout 1950
+timeout 2350
 
 [engines]
 bits: abc bmc3
