@@ -146,6 +146,7 @@ module cb_mshr
   logic k1_line_ok_q;
   logic k1_same_line_q;  // same line as the op ahead
   logic k1_fresh_q;  // write data arrives this cycle
+  logic k1_may_ack_q;  // a full-line write hit, which is acknowledged at K1 unless stale
   line_t k1_wdata_q;
   logic prev_alloc_q;  // the op ahead allocated prev_idx_q for its line
   logic [IdxW-1:0] prev_idx_q;
@@ -178,7 +179,6 @@ module cb_mshr
   logic k1_valid;
   logic is_request;
   logic stale;
-  logic full_line;
   line_t wdata;
   logic any_fill_match;
   logic [IdxW-1:0] match_idx;
@@ -197,10 +197,18 @@ module cb_mshr
   logic [IdxW-1:0] inst_idx;
   logic ack_now;
   logic is_maint;
+  cb_commit_t commit;
+  cb_commit_t commit_q;
+  logic retry_q;  // the crossbar takes this retry in the current cycle
+  logic [NumParts-1:0] wake;
+  logic [NumParts-1:0] wake_q;
+  logic k1_hit;
+  logic k1_miss;
+  logic hit_q;
+  logic miss_q;
 
   assign op = k1_q.op;
   assign k1_valid = k1_valid_q;
-  assign full_line = &op.mask;
   assign wdata = k1_fresh_q ? wd_rd_data_i : k1_wdata_q;
   assign inst_idx = IdxW'(op.mshr);
   assign is_maint = op.kind == OpMaintAddr || op.kind == OpMaintLine;
@@ -213,6 +221,8 @@ module cb_mshr
       .k1_valid_i      (k1_valid),
       .k1_i            (k1_q),
       .part_gen_i      (part_gen_i),
+      .retry_ahead_i   (retry_q),
+      .retry_pid_i     (commit_q.pid),
       .fill_match_i    (k1_fill_match_q),
       .vic_match_i     (k1_vic_match_q),
       .wb_match_i      (k1_wb_match_q),
@@ -267,13 +277,35 @@ module cb_mshr
 
   assign commit_k1 = advance && k1_valid;
 
+  // The crossbar sees the commit and the wake a cycle after K1, so its
+  // generation count is a cycle late for the op right behind a retry. That op
+  // is made stale here from retry_q instead. The hit and miss events leave
+  // with the commit, so a checker sees both in one cycle.
   always_comb begin
-    commit_o = '0;
-    commit_o.valid = commit_k1 && is_request && !stale;
-    commit_o.pid = op.pid;
-    commit_o.retry = act == ActRetry;
-    commit_o.cause = retry_cause;
+    commit = '0;
+    commit.valid = commit_k1 && is_request && !stale;
+    commit.pid = op.pid;
+    commit.retry = act == ActRetry;
+    commit.cause = retry_cause;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q <= '0;
+      wake_q   <= '0;
+      hit_q    <= 1'b0;
+      miss_q   <= 1'b0;
+    end else begin
+      commit_q <= commit;
+      wake_q   <= wake;
+      hit_q    <= k1_hit;
+      miss_q   <= k1_miss;
+    end
+  end
+
+  assign retry_q = commit_q.valid && commit_q.retry;
+  assign commit_o = commit_q;
+  assign wake_o = wake_q;
 
   assign part_pop_o = commit_k1 && act == ActAlloc;
   assign part_pop_pid_o = op.pid;
@@ -342,15 +374,18 @@ module cb_mshr
     if (!rst_ni) begin
       k1_valid_q   <= 1'b0;
       k1_fresh_q   <= 1'b0;
+      k1_may_ack_q <= 1'b0;
       prev_alloc_q <= 1'b0;
       prev_sae_q   <= 1'b0;
     end else begin
       k1_fresh_q <= 1'b0;
       if (advance) begin
-        k1_valid_q   <= t3_i.valid;
-        k1_fresh_q   <= t3_i.valid;
+        k1_valid_q <= t3_i.valid;
+        k1_fresh_q <= t3_i.valid;
+        k1_may_ack_q <= t3_i.valid && t3_i.hit && (t3_i.op.kind inside {OpWrite, OpStash}) &&
+            (&t3_i.op.mask);
         prev_alloc_q <= commit_k1 && alloc_new;
-        prev_sae_q   <= commit_k1 && sae_commit;
+        prev_sae_q <= commit_k1 && sae_commit;
       end
     end
   end
@@ -517,7 +552,10 @@ module cb_mshr
   logic ack_need;
 
   assign ack_push = advance && ack_now;
-  assign ack_need = k1_valid && k1_q.hit && !stale && op.kind != OpRead && is_request && full_line;
+  // The hold for a full acknowledge queue comes from a flag set at K0, not from
+  // the K1 decision, so hold_back starts at registers. A stale or retrying write
+  // hit therefore also waits for room, which the queue makes without the pipeline.
+  assign ack_need = k1_may_ack_q;
 
   cb_mshr_rsp #(
       .Cfg(Cfg)
@@ -654,7 +692,7 @@ module cb_mshr
       .rand_avail_i    (rand_avail_i[NumParts-1:0]),
       .wb_busy_i       (wb_busy),
       .quota_ok_o      (quota_ok),
-      .wake_o          (wake_o),
+      .wake_o          (wake),
       .stall_quota_o   (stall_quota_o),
       .stall_hazard_o  (stall_hazard_o),
       .stall_rand_o    (stall_rand_o)
@@ -712,12 +750,15 @@ module cb_mshr
   assign ecc_corr_o = (install_new && d1_corr) || ans_corr || (wr_take && mw_corr);
   assign ecc_uncorr_o = install_bad || ans_bad || (wr_take && mw_bad);
 
+  assign k1_hit = commit_k1 && is_request && !stale &&
+      (act == ActReadHit || act == ActWriteHit || (act == ActMerge && !alloc_new));
+  assign k1_miss = commit_k1 && is_request && !stale && (alloc_new || act == ActTagErr);
+
   always_comb begin
-    hit_o = commit_k1 && is_request && !stale && (act == ActReadHit || act == ActWriteHit ||
-                                                 (act == ActMerge && !alloc_new));
-    hit_pid_o = op.pid;
-    miss_o = commit_k1 && is_request && !stale && (alloc_new || act == ActTagErr);
-    miss_pid_o = op.pid;
+    hit_o = hit_q;
+    hit_pid_o = commit_q.pid;
+    miss_o = miss_q;
+    miss_pid_o = commit_q.pid;
     wback_o = (wr_take && wr_offer_victim) || (wb_wr_take && wb_wr_maint);
     wback_pid_o = wb_wr_take ? wb_wr.pid : pid_q[wr_offer_idx];
     mem_err_o = (mem_rret_i.valid && mem_rret_i.resp != RespOkay) ||
@@ -766,6 +807,16 @@ module cb_mshr
   reloc_take_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       reloc_wb_take_i |-> !take_any && wb_free_any);
+
+  // One commit message per op that leaves K1, whatever hold_back does next,
+  // and only queued requests are ever stale.
+  commit_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_q.valid |-> $past(
+      commit_k1 && is_request
+  ));
+
+  stale_request_only_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stale |-> is_request);
 
   sae_relocation_reserved_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
