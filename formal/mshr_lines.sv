@@ -95,6 +95,7 @@ module mshr_lines
       .inst_take_i   (inst_take_i),
       .wd_rd_o       (wd_rd),
       .wd_rd_data_i  (wd_rd_data_i),
+      .wd_rd_uncorr_i(1'b0),
       .rand_avail_i  (rand_avail_i),
       .rand_head_i   (rand_head_i),
       .part_pop_o    (part_pop),

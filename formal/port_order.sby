@@ -7,12 +7,14 @@ timeout 1100
 abc bmc3
 
 [script]
-read_slang cb_pkg.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv port_order_check.sv port_order.sv --top port_order
+read_slang cb_pkg.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv port_order_check.sv port_order.sv --top port_order
 prep -top port_order
 async2sync
 
 [files]
 rtl/cb_pkg.sv
+rtl/cb_secded_enc.sv
+rtl/cb_secded_dec.sv
 rtl/cb_fifo.sv
 rtl/cb_rr_arb.sv
 rtl/cb_ram_1r1w.sv

@@ -46,6 +46,7 @@ module slice_copy
   logic                          svc_take;
   cb_wd_rd_t                     wd_rd;
   line_t                         wd_rd_data;
+  logic                          wd_rd_uncorr;
   cb_mem_req_t                   mem_req;
   cb_mem_rsp_t                   mem_rsp;
 
@@ -80,6 +81,7 @@ module slice_copy
       .svc_take_o   (svc_take),
       .wd_rd_i      (wd_rd),
       .wd_rd_data_o (wd_rd_data),
+      .wd_rd_uncorr_o(wd_rd_uncorr),
       .stall_full_o (stall_full),
       .ecc_corr_o   (queue_ecc_corr),
       .ecc_uncorr_o (queue_ecc_uncorr)
@@ -104,6 +106,7 @@ module slice_copy
       .svc_take_i    (svc_take),
       .wd_rd_o       (wd_rd),
       .wd_rd_data_i  (wd_rd_data),
+      .wd_rd_uncorr_i(wd_rd_uncorr),
       .rsp_rd_valid_o(rsp_rd_valid_o),
       .rsp_rd_o      (rsp_rd_o),
       .rsp_rd_ready_i(rsp_rd_ready_i),
