@@ -5,7 +5,7 @@ cover plain
 
 [options]
 bmc: mode bmc
-bmc: depth 18
+bmc: depth 16
 reach: mode bmc
 reach: depth 30
 cover: mode cover

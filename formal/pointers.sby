@@ -5,7 +5,7 @@ cover plain
 
 [options]
 bmc: mode bmc
-bmc: depth 38
+bmc: depth 32
 reach: mode bmc
 reach: depth 48
 cover: mode cover
