@@ -157,6 +157,7 @@ module mshr_lines
     assume (t3_i.op.kind inside {OpNone, OpRead, OpWrite, OpStash});
     assume (t3_i.valid || t3_i.op.kind == OpNone);
     assume (!t3_i.hit && !t3_i.sae && !t3_i.tag_uncorr);
+    assume (!t3_i.op.drop && !t3_i.op.refuse);  // no lost queue word
     assume (!victim_i.valid);
     assume (!alloc_rsp_i.victim);
     assume (!d_rd_valid_i && !d_wr_valid_i && !rd_pending_i && !wr_pending_i);
