@@ -12,11 +12,11 @@ Not built
 ---------
 
 - The noninterference proof of two slices and the pointer proof of one slice
-  are bounded at depths 14 and 22 from reset, at two partitions and 64-bit
-  lines, with stand-ins for the cipher and the SECDED coders. The first depth
-  ends before any request of the watched partition is answered (a hit takes
-  12 to 13 cycles there and a miss 13 to 26), and neither reaches an install.
-  A depth-30 run had not finished step 14 after 14 minutes. Across rekeys and
+  are bounded at depths 16 and 32 from reset, at two partitions and 64-bit
+  lines, with stand-ins for the cipher and the SECDED coders. Their reach
+  tasks found no read miss of the watched partition answered in both copies
+  up to step 15 and no install up to step 32, so neither depth reaches an
+  answer of a miss of that partition or an install. Across rekeys and
   maintenance both properties are checked in simulation only
   (``slice_pair.alt``, ``slice_pair.rekey.alt``). Same-ID order (depth 12)
   and the MSHR properties (depth 20, tag misses only) are also bounded. The
@@ -28,17 +28,13 @@ Not built
   the crossbar at the reduced configuration are not laid out, no equivalence
   check of a netlist has run, and no netlist has been simulated.
 - ``make coverage`` and ``make formal`` exist but are not in CI. The last
-  whole ``make formal JOBS=2`` run (10 proofs, about 22 minutes) passed 9 and
-  failed ``slice_persist``. It ran with the crossbar of this round merged but
-  not the other units' changes of the same round (cb_data, cb_port, cb_regs,
-  cb_tag, cb_rekey, cb_cipher, cb_mshr, cb_mem) nor the crossbar's enqueue
-  in arrival order. On the final RTL only the two whole-slice proofs were run
-  again (``make formal JOBS=2`` with those two entries): noninterference
-  passed at depth 14 in 618 s and pointers at depth 22 in 1,002 s.
-  ``mshr_lines`` was run again after the MSHR split and the buffer check
-  bits, before the other merges, and passed at depth 20 in 578 s. The coverage model with the Verilator runs of
-  ``dv/tests/top.list`` gave 95.9% of lines and 97.1% of branches of
-  ``rtl/`` (39 files) before the MSHR buffers moved to RAM and the rekey and
+  whole ``make formal JOBS=2`` run (10 proofs, 49 minutes, on commit
+  ef7511f with the chain, xbar and wbuf branches merged) passed 8.
+  ``slice_persist`` failed as before, and ``mshr_lines`` failed on requests
+  refused or dropped after a lost queue word, which its contract now
+  excludes, and then passed alone on commit 56c84a2 (depth 20, 105 s). The
+  coverage model with the Verilator runs of ``dv/tests/top.list`` gave
+  95.9% of lines and 97.1% of branches of ``rtl/`` (39 files) before the MSHR buffers moved to RAM and the rekey and
   maintenance engines were merged, and has not been run since. The unit runs
   have not been added to that figure, and the testbench's cover points are
   collected but not reported.

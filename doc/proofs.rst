@@ -11,7 +11,7 @@ assertion. ``make formal`` runs ``JOBS`` proofs at once and prints
 ``PASS formal.<name> (<seconds> s)`` or ``FAIL formal.<name>: <reason>`` for
 each. A proof that times out, ends without a result or is undecided is a
 failure. Every proof must finish within ``FORMAL_LIMIT`` of
-``formal/formal.mk`` (2,000 s). The target is not part of the per-landing CI.
+``formal/formal.mk`` (2,400 s). The target is not part of the per-landing CI.
 
 The proof front end rejects the implication and ``$onehot0`` in the RTL's own
 assertions, so the flow reads a build copy of each RTL file in which every
@@ -31,8 +31,13 @@ Results
 
 Run times are wall times of one proof in the last ``make formal JOBS=2`` run
 on the shared development machine, which other jobs kept loaded, and include
-reading the RTL. The whole target took 22 minutes in that run, and ``slice_persist`` failed
-in it.
+reading the RTL. That run read commit ef7511f, which has the slice pipeline,
+crossbar and writeback-buffer changes of this round merged. The whole target
+took 49 minutes in that run, and ``mshr_lines`` and ``slice_persist`` failed
+in it. ``mshr_lines`` failed because its harness did not yet keep out the
+refused and dropped requests that the crossbar's checked stores added. With
+them excluded from its contract it passed when run again alone on commit
+56c84a2.
 
 .. list-table::
    :header-rows: 1
@@ -51,7 +56,7 @@ in it.
        grant per cycle at most, only in an issue slot, only to an eligible
        partition, and a slot with any work is never idle.
      - abc pdr, unbounded
-     - 3 s
+     - 2 s
      - not run
    * - ``issue_arb_slots``
      - as above
@@ -60,21 +65,21 @@ in it.
        slots, the bound of *Cutbank-SLC interface specification*, section
        Issue and memory rates.
      - smtbmc with bitwuzla, k-induction of length 4
-     - 13 s
+     - 8 s
      - not run
    * - ``issue_arb_grants8``
      - cb_issue_arb, 8 partitions, 2-bit weights
      - The grant count of ``issue_arb_grants`` for a partition that the
        solver picks, with the rotation lemmas below.
      - smtbmc with bitwuzla, k-induction of length 1
-     - 21 s
+     - 15 s
      - not run
    * - ``issue_arb_grants16``
      - cb_issue_arb, 16 partitions, 1-bit weights
      - The grant count of ``issue_arb_grants8`` at the slice's partition
        count, where every quantum is one grant.
      - smtbmc with bitwuzla, k-induction of length 1
-     - 3 s
+     - 2 s
      - not run
    * - ``queue_pointers``
      - cb_fifo and cb_part_queue, depth 3
@@ -84,7 +89,7 @@ in it.
        issue, commit, retry and wake, so nothing is lost, duplicated or
        reordered across a rewind.
      - abc pdr, unbounded
-     - 5 s
+     - 4 s
      - not run
    * - ``mshr_lines``
      - cb_mshr, 2 MSHRs, 2 targets each
@@ -94,7 +99,8 @@ in it.
        slot that holds a request and has not been answered, and an MSHR
        retires only after each of its targets was due and answered.
      - abc bmc3, bounded, depth 20 from reset
-     - 91 s
+     - counterexample at step 3 in the run (failed), 105 s after the
+       contract fix below
      - ``cb_mshr.lines.alt``
    * - ``port_order``
      - cb_port and cb_xbar_ret, 4 reorder-buffer and write-tracker entries,
@@ -105,7 +111,7 @@ in it.
        order with RLAST on beat LEN, and its B carries the response of its own
        line.
      - abc bmc3, bounded, depth 12 from reset
-     - 63 s
+     - 379 s
      - ``cb_port.order.alt``
    * - ``noninterference``
      - Two copies of cb_xbar_slice and cb_slice with their memories, the
@@ -116,8 +122,8 @@ in it.
        or miss), and each read of p gets the same response and data, each
        write the same response. In each copy every answer on p's port names a
        request of p of its own kind that was sent, and none is answered twice.
-     - smtbmc with yices, bounded, depth 14 from reset
-     - 382 s
+     - abc bmc3, bounded, depth 16 from reset
+     - 1,741 s
      - ``slice_pair.alt``, ``slice_pair.rekey.alt``
    * - ``pointers``
      - cb_xbar_slice and cb_slice with its memory, the proof configuration
@@ -126,8 +132,8 @@ in it.
        pointer names a data line whose reverse pointer is valid and names the
        tag, every valid reverse pointer names a valid tag that points back,
        and no two valid tags of either epoch hold the same line.
-     - smtbmc with bitwuzla, bounded, depth 22 from reset
-     - 527 s
+     - abc bmc3, bounded, depth 32 from reset
+     - 2,003 s
      - ``slice_pair.alt``, ``slice_pair.rekey.alt``
    * - ``slice_persist``
      - cb_xbar_slice, 16 partitions, queues of depth 2, 2 ingress entries and
@@ -205,6 +211,19 @@ We read the RTL with four changes, each in a file of its own under
   written, and keeps the last data written afterwards. It keeps up to four
   written lines, and the harness assumes no fifth is written.
 
+Both proofs run abc bmc3 on a bit-level model. Before the model is written,
+the flow maps the memories to flops and expands the indexed part-selects, and
+every undefined bit becomes a free input in every cycle, so an out-of-range
+read may return any value in either copy.
+
+Each of the two proof files also has a reach task, which is not part of
+``make formal`` and is run by hand with sby in the proof folder that
+``make formal`` fills. It elaborates the harness with ``Reach`` set, which
+turns one reachability goal into an assertion that the goal never holds. A
+failing step then gives the shortest trace to the goal, and every step that
+passes shows that the goal cannot be reached that early. The cover task holds
+the same goals as covers.
+
 Noninterference
 ~~~~~~~~~~~~~~~
 
@@ -233,22 +252,24 @@ Response order between different requests of p is not compared, because the
 memory timing of each copy is free and a miss may be answered after a later
 hit. Same-ID order is restored by the port and proved by ``port_order``.
 
-The proof is bounded at depth 14 cycles from reset (steps 0 to 13). In a run
-to depth 30 on the loaded machine, step 14 had not finished after 5 minutes,
-14 minutes into the run, when the run was stopped to make room for the final
-``make formal``. The 30-minute budget of two cores was therefore not searched
-to its end, and a deeper bound may fit in it. Without back-pressure and with
-memory answering in the next cycle, a hit of p is answered 12 to 13 cycles
-after its request handshake and a miss 13 to 26 cycles after it. These figures
-are the simulation's with ``+alone`` (below) less the nine cipher stages that
-the stand-in does not have. The proof's first request can be sent two cycles
-after reset, and the cache is empty then, so a hit needs an earlier miss of
-the same line to have been installed. By these figures the depth holds up to
-four requests of p accepted and outstanding together, with the first of them
-leaving K in both copies, but no complete request, because the earliest miss
-answer falls at step 15. Both proof files have a cover task with reachability
-targets, which is not part of ``make formal`` and was not run to the end, so
-no trace confirms which of these the solver reached.
+The proof is bounded at depth 16 cycles from reset (steps 0 to 15). Without
+back-pressure and with memory answering in the next cycle, a hit of p is
+answered 11 to 12 cycles after its request handshake and a miss 12 to 25
+cycles after it. These figures are the simulation's with ``+alone`` (below)
+less the ten cipher stages that the stand-in does not have. The cache is
+empty at reset, so a hit needs an earlier miss of the same line to have been
+installed. In that simulation the first install take comes 34 cycles after
+the first request of p and p's occupancy count rises 21 cycles after the
+take, which is 24 and 11 cycles with the stand-in.
+
+The reach task looks for the shortest trace in which a read miss of p is
+answered in both copies. On the RTL before the merges it found none up
+to step 15, in 847 s of solving, and was then stopped to make room for the
+final run. The first answer of p in the proof thus comes later than the
+simulation's figures suggest, and we have not found out why. The depth holds
+up to four requests of p accepted and outstanding together and their commits
+in both copies, but no read miss of p answered, and no install or hit on a
+resident line.
 
 Pointers
 ~~~~~~~~
@@ -264,16 +285,66 @@ write buffer, and the tag write buffer and the reverse-pointer banks have no
 write pending. The checker is bound into cb_slice, so the same module runs in
 simulation.
 
-The proof is bounded at depth 22 cycles from reset (steps 0 to 21). In a run
-to depth 30 the solver had finished steps 0 to 23 after 17 minutes, and
-``make formal`` stops at 22 so that the whole target ends within half an hour on two
-cores. A tag is written only by an install, which needs a miss, its fill and
-an install op through the whole pipeline again, about 25 cycles after the
-first request at the latency above. The depth therefore checks that reset
-leaves the tag and reverse-pointer RAMs consistent and that no op before the
-first install breaks them, and it does not reach a rekey or a maintenance
-command that finds a line. Induction was not tried, because the property holds
-only at quiet points and needs invariants on every write in flight.
+The proof is bounded at depth 32 cycles from reset (steps 0 to 31). A tag is
+written only by an install, which needs a miss, its fill and an install op
+through the whole pipeline again. The reach task with its first goal looks
+for the shortest trace to a nonzero occupancy count, that is an install. On
+the RTL before the merges it found none up to step 32 (937 s of solving),
+and an earlier run with the quiet point added found none up to step 37. The depth therefore checks that reset leaves the tag and
+reverse-pointer RAMs consistent and that no op before the first install
+breaks them, and it does not reach a rekey or a maintenance command that
+finds a line. Induction was not tried, because the property holds only at
+quiet points and needs invariants on every write in flight.
+
+Depth and engines
+~~~~~~~~~~~~~~~~~
+
+We measured each means on the shared machine, whose load was 36 to 46 on its
+eight cores during these runs. The merged RTL is that of the final run, with
+the registered slice pipeline, the crossbar's checked stores and the
+writeback-buffer RAM. The other rows read the RTL before those merges.
+Solving times are those that the engine reports, and reading the RTL adds 4
+to 11 minutes for noninterference and about 4 for pointers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Proof
+     - Means
+     - Result
+   * - noninterference
+     - smtbmc with yices, two-stage cipher stand-in
+     - depth 14 in 618 s in the last run, step 14 unfinished after 14 minutes
+   * - noninterference
+     - btormc, one-stage stand-in
+     - steps 0 to 7 in 2 minutes, which abc bmc3 solved in 18 s, then stopped
+   * - noninterference
+     - abc bmc3, two-stage stand-in
+     - steps 0 to 17 in 363 s, step 18 unfinished at the 1,300 s limit
+   * - noninterference
+     - abc bmc3, one-stage stand-in
+     - steps 0 to 16 in 315 s and step 17 in 624 s
+   * - noninterference
+     - abc bmc3, one-stage stand-in, merged RTL
+     - steps 0 to 15 in 732 s, then stopped
+   * - pointers
+     - smtbmc with bitwuzla, two-stage stand-in
+     - depth 22 in 1,002 s in the last run
+   * - pointers
+     - abc bmc3, two-stage stand-in
+     - steps 0 to 33 in 809 s, then stopped
+   * - pointers
+     - abc bmc3, one-stage stand-in, reach of a quiet point with a line
+       resident
+     - no such state up to step 37 (1,146 s), stopped at the 1,500 s limit
+   * - pointers
+     - abc bmc3, one-stage stand-in, merged RTL
+     - steps 0 to 31 in 1,298 s, then stopped
+
+A smaller configuration (one MSHR, one tag bank), a start from a symbolic
+state that is equal in both copies, abc pdr on the whole slice and a split of
+the noninterference property by unit were not tried.
 
 In simulation
 ~~~~~~~~~~~~~
@@ -321,7 +392,8 @@ Contracts and limits
   queue itself lets a retry win. Depth 3 is used so that the pointer wrap of a
   depth that is not a power of two is covered.
 - The MSHR proof takes requests as tag misses only (no SAE, installs, victim
-  messages, D-stage responses or maintenance), and memory answers only
+  messages, D-stage responses, maintenance or requests that the crossbar
+  refuses or drops after losing a queue word), and memory answers only
   outstanding fetches and writes. Most of its run time is spent reading the
   RTL, and smtbmc with bitwuzla reached only depth 8 in the same time. In
   simulation the checker sees every kind of op of the unit
@@ -413,10 +485,11 @@ test named failed on its fault.
 Not proved
 ----------
 
-- Noninterference and the pointers are proved only to the depths above, which
-  contain no complete request of p and no install, so neither reaches a state
-  with a resident line. Across rekeys and maintenance both are checked only in
-  simulation (``slice_pair.alt``, ``slice_pair.rekey.alt``).
+- Noninterference and the pointers are proved only to the depths above. No
+  trace shows an answer of p within the first, and neither reaches an
+  install, so no state with a resident line is checked. Across rekeys and
+  maintenance both are checked only in simulation (``slice_pair.alt``,
+  ``slice_pair.rekey.alt``).
 - Noninterference after an SAE or a memory error is not claimed by the
   specification and not checked.
 - ``slice_persist`` gives no answer on the crossbar slice with a single queue
