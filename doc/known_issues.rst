@@ -378,15 +378,6 @@ Targets not measured or not met
 - Errors of two crossbar stores in one cycle are counted once, and only the
   first is logged, in the order routing part, request part, release word,
   write data, response.
-- Three proof harnesses predate the crossbar's store checks. ``mshr_lines``
-  fails, because its harness leaves the new ``refuse`` and ``drop`` op flags
-  and ``wd_rd_uncorr_i`` free, ``port_order`` does not elaborate, because its
-  file list lacks the SECDED coders that ``cb_xbar_ret`` now uses, and
-  ``slice_copy.sv`` leaves ``wd_rd_uncorr_i`` of the slice unconnected. With
-  those three changes made in a copy under ``build/``, ``port_order``
-  (435 s), ``mshr_lines`` (189 s), ``noninterference`` (574 s, depth 14) and
-  ``pointers`` (816 s, depth 22) passed, and ``queue_pointers`` passed
-  unchanged (15 s). The arbiter proofs and ``slice_persist`` were not run.
 - The crossbar's store errors are tested in the unit testbench (the store
   phase of ``cb_xbar.arb.reduced`` and ``cb_xbar.arb.alt``) and at the top
   by ``x_queue_ecc``, ``x_queue_routing``, ``x_wdata_ecc`` and
