@@ -8,7 +8,7 @@ POPPY ?= poppy
 .PHONY: tools-check
 tools-check:
 	@missing=""; \
-	for tool in $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) $(LAYPNR) verilator_coverage; do \
+	for tool in $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) $(LAYPNR); do \
 	  command -v $$tool >/dev/null 2>&1 || missing="$$missing $$tool"; \
 	done; \
 	if [ -n "$$missing" ]; then echo "FAIL tools-check: not on PATH:$$missing"; exit 1; fi
@@ -120,20 +120,13 @@ else
 endif
 
 # COVERAGE
-# Verilator writes one database a test, which lcov merges and sums for rtl/ alone.
-# Exclusions are coverage_off pragmas in the RTL, each with its reason.
+# Every Verilator run of a coverage build writes a database of its own. The report
+# sums lines and branches of rtl/ over all of them, counts each cover point and checks
+# dv/coverage/exclusions.txt against the coverage_off pragmas of the RTL.
 .PHONY: coverage-report
 coverage-report:
-	@data=$$(find $(OUT)/sim $(OUT)/dv_top -name coverage.dat 2>/dev/null || true); \
-	test -n "$$data" || { echo "FAIL coverage: no coverage data in $(OUT)"; exit 1; }; \
-	verilator_coverage --write-info $(OUT)/all.info $$data; \
-	lcov -q --extract $(OUT)/all.info '*rtl/*' -o $(OUT)/rtl.info --branch-coverage \
-	  --ignore-errors unused; \
-	lcov --summary $(OUT)/rtl.info --branch-coverage 2>&1 | tee $(OUT)/summary.txt; \
-	awk -v least=$(COVERAGE_MIN) '/^ *(lines|branches)\.+:/ { found++; value = $$2 + 0; \
-	    if (value < least) { print "FAIL coverage: " $$1 " " $$2 " is under " least "%"; bad = 1 } } \
-	  END { if (found != 2) { print "FAIL coverage: summary not read"; exit 1 } exit bad }' \
-	  $(OUT)/summary.txt
+	@python3 dv/coverage/report.py --minimum $(COVERAGE_MIN) --summary $(OUT)/coverage.txt \
+	  $$(find $(OUT)/sim $(OUT)/dv_top -name coverage.dat 2>/dev/null | sort)
 
 # SYNTHESIS
 # make synth: the synthesis view of one top at the slow ASAP7 corner, RVT cells. Each
