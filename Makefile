@@ -93,12 +93,14 @@ lint:
 	@$(MAKE) -s --no-print-directory lint-list > $(OUT)/lint.list
 	@CHECK_TIMEOUT=$(TEST_TIMEOUT) $(RUN_LIST) $(OUT)/lint.list $(OUT)/lint
 
+# The top-level models are built first in the same queue. A top-level test that
+# starts before its model is built waits for it.
 test:
-	@mkdir -p $(OUT) && cat $(TEST_LIST) > $(OUT)/test.list
-	@printf '%s\n' $(foreach size,$(TOP_SIZES),"top.build.$(size) dv/tests/run_top.sh --build $(size)") \
-	  > $(OUT)/top-build.list
+	@mkdir -p $(OUT)
+	@{ printf '%s\n' $(foreach size,$(TOP_SIZES),"top.build.$(size) dv/tests/run_top.sh --build $(size)"); \
+	  cat $(TEST_LIST); } > $(OUT)/test.list
 	@NEED_PASS_LINE=1 KNOWN_FAILS=$(KNOWN_LIST) CHECK_TIMEOUT=$(TEST_TIMEOUT) \
-	  $(RUN_LIST) $(OUT)/top-build.list $(OUT)/test.list $(OUT)/test
+	  $(RUN_LIST) $(OUT)/test.list $(OUT)/test
 
 elab:
 	@mkdir -p $(OUT)
@@ -111,14 +113,14 @@ mutants:
 	@python3 dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(OUT)/mutant-tests.list \
 	  --units "$(UNITS)" --out $(OUT)/mutants --jobs $(JOBS)
 
-# Line and branch coverage of rtl/ over the Verilator runs of the CI lists and the
-# full-size unit runs, in a build folder of its own, with one coverage model of the
-# top level. It is not part of CI.
+# Line and branch coverage of rtl/ over the Verilator runs of COVERAGE_LIST, in a
+# build folder of its own. CI takes the same figures from its own runs of make test.
 COVERAGE_MIN ?= 90
 COVERAGE_LIST ?= $(TEST_LIST) dv/tests/full.list
 
 coverage:
 	@mkdir -p $(OUT)/coverage
+	@find $(OUT)/coverage -name coverage.dat -delete
 	@cat $(COVERAGE_LIST) | grep -v 'SIM=alt' > $(OUT)/coverage/coverage.list
 	@tests=0; $(MAKE) -s --no-print-directory test OUT=$(OUT)/coverage COVERAGE=1 \
 	  TEST_LIST=$(OUT)/coverage/coverage.list || tests=1; \
@@ -139,13 +141,41 @@ formal:
 	@echo "FAIL formal: formal/formal.mk is missing"; exit 1
 endif
 
+# CI
+# The Verilator tests of make test run from coverage builds, which also give the
+# coverage check. CI_PROOFS are the proofs of FORMAL_PROOFS that end within a few
+# minutes on two jobs. The whole-slice proofs, mshr_lines and slice_persist run only
+# in make formal.
+CI_PROOFS ?= issue_arb_grants issue_arb_slots issue_arb_grants8 issue_arb_grants16 \
+  queue_pointers port_order
+CI_FORMAL_PROOFS = $(foreach name,$(CI_PROOFS),$(filter $(name):%,$(FORMAL_PROOFS)))
+
+.PHONY: ci-coverage ci-formal
+
+ci-coverage:
+	@echo "coverage $(MAKE) -s --no-print-directory coverage-report" > $(OUT)/coverage.list
+	@$(RUN_LIST) $(OUT)/coverage.list $(OUT)/coverage
+
+# A proof of CI_PROOFS that is missing from FORMAL_PROOFS, or ends without a line of
+# its own, fails.
+ci-formal:
+	@$(MAKE) -s --no-print-directory formal FORMAL_PROOFS="$(CI_FORMAL_PROOFS)" > $(OUT)/formal.log 2>&1 || true; \
+	for name in $(CI_PROOFS); do \
+	  verdict=$$(grep -m1 -E "^(PASS|FAIL) formal\.$$name[ :]" $(OUT)/formal.log) || \
+	    verdict="FAIL formal.$$name: no result, see $(OUT)/formal.log"; \
+	  echo "$$verdict"; if [ -n "$${RESULTS:-}" ]; then echo "$$verdict" >> $$RESULTS; fi; \
+	done
+
 # Every stage runs even when an earlier one fails, and the last line counts them all.
 ci:
 	@mkdir -p $(OUT) && rm -f $(OUT)/ci.results
+	@find $(OUT) -name coverage.dat -delete
 	@export RESULTS=$(abspath $(OUT))/ci.results; \
 	echo "== lint"; $(MAKE) -s --no-print-directory lint || true; \
-	echo "== test"; $(MAKE) -s --no-print-directory test || true; \
+	echo "== test"; $(MAKE) -s --no-print-directory test COVERAGE=1 || true; \
+	echo "== coverage"; $(MAKE) -s --no-print-directory ci-coverage || true; \
 	echo "== elab"; $(MAKE) -s --no-print-directory elab || true; \
+	echo "== formal"; $(MAKE) -s --no-print-directory ci-formal || true; \
 	if [ -n "$(strip $(CI_MUTANT_UNITS))" ]; then \
 	  echo "== mutants"; $(MAKE) -s --no-print-directory mutants UNITS="$(CI_MUTANT_UNITS)" || true; \
 	fi

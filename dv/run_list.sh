@@ -69,7 +69,7 @@ run_check() {
   fi
   echo "$verdict" >"$log_dir/$name.verdict"
   echo "$verdict (${seconds} s)"
-  if [[ -n ${RESULTS:-} ]]; then echo "$verdict" >>"$RESULTS"; fi
+  if [[ -n ${RESULTS:-} ]]; then echo "$verdict (${seconds} s)" >>"$RESULTS"; fi
 }
 
 # Up to PARALLEL checks run at once, and each prints its verdict when it ends.

@@ -9,6 +9,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import time
 
 SKIPPED = {".git", "build"}
 # A row whose test is "eqy:FILE" is a proof that the fault changes no output. Its
@@ -79,10 +80,11 @@ def apply_fault(tree, row):
 
 
 def run_row(row, tests, out, timeouts, repo, keep):
-    """Returns (killed, how), and removes the copy unless asked to keep it."""
+    """Returns (killed, how, seconds), and removes the copy unless asked to keep it."""
     tree = os.path.join(out, row["id"])
+    start = time.monotonic()
     try:
-        return check_row(row, tests, out, timeouts, repo, tree)
+        return check_row(row, tests, out, timeouts, repo, tree) + (round(time.monotonic() - start),)
     finally:
         if not keep:
             shutil.rmtree(tree, ignore_errors=True)
@@ -215,7 +217,7 @@ def main():
         outcomes = pool.map(
             lambda row: run_row(row, tests, out, (args.timeout, args.proof_timeout), repo, args.keep),
             rows)
-        for row, (was_killed, how) in zip(rows, outcomes):
+        for row, (was_killed, how, seconds) in zip(rows, outcomes):
             if was_killed and row["test"].startswith(PROOF_PREFIX):
                 verdict = f"PASS mutant.{row['id']} ({row['unit']}, {how})"
                 killed += 1
@@ -226,6 +228,7 @@ def main():
             else:
                 verdict = f"FAIL mutant.{row['id']}: {row['unit']}, {how}"
                 survived += 1
+            verdict += f" ({seconds} s)"
             print(verdict, flush=True)
             if results:
                 with open(results, "a") as handle:

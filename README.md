@@ -57,9 +57,10 @@ and the protocol models [doc/models.rst](doc/models.rst). The C register header 
 ## Building and testing
 
 The test command is `make ci`, which `.ci/run` calls after installing what it needs. It runs `make lint`,
-`make test`, `make elab` and the mutants of the units whose own tests pass, and ends with a line
-`N passed, N failed`. Single steps: `make lint`, `make test`, `make elab`, `make model`,
-`make mutants UNITS="..."`, and `make sim TB=... FLIST=...` for one testbench. `make synth` synthesizes the
+`make test`, the coverage check, `make elab`, the short proofs and the mutants of the units whose own tests
+pass, and ends with a line `N passed, N failed`. Single steps: `make lint`, `make test`, `make elab`,
+`make model`, `make formal`, `make coverage`, `make mutants UNITS="..."`, and `make sim TB=... FLIST=...`
+for one testbench. `make synth` synthesizes the
 block (about 15 minutes and 6.3 GB on two cores), and `make pnr` lays out cb_port from the netlist of
 `make synth SYNTH_TOP=cb_port`. Which tool runs each step is
 in [tools/README.rst](tools/README.rst).
@@ -77,9 +78,19 @@ are in `dv/tests/top_full.list`, which CI does not run (`make test TEST_LIST=dv/
 Unit testbenches whose build is most of their time are compiled without optimization (`QUICK_BUILD=1` in
 `dv/tests/tests.list`).
 
-`make coverage` runs the Verilator entries of the CI lists and the full-size unit runs with a separate
-coverage model of the top level, merges the results and sums lines and branches of `rtl/`. It is not part
-of CI.
+In CI the Verilator tests of `make test` run from coverage builds (`COVERAGE=1`), so the one top-level model
+serves both the tests and the coverage check. The check sums the lines and branches of `rtl/` over every
+instance and every Verilator run, and fails under 90% of either, on a cover point of the top-level
+testbench that no run hit, or on a database or exclusion it cannot read. Each branch and each line is
+counted once, wherever it is instantiated. The exclusions are the `coverage_off` regions of the RTL, and
+each must have its reason in `dv/coverage/exclusions.txt`, which may also waive a cover point with a
+reason. The report, with a count for every cover point, is `build/ci/coverage.txt`. `make coverage` gives
+the same figures over the CI lists and the full-size unit runs, in `build/coverage/`.
+
+CI runs the proofs that end within a few minutes on two jobs: `issue_arb_grants`, `issue_arb_slots`,
+`issue_arb_grants8`, `issue_arb_grants16`, `queue_pointers` and `port_order` (`CI_PROOFS` in the
+`Makefile`). `noninterference`, `pointers`, `mshr_lines` and `slice_persist` take ten minutes or more each
+and run only in `make formal`.
 
 ## Measured results
 
