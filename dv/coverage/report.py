@@ -168,6 +168,13 @@ def main():
         if missed:
             report.append(f"  {source}: {len(missed)}")
     report.append("")
+    report.append("Files of rtl/ without a line or branch point")
+    for folder, _, names in sorted(os.walk(os.path.join(root, "rtl"))):
+        for name in sorted(names):
+            source = os.path.relpath(os.path.join(folder, name), root)
+            if name.endswith(".sv") and source not in files:
+                report.append(f"  {source}")
+    report.append("")
     report.append("Cover points")
     if not covers:
         fail(problems, "no cover point in the coverage data")
