@@ -167,6 +167,9 @@ ci-formal:
 	done
 
 # Every stage runs even when an earlier one fails, and the last line counts them all.
+# Elaboration, the proofs and the mutants run side by side, because each ends on one
+# long check (port_order, the eqy proof of M016) that leaves a core idle. Their output
+# is shown stage by stage once all three have ended.
 ci:
 	@mkdir -p $(OUT) && rm -f $(OUT)/ci.results
 	@find $(OUT) -name coverage.dat -delete
@@ -174,11 +177,12 @@ ci:
 	echo "== lint"; $(MAKE) -s --no-print-directory lint || true; \
 	echo "== test"; $(MAKE) -s --no-print-directory test COVERAGE=1 || true; \
 	echo "== coverage"; $(MAKE) -s --no-print-directory ci-coverage || true; \
-	echo "== elab"; $(MAKE) -s --no-print-directory elab || true; \
-	echo "== formal"; $(MAKE) -s --no-print-directory ci-formal || true; \
-	if [ -n "$(strip $(CI_MUTANT_UNITS))" ]; then \
-	  echo "== mutants"; $(MAKE) -s --no-print-directory mutants UNITS="$(CI_MUTANT_UNITS)" || true; \
-	fi
+	$(MAKE) -s --no-print-directory elab > $(OUT)/elab.out 2>&1 & \
+	$(MAKE) -s --no-print-directory ci-formal > $(OUT)/formal.out 2>&1 & \
+	$(if $(strip $(CI_MUTANT_UNITS)),$(MAKE) -s --no-print-directory mutants UNITS="$(CI_MUTANT_UNITS)",true) \
+	  > $(OUT)/mutants.out 2>&1 & \
+	wait; \
+	for stage in elab formal mutants; do echo "== $$stage"; cat $(OUT)/$$stage.out; done
 	@passed=$$(grep -c '^PASS' $(OUT)/ci.results || true); \
 	failed=$$(grep -c '^FAIL' $(OUT)/ci.results || true); \
 	known=$$(grep -c '^KNOWN' $(OUT)/ci.results || true); \
