@@ -11,7 +11,10 @@ assertion. ``make formal`` runs ``JOBS`` proofs at once and prints
 ``PASS formal.<name> (<seconds> s)`` or ``FAIL formal.<name>: <reason>`` for
 each. A proof that times out, ends without a result or is undecided is a
 failure. Every proof must finish within ``FORMAL_LIMIT`` of
-``formal/formal.mk`` (2,000 s). The target is not part of the per-landing CI.
+``formal/formal.mk`` (2,000 s). CI runs ``issue_arb_grants``,
+``issue_arb_slots``, ``issue_arb_grants8``, ``issue_arb_grants16``,
+``queue_pointers`` and ``port_order`` (``CI_PROOFS`` of the ``Makefile``), and
+the other four run only in ``make formal``.
 
 The proof front end rejects the implication and ``$onehot0`` in the RTL's own
 assertions, so the flow reads a build copy of each RTL file in which every

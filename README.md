@@ -67,7 +67,9 @@ in [tools/README.rst](tools/README.rst).
 
 Every testbench runs in Verilator in CI. The top-level testbench is built once for the reduced configuration
 (`dv/tests/run_top.sh --build reduced`, the first check of `make test`), and every test of
-`dv/tests/top.list` then runs from that model with its own `+TEST` and seed, up to `JOBS` at a time. The
+`dv/tests/top.list` then runs from that model with its own `+TEST` and seed, up to `JOBS` at a time. A
+top-level test that starts while the model is being built waits for it, and the unit tests fill the other
+core meanwhile. Each list is ordered longest first, so that no long test starts near the end. The
 top-level tests run again in the second simulator (`dv/tests/top_alt.list`), where the full-size tests of the
 measured results below also run, except the share measurement, whose full-size run takes about seven minutes on
 two cores. Every measurement also runs at the reduced size in Verilator (the `_reduced` entries of
@@ -84,8 +86,8 @@ instance and every Verilator run, and fails under 90% of either, on a cover poin
 testbench that no run hit, or on a database or exclusion it cannot read. Each branch and each line is
 counted once, wherever it is instantiated. The exclusions are the `coverage_off` regions of the RTL, and
 each must have its reason in `dv/coverage/exclusions.txt`, which may also waive a cover point with a
-reason. The report, with a count for every cover point, is `build/ci/coverage.txt`. `make coverage` gives
-the same figures over the CI lists and the full-size unit runs, in `build/coverage/`.
+reason. The report, with a count for every cover point, is `build/ci/coverage.txt`. `make coverage` sums the
+same figures over the Verilator runs of the CI lists and the full-size unit runs, in `build/coverage/`.
 
 CI runs the proofs that end within a few minutes on two jobs: `issue_arb_grants`, `issue_arb_slots`,
 `issue_arb_grants8`, `issue_arb_grants16`, `queue_pointers` and `port_order` (`CI_PROOFS` in the
