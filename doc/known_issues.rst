@@ -27,7 +27,10 @@ Not built
 - ``make pnr`` lays out cb_port alone. One slice at reduced array sizes and
   the crossbar at the reduced configuration are not laid out, no equivalence
   check of a netlist has run, and no netlist has been simulated.
-- ``make coverage`` and ``make formal`` exist but are not in CI. The last
+- CI runs six of the ten proofs. ``noninterference``, ``pointers``,
+  ``mshr_lines`` and ``slice_persist`` run only in ``make formal``. The six
+  of CI passed on the final RTL in ``make ci-formal JOBS=2``, which took 437 s
+  on the loaded machine, 350 s of it for ``port_order``. The last
   whole ``make formal JOBS=2`` run (10 proofs, about 22 minutes) passed 9 and
   failed ``slice_persist``. It ran with the crossbar of this round merged but
   not the other units' changes of the same round (cb_data, cb_port, cb_regs,
@@ -36,12 +39,7 @@ Not built
   again (``make formal JOBS=2`` with those two entries): noninterference
   passed at depth 14 in 618 s and pointers at depth 22 in 1,002 s.
   ``mshr_lines`` was run again after the MSHR split and the buffer check
-  bits, before the other merges, and passed at depth 20 in 578 s. The coverage model with the Verilator runs of
-  ``dv/tests/top.list`` gave 95.9% of lines and 97.1% of branches of
-  ``rtl/`` (39 files) before the MSHR buffers moved to RAM and the rekey and
-  maintenance engines were merged, and has not been run since. The unit runs
-  have not been added to that figure, and the testbench's cover points are
-  collected but not reported.
+  bits, before the other merges, and passed at depth 20 in 578 s.
 
 Tests not yet written or not run
 --------------------------------
@@ -231,13 +229,21 @@ Targets not measured or not met
   before the last candidate changes, at +18 ps from port to port with the
   port delay on both sides. In the slice both of its ends are registers of
   ``cb_maint``.
-- CI time. ``.ci/run`` on a clean clone with an empty ``HOME`` ended with 193
-  passed and 0 failed in 43 minutes pinned to two cores, and in 24 minutes on
-  six other cores of the same machine beside it. The aim for this stage is
-  thirty minutes, so the two-core run misses it. The full-size measurements
-  in the second simulator and the build of the top-level model take most of
-  it. ``s3_noninterference.alt`` took 45
-  minutes in the second simulator after the MSHR buffers moved to RAM, during
+- CI time. The two-core time of ``.ci/run`` with coverage and the short
+  proofs was not measured to its end. A clean-clone run pinned to two cores
+  with an empty ``HOME`` was stopped after 32 minutes, still early in
+  ``make test``, while the machine ran at a load average of about 40 on its
+  eight cores. Lint had taken 7 minutes, ``cb_xbar.arb.reduced`` 829 s and
+  ``cb_data`` 545 s, and the coverage build of the top-level model had
+  compiled 49 of its 166 files. The profile of the flow before coverage, on
+  the same machine at a load average of 10 to 37, took 3 minutes for lint and
+  540 s for the top-level model, and had reached the second-simulator list
+  after 55 minutes, when it was stopped. The aim of thirty minutes on two
+  cores is therefore not shown for this stage. The coverage build of the
+  top-level model took 973 s of CPU, and ``rnd_mixed`` runs from it in 8.6 s
+  of CPU against 5.5 s from the plain model. Coverage through a model of its
+  own would need a second build and a second run of every top-level test.
+  ``s3_noninterference.alt`` took 45 minutes in the second simulator after the MSHR buffers moved to RAM, during
   which that simulator restarted twice with an internal fault, so it runs
   from ``dv/tests/top_full.list`` outside CI. The same test runs in Verilator
   in CI in about 30 s.
@@ -391,6 +397,9 @@ Known weaknesses
   held at the front reads its RAMs again each cycle.
 - The carry into the upper 32 bits of a stream's block counter, after 2^32
   blocks, is not reached in simulation.
+- The coverage check counts each line and branch of the RTL once, summed
+  over every instance, so a branch taken in one slice or port counts as
+  taken in all four.
 
 Expected to fail
 ----------------

@@ -94,6 +94,9 @@ CI runs the proofs that end within a few minutes on two jobs: `issue_arb_grants`
 `Makefile`). `noninterference`, `pointers`, `mshr_lines` and `slice_persist` take ten minutes or more each
 and run only in `make formal`.
 
+The two-core time of `.ci/run` with these stages was not measured to its end on the loaded machine (see
+the known issues).
+
 ## Measured results
 
 Measured by the tests of `make test` at the full-size configuration, in the second simulator, and
@@ -115,6 +118,9 @@ by fan-out, and the block's slack counts pin loads alone.
 | Crossbar at the reduced configuration under the layout limit (40,000 cells) | 39,922 cells | `make synth SYNTH_TOP=cb_xbar SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced` |
 | cb_port laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | setup +621.3 ps and +1,274.2 ps, hold +93.4 ps and +17.1 ps, 51,364 of 51,364 signal nets routed, 0 violations | `make pnr` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
+| Lines of `rtl/` hit by the Verilator runs of `make test` (90%) | 99.10% (3,286 of 3,316) | `make ci-coverage` after `make test COVERAGE=1` |
+| Branches of `rtl/` hit by the same runs (90%) | 98.70% (1,062 of 1,076) | `make ci-coverage` after `make test COVERAGE=1` |
+| Cover points of the top-level testbench hit (every one) | 16 of 16 | `make ci-coverage` after `make test COVERAGE=1` |
 
 The clock is missed in several units and on paths across their borders; see the known issues.
 
