@@ -243,8 +243,9 @@ Targets not measured or not met
   top-level model took 973 s of CPU, and ``rnd_mixed`` runs from it in 8.6 s
   of CPU against 5.5 s from the plain model. Coverage through a model of its
   own would need a second build and a second run of every top-level test.
-  ``s3_noninterference.alt`` took 45 minutes in the second simulator after the MSHR buffers moved to RAM, during
-  which that simulator restarted twice with an internal fault, so it runs
+  ``s3_noninterference.alt`` took 45 minutes in the second simulator after
+  the MSHR buffers moved to RAM, during which that simulator restarted twice
+  with an internal fault, so it runs
   from ``dv/tests/top_full.list`` outside CI. The same test runs in Verilator
   in CI in about 30 s.
 
