@@ -58,17 +58,20 @@ and the protocol models [doc/models.rst](doc/models.rst). The C register header 
 ## Building and testing
 
 The test command is `make ci`, which `.ci/run` calls after installing what it needs. It runs `make lint`,
-`make test`, `make elab` and the mutants of the units whose own tests pass, and ends with a line
-`N passed, N failed`. Single steps: `make lint`, `make test`, `make elab`, `make model`,
-`make mutants UNITS="..."`, and `make sim TB=... FLIST=...` for one testbench. `make synth` synthesizes the
-block (about 15 minutes and 6.3 GB on two cores), and `make pnr` synthesizes, lays out and checks the blocks of
-the place-and-route table below (`make pnr PNR_BLOCKS=cb_port` for one). `make gl-sim` runs two tests on the
-netlist of the block at the reduced configuration. Which tool runs each step is
+`make test`, the coverage check, `make elab`, the short proofs and the mutants of the units whose own tests
+pass, and ends with a line `N passed, N failed`. Single steps: `make lint`, `make test`, `make elab`,
+`make model`, `make formal`, `make coverage`, `make mutants UNITS="..."`, and `make sim TB=... FLIST=...`
+for one testbench. `make synth` synthesizes the block (about 15 minutes and 6.3 GB on two cores), and
+`make pnr` synthesizes, lays out and checks the blocks of the place-and-route table below
+(`make pnr PNR_BLOCKS=cb_port` for one). `make gl-sim` runs two tests on the netlist of the block at the
+reduced configuration. Which tool runs each step is
 in [tools/README.rst](tools/README.rst).
 
 Every testbench runs in Verilator in CI. The top-level testbench is built once for the reduced configuration
 (`dv/tests/run_top.sh --build reduced`, the first check of `make test`), and every test of
-`dv/tests/top.list` then runs from that model with its own `+TEST` and seed, up to `JOBS` at a time. The
+`dv/tests/top.list` then runs from that model with its own `+TEST` and seed, up to `JOBS` at a time. A
+top-level test that starts while the model is being built waits for it, and the unit tests fill the other
+core meanwhile. Each list is ordered longest first, so that no long test starts near the end. The
 top-level tests run again in the second simulator (`dv/tests/top_alt.list`), where the full-size tests of the
 measured results below also run, except the share measurement, whose full-size run takes about seven minutes on
 two cores. Every measurement also runs at the reduced size in Verilator (the `_reduced` entries of
@@ -79,9 +82,22 @@ are in `dv/tests/top_full.list`, which CI does not run (`make test TEST_LIST=dv/
 Unit testbenches whose build is most of their time are compiled without optimization (`QUICK_BUILD=1` in
 `dv/tests/tests.list`).
 
-`make coverage` runs the Verilator entries of the CI lists and the full-size unit runs with a separate
-coverage model of the top level, merges the results and sums lines and branches of `rtl/`. It is not part
-of CI.
+In CI the Verilator tests of `make test` run from coverage builds (`COVERAGE=1`), so the one top-level model
+serves both the tests and the coverage check. The check sums the lines and branches of `rtl/` over every
+instance and every Verilator run, and fails under 90% of either, on a cover point of the top-level
+testbench that no run hit, or on a database or exclusion it cannot read. Each branch and each line is
+counted once, wherever it is instantiated. The exclusions are the `coverage_off` regions of the RTL, and
+each must have its reason in `dv/coverage/exclusions.txt`, which may also waive a cover point with a
+reason. The report, with a count for every cover point, is `build/ci/coverage.txt`. `make coverage` sums the
+same figures over the Verilator runs of the CI lists and the full-size unit runs, in `build/coverage/`.
+
+CI runs the proofs that end within a few minutes on two jobs: `issue_arb_grants`, `issue_arb_slots`,
+`issue_arb_grants8`, `issue_arb_grants16`, `queue_pointers` and `port_order` (`CI_PROOFS` in the
+`Makefile`). `noninterference`, `pointers`, `mshr_lines` and `slice_persist` take ten minutes or more each
+and run only in `make formal`.
+
+The two-core time of `.ci/run` with these stages was not measured to its end on the loaded machine (see
+the known issues).
 
 ## Measured results
 
@@ -107,6 +123,9 @@ by fan-out, and the block's slack counts pin loads alone.
 | Synthesis netlist of the whole block at the reduced configuration (1,998,671 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset, on commit 15177fe | `reset_x.gl` of `make gl-sim` |
 | The same netlist passes a top-level test | `d_read_miss_hit` passes in 505 cycles, on commit 15177fe | `d_read_miss_hit.gl` of `make gl-sim` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
+| Lines of `rtl/` hit by the Verilator runs of `make test` (90%) | 99.10% (3,286 of 3,316) | `make ci-coverage` after `make test COVERAGE=1` |
+| Branches of `rtl/` hit by the same runs (90%) | 98.70% (1,062 of 1,076) | `make ci-coverage` after `make test COVERAGE=1` |
+| Cover points of the top-level testbench hit (every one) | 16 of 16 | `make ci-coverage` after `make test COVERAGE=1` |
 
 The clock is missed in several units and on paths across their borders; see the known issues.
 
