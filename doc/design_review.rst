@@ -635,3 +635,16 @@ names the checks that ran on the result.
      - Both now give the crossbar's cycle after K1, the two cycles of ops
        that carry the old generation, and 18 cycles.
      - Text only
+   * - T12
+     - After the issue skid and the registered commit, ``m_drr_weights_reduced``
+       measured shares of 0.40, 0.30, 0.15 and 0.15 for weights 8:4:2:2. Its
+       one port per partition holds at most ``RobEntries`` lines (16 at the
+       reduced size), and with the longer issue-to-release loop only about
+       four of them waited unissued, fewer than the quantum of 8, so the
+       partition of weight 8 ran dry and lost its turns.
+     - Medium
+     - The reduced configuration has 32 reorder-buffer entries per port. The
+       full size (64) was not affected: ``m_drr_weights.alt`` gave 0.5000,
+       0.2500, 0.1250 and 0.1250 on the merged RTL, and the reduced run gave
+       the same with 32 entries.
+     - ``m_drr_weights_reduced``, ``m_drr_weights.alt``

@@ -69,7 +69,7 @@ upper bits.
      - Writeback-buffer entries per slice
    * - ``RobEntries``
      - 64
-     - 16
+     - 32
      - Reorder-buffer line entries per upstream port
    * - ``PartQueueDepth``
      - 24

@@ -351,14 +351,6 @@ Targets not measured or not met
   other halos, utilisations, router settings and seeds left 653 to 2,109
   violations. A tile of another shape in the RAM wrapper, or a placement of
   these tiles by hand, has not been tried.
-- ``m_drr_weights_reduced`` fails since the issue skid and the registered
-  commit: it measures lookup shares of 0.40, 0.30, 0.15 and 0.15 for
-  weights 8:4:2:2 (target within 3 percent). Each keeps one more issued op
-  in the partition queue, so the partition of weight 8 has about four
-  unissued entries and runs dry within its quantum. It is listed in
-  ``dv/tests/known_fail.list``. A deeper partition queue, or freeing the
-  entry from the K1 decision instead of from ``commit_o``, would close it.
-  The full-size ``m_drr_weights`` was not run.
 - An uncorrectable release word of the crossbar releases no write slot, so
   the slot stays busy until reset and the port has one slot fewer at that
   slice. An uncorrectable routing part of a partition-queue word leaves its

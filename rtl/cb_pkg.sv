@@ -111,7 +111,7 @@ package cb_pkg;
       NumMshr: 8,
       MshrTargets: 2,
       NumWb: 4,
-      RobEntries: 16,
+      RobEntries: 32,
       PartQueueDepth: 24,
       IngressDepth: 0,
       WdataSlots: 16,
