@@ -313,6 +313,26 @@ Targets not measured or not met
   cb_data (the invalidation a cycle later, with the SAE watchers and the
   declaration tails one cycle longer), or the refill counters of cb_cipher
   made independent of the same-cycle front stall. Neither has been tried.
+
+  With the crossbar's store checks and the writeback buffer's RAM merged
+  (commit aec5eba), ``make synth`` gave 6,827,622 cells and a worst slack of
+  -918 ps. The worst of the four copies of each unit was cb_cipher -918 ps,
+  cb_data -434 ps, cb_tag -350 ps, cb_evict -234 ps, cb_xbar -221 ps and
+  cb_mshr -27 ps, while cb_mem (+167 ps), cb_rekey (+278 ps), cb_regs
+  (+293 ps), cb_port (+511 ps) and cb_maint (+749 ps) met. Three chains
+  fail.
+
+  - The hold chain above, from ``d3_q`` of cb_data into the cipher's
+    refill counters (-843 ps), ``occ_q`` of cb_evict and the crossbar's
+    return queue.
+  - ``rand_key_load_q`` of cb_regs into the cipher's stream blocks
+    (-918 ps) and cb_tag's ``head_candidate_q`` (-350 ps). The flop drives
+    162 loads through one inverter, which takes 1.2 ns, because the
+    composed netlist has no buffer tree on nets between parts. A register
+    of the load in each slice would end it.
+  - The crossbar's write-data check flag ``wd_rd_uncorr`` from
+    ``read_port_q`` through the K1 decision into ``usable_q`` of
+    ``cb_data_free`` (-434 ps).
 - The crossbar is above the 40,000-cell limit of ``make pnr`` for a block
   laid out whole, since its stores took SECDED, so its layout is taken unit
   by unit. Both units were laid out only on the RTL before the check bits
