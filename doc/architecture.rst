@@ -396,8 +396,9 @@ consistent.
   declared set holds at T1 until the write is done.
 - An op that will evict, invalidate or move a data line declares the line as
   soon as it knows it. A capacity victim is known at K (the line is chosen
-  there), a maintenance op by line and a relocation know it at issue, and a
-  write hit or a maintenance op by address know it at T3. A younger lookup
+  there), a maintenance op by line and a relocation know it at issue, a
+  write hit or a maintenance op by address know it at T3, and a hit whose
+  reverse pointer fails its check knows it at D3. A younger lookup
   whose hit lands on a declared line retries, and a younger relocation is
   dropped, because the tag it read is stale.
 - An op reads a line's reverse pointer and data at D1, after every older write
@@ -631,7 +632,11 @@ At D1 of every hit and relocation, the line's reverse pointer must be valid and
 name the tag location that hit. On a mismatch or an uncorrectable reverse
 pointer the tag is invalidated, the error is logged with an interrupt, and the
 request gets SLVERR, so a corrupted forward pointer can never return another
-line's data.
+line's data. The line is dropped at D3 as maintenance drops one: its reverse
+pointer is cleared, it goes back to the free list with an occupancy event,
+and it stays declared until the invalidation is done. A younger hit of the
+same line that read the tags earlier then finds the pointer clear, is
+answered SLVERR as well, and frees nothing.
 
 ``cb_evict`` keeps each partition's occupancy from install and eviction events
 and does the victim arithmetic. A partition that owns no usable cluster in a

@@ -635,3 +635,32 @@ names the checks that ran on the result.
      - Both now give the crossbar's cycle after K1, the two cycles of ops
        that carry the old generation, and 18 cycles.
      - Text only
+
+Reverse pointer faults
+----------------------
+
+These rows come from the top-level tests that copy one data line's reverse
+pointer over another's, so that a hit finds a valid pointer naming another
+resident tag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A hit whose reverse pointer named another tag invalidated its tag but
+       never freed its data line, so ``OCCUPANCY`` stayed at 4 after the drop
+       and reached 5 when the line was fetched again. The pointer assertion
+       of cb_data also fired on this case, which the design handles.
+     - Medium
+     - Fixed. The refused hit clears the line's reverse pointer at D3,
+       frees the line with an occupancy event and declares it until the
+       invalidation is done, as maintenance does. A hit that finds the
+       pointer already clear frees nothing. The assertion now requires the
+       invalidation and the RPTR log for every refused hit.
+     - ``s4_rptr_mismatch`` in both simulators, ``cb_data`` unit test

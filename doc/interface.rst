@@ -1484,8 +1484,8 @@ meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
        per op (skew 0 before skew 1, lowest way first). Its data line stays
        allocated until maintenance over its cluster frees it.
    * - Reverse pointer uncorrectable, or not naming the tag that hit
-     - The tag is invalidated, the line is dropped (dirty data lost) and the
-       request gets SLVERR. Logged as RPTR.
+     - The tag is invalidated, the line is dropped (dirty data lost) and freed
+       with its occupancy, and the request gets SLVERR. Logged as RPTR.
    * - Read hit on a line with an uncorrectable word
      - The R beats of the line carry SLVERR. The line stays resident. Logged
        as DATA.

@@ -167,6 +167,9 @@ module cb_data
   logic d3_maint;
   logic d3_maint_found;  // the line is resident, and by address it is the one that hit
   logic d3_maint_frees;
+  logic d3_hit_drops;  // a refused hit gives its line back
+  logic hit_op;
+  logic hit_error;
 
   assign d3_read_hit  = is_act(d3_q, ActReadHit);
   assign d3_write_hit = is_act(d3_q, ActWriteHit);
@@ -244,6 +247,7 @@ module cb_data
   // D3 WRITES
   cb_data_merge u_merge (
       .op_i             (d3_q),
+      .read_hit_i       (d3_read_hit),
       .write_hit_i      (d3_write_hit),
       .reloc_i          (d3_reloc),
       .install_i        (d3_install),
@@ -256,6 +260,7 @@ module cb_data
       .rptr_i           (d3_rptr_q),
       .rptr_bad_i       (d3_rptr_bad_q),
       .hit_rptr_ok_o    (hit_rptr_ok),
+      .hit_drop_o       (d3_hit_drops),
       .sae_rptr_ok_o    (sae_rptr_ok),
       .victim_live_o    (victim_live),
       .merge_bad_o      (merge_bad),
@@ -272,6 +277,9 @@ module cb_data
   assign d3_maint_found = d3_maint && victim_live &&
       (d3_q.op.kind != OpMaintAddr || d3_rptr_q.loc == d3_q.hit_loc);
   assign d3_maint_frees = d3_maint_found && d3_q.op.mop != MaintClean;
+
+  assign hit_op = d3_read_hit || d3_write_hit || d3_reloc;
+  assign hit_error = hit_op && !hit_rptr_ok;
 
   // The init walk clears data lines as well, so that no array word is ever
   // read before it is written.
@@ -481,8 +489,8 @@ module cb_data
   end
 
   // RESERVED LINES
-  // The first free port serves an SAE victim or a line that maintenance
-  // invalidates, which never come from one op.
+  // The first free port serves an SAE victim, a line that maintenance
+  // invalidates or the line of a refused hit, which never come from one op.
   line_idx_t       d3_free_line;
   logic            k_claim;
   logic            k_release;
@@ -491,7 +499,7 @@ module cb_data
   logic            fail_free;
   line_idx_t       fail_line;
 
-  assign d3_free_line = d3_maint ? main_line(d3_q) : d3_q.sae_dline;
+  assign d3_free_line = (d3_maint || hit_op) ? main_line(d3_q) : d3_q.sae_dline;
   assign k_claim = advance && is_act(k_i, ActAlloc);
   assign k_release = advance && k_i.valid && (k_i.op.kind == OpInstall) &&
                      (k_i.act == ActInstall || k_i.act == ActDrop);
@@ -548,8 +556,8 @@ module cb_data
     end
   end
 
-  assign release_line[0] = advance && ((d3_frees && sae_rptr_ok) || d3_maint_frees) &&
-                           !line_busy[0];
+  assign release_line[0] = advance &&
+      ((d3_frees && sae_rptr_ok) || d3_maint_frees || d3_hit_drops) && !line_busy[0];
   assign release_line[1] = advance && d3_drop_free_q && !line_busy[1];
   assign release_line[2] = fail_free;
 
@@ -575,8 +583,6 @@ module cb_data
   );
 
   // TAG INVALIDATION AND VICTIMS
-  logic               hit_op;
-  logic               hit_error;
   logic               track_push;
   logic               track_full;
   logic               track_need_rsp;
@@ -591,8 +597,6 @@ module cb_data
   logic               sae_declared;
   logic               sae_mismatch;
 
-  assign hit_op     = d3_read_hit || d3_write_hit || d3_reloc;
-  assign hit_error  = hit_op && !hit_rptr_ok;
   assign d3_tracked = hit_error || d3_evicts || d3_frees || d3_drops_tag || d3_maint;
 
   always_comb begin
@@ -615,6 +619,7 @@ module cb_data
           keep: 1'b0
       };
       track_need_rsp = 1'b1;
+      track_decl = d3_hit_drops;
     end else if (d3_evicts) begin
       track_need_rsp = victim_live;
       track_victim   = 1'b1;
@@ -759,6 +764,10 @@ module cb_data
   logic                d3_tracks_q;
   logic                d3_rptr_pair_q;
   logic                d2_tracks;
+  logic                d2_hit_drops;  // the hit will clear its line's pointer at D3
+
+  assign d2_hit_drops = d2_q.valid && (d2_q.act inside {ActReadHit, ActWriteHit}) &&
+      (d2_rptr_bad_next || (d2_rptr_next.valid && d2_rptr_next.loc != d2_q.hit_loc));
 
   assign d2_tracks = is_act(
       d2_q, ActReadHit
@@ -795,7 +804,7 @@ module cb_data
       d3_data_kind_q <= is_act(d2_q, ActWriteHit) || is_act(d2_q, ActInstall);
       d3_rptr_kind_q <= (is_act(
           d2_q, ActWriteHit
-      ) && !d2_rptr_next.dirty) || is_act(
+      ) && !d2_rptr_next.dirty) || d2_hit_drops || is_act(
           d2_q, ActInstall
       ) || (is_act(
           d2_q, ActReloc
@@ -890,7 +899,7 @@ module cb_data
     occ_o          = '0;
     occ_o.inc      = advance && d3_install;
     occ_o.inc_pid  = owner_q[cluster_of(d3_q.op.dline)];
-    occ_o.dec      = advance && ((d3_evicts && victim_live) || d3_maint_frees);
+    occ_o.dec      = advance && ((d3_evicts && victim_live) || d3_maint_frees || d3_hit_drops);
     occ_o.dec_pid  = owner_q[cluster_of(main_line(d3_q))];
     occ_o.dec2     = advance && d3_frees && sae_rptr_ok;
     occ_o.dec2_pid = owner_q[cluster_of(d3_q.sae_dline)];
@@ -960,10 +969,11 @@ module cb_data
       d3_q.op.dline
   )]);
 
-  // A hit whose reverse pointer was read cleanly names the tag that found it.
+  // A hit whose reverse pointer does not name its tag is refused and its tag cleared.
   hit_pointers_agree_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance && hit_op && !d3_rptr_bad_q && d3_rptr_q.valid |-> d3_rptr_q.loc == d3_q.hit_loc);
+      advance && hit_op && !hit_rptr_ok |-> tinv_req_o.valid && tinv_req_o.force_inv &&
+      d3_err.valid && d3_err.kind == ErrRptr);
 
   // The bank registers follow the D1 and D3 ops.
   offset_t  d1_offset;

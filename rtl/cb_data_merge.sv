@@ -12,6 +12,7 @@ module cb_data_merge
     // verilator lint_off UNUSEDSIGNAL
     input  cb_pipe_t                    op_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                        read_hit_i,
     input  logic                        write_hit_i,
     input  logic                        reloc_i,
     input  logic                        install_i,
@@ -24,6 +25,7 @@ module cb_data_merge
     input  cb_rptr_t                    rptr_i,
     input  logic                        rptr_bad_i,
     output logic                        hit_rptr_ok_o,
+    output logic                        hit_drop_o,         // a refused hit frees its line
     output logic                        sae_rptr_ok_o,
     output logic                        victim_live_o,
     output logic     [WordsPerLine-1:0] merge_bad_o,        // bad words a partial write merges into
@@ -45,6 +47,11 @@ module cb_data_merge
   assign hit_rptr_ok_o = !rptr_bad_i && rptr_i.valid && (rptr_i.loc == op_i.hit_loc);
   assign sae_rptr_ok_o = !rptr_bad_i && rptr_i.valid && (rptr_i.loc == op_i.sae_loc);
   assign victim_live_o = !rptr_bad_i && rptr_i.valid;
+
+  // A refused hit whose pointer reads as free leaves the line alone, because
+  // an older refused hit of the same line has freed it already.
+  assign hit_drop_o = (read_hit_i || write_hit_i || reloc_i) && !hit_rptr_ok_o &&
+      (rptr_bad_i || rptr_i.valid);
 
   // MERGE
   logic  [WordsPerLine-1:0] word_touched;
@@ -81,6 +88,8 @@ module cb_data_merge
       write_main_rptr_o = !rptr_i.dirty;
       write_value_o     = merged;
       main_rptr_o       = '{valid: 1'b1, dirty: 1'b1, loc: op_i.hit_loc};
+    end else if (hit_drop_o) begin
+      write_main_rptr_o = 1'b1;
     end else if (reloc_i && hit_rptr_ok_o) begin
       write_main_rptr_o = 1'b1;
       main_rptr_o       = '{valid: 1'b1, dirty: rptr_i.dirty, loc: op_i.ins_loc};
@@ -123,7 +132,7 @@ module cb_data_merge
   always_comb begin
     assert final (!(write_data_o && !(write_hit_i || install_i)));
     assert final (!(|poison_o) || write_hit_i || install_i);
-    assert final ($onehot0({write_hit_i, reloc_i, install_i, evicts_i, maint_i}));
+    assert final ($onehot0({read_hit_i, write_hit_i, reloc_i, install_i, evicts_i, maint_i}));
   end
 
 endmodule

@@ -396,6 +396,11 @@ module tb_cb_data;
       expected = '{RespSlvErr, '0, 1'b0};
       tinv_expect.push_back('{valid: 1'b1, loc: loc, line: line, force_inv: 1'b1,
                             check_addr: 1'b0, addr: '0, keep: 1'b0});
+      // A pointer that names another tag drops the line and frees it
+      if (lines.exists(line) && lines[line].valid) begin
+        model_occ[owner(line)]--;
+        lines[line] = '{1'b0, 1'b0, '0, '0, '0};
+      end
     end
     rd_expect.push_back(expected);
     issue(op);
@@ -632,13 +637,11 @@ module tb_cb_data;
     drain();
 
     // Read through the stale tag of the evicted line
-    // The pipeline never issues this, so the pointer invariant is off here.
     errors_seen = 0;
-    $assertoff(0, dut.hit_pointers_agree_a);
     read_hit(used[2], stale_loc);
     drain();
-    $asserton(0, dut.hit_pointers_agree_a);
     if (errors_seen != 1) fail("pointer mismatch not logged");
+    if (!dut.u_free.free_q[used[2][15:10]][used[2][4:0]]) fail("line of a pointer mismatch not freed");
 
     // A victim whose tag no longer points back is dropped and logged
     errors_seen = 0;
