@@ -379,9 +379,8 @@ side effects:
   T2. Its causes are a read of a declared tag set, a tag bank conflict, the
   init walk, and an empty system stream at an SAE.
 - ``hold_back`` is the OR of the response hold of ``cb_mshr`` (a D3 response
-  that the return queue cannot take, or a full-line write hit at K1 while the
-  acknowledge queue is full) and ``hold_o`` of ``cb_data`` (a bank write that
-  must take a frozen cycle). It freezes every stage from I to D3. Both holds
+  that the return queue cannot take) and ``hold_o`` of ``cb_data`` (a bank
+  write that must take a frozen cycle). It freezes every stage from I to D3. Both holds
   are functions of registers only (see Registered stall and commit).
 
 Hazards
@@ -427,10 +426,11 @@ Commit and retry
 
 K is where a queued request commits or retries.
 
-- A hit commits. A full-line write hit is acknowledged at K, because every
-  later op to the line is ordered behind it. A partial write hit is
-  acknowledged after D2 has checked the words it merges, so an uncorrectable
-  word can turn the acknowledgement into SLVERR.
+- A hit commits. A write hit is acknowledged at D3, after its reverse pointer
+  has been checked, because a pointer that does not name the hit's tag drops
+  the line and the write with it. A partial write hit also waits for D2 to
+  check the words it merges, so an uncorrectable word can turn the
+  acknowledgement into SLVERR.
 - A miss commits if it merges into an MSHR or allocates one. An allocating
   miss that will install pops one 32-bit draw of its partition's stream and
   chooses its data line at K (see Data placement).
@@ -455,12 +455,9 @@ pipeline holds or the crossbar in the cycle it is made. In the composed block of
 ``commit_o`` into the partition queues, about 4.1 ns in all. We cut it at
 three points.
 
-- The back stall is formed from registers. The only part of ``hold_back``
-  that depended on the decision was the acknowledge queue of ``cb_mshr``: a
-  full-line write hit is acknowledged at K1, so it must hold while that queue
-  is full. The flag that asks for the hold is now registered as the op enters
-  K1 (a valid full-line write or stash that hit), without the generation
-  compare and the retry causes of K1. ``cb_data`` keeps the clusters of D3
+- The back stall is formed from registers. Every hit is answered at D3, so
+  the response hold of ``cb_mshr`` depends on D3 and the return queue only,
+  never on the K1 decision. ``cb_data`` keeps the clusters of D3
   one-hot beside the one-hot bank reads of D1, so its bank conflict is an
   AND-OR of flops with no cluster select. Everything that ``hold_back``
   stops (``tinv_req``, the front stall, the cipher, the walker, maintenance)
@@ -514,10 +511,6 @@ stated:
   measures shares of 0.40, 0.30, 0.15 and 0.15 for weights 8:4:2:2, outside
   its 3 percent. The queue depth, or an entry freed at K1 rather than at
   the registered commit, has to cover it (see the known issues).
-- A stale or retrying full-line write hit at K1 holds the pipeline while the
-  acknowledge queue is full, where it did not before. The queue drains on
-  the write channel without the pipeline, because D3 sends no response
-  while the pipeline is held, so the hold always ends.
 
 Claims, the draw pop, the line choice and the quota stay in the K1 cycle.
 The free-line claim moves the partition's candidate in ``cb_data`` in the

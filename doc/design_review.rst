@@ -664,3 +664,14 @@ resident tag.
        pointer already clear frees nothing. The assertion now requires the
        invalidation and the RPTR log for every refused hit.
      - ``s4_rptr_mismatch`` in both simulators, ``cb_data`` unit test
+   * - V2
+     - A full-line write hit was acknowledged OKAY at K, before D1 read the
+       reverse pointer. With a mismatched pointer the line was dropped and
+       the write lost, and a later read returned memory's old data.
+     - High
+     - Fixed. Every write hit is acknowledged at D3 after the pointer
+       check, and the acknowledge queue of K1 and its hold are removed.
+       ``r12_write_hit_throughput.alt`` still measures 1.000 lookups per
+       cycle and ``m_hit_latency.alt`` 27 cycles.
+     - ``s4_rptr_mismatch_full_write`` in both simulators, ``cb_mshr`` unit
+       test

@@ -372,10 +372,11 @@ misses.
 Writes
 ~~~~~~
 
-A write that hits merges its bytes into the line and makes it dirty. A
-full-line write (all 64 strobes set) is acknowledged as soon as it commits. A
-partial write is acknowledged after the words it merges have been checked,
-with SLVERR if any of them held an uncorrectable error (see Errors).
+A write that hits merges its bytes into the line and makes it dirty. It is
+acknowledged after the line's reverse pointer has been checked, with SLVERR if
+the pointer does not name the tag that hit. A partial write is also answered
+SLVERR if a word it merges held an uncorrectable error (see Errors). A
+full-line write (all 64 strobes set) overwrites every word and checks none.
 
 A write that misses (``user[4]`` = 0) does not allocate a data line. It writes
 its bytes to memory with their strobes (write-around) and is acknowledged with
@@ -1485,7 +1486,8 @@ meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
        allocated until maintenance over its cluster frees it.
    * - Reverse pointer uncorrectable, or not naming the tag that hit
      - The tag is invalidated, the line is dropped (dirty data lost) and freed
-       with its occupancy, and the request gets SLVERR. Logged as RPTR.
+       with its occupancy, and the request gets SLVERR. A full-line write is
+       not stored, so its data is lost with the line. Logged as RPTR.
    * - Read hit on a line with an uncorrectable word
      - The R beats of the line carry SLVERR. The line stays resident. Logged
        as DATA.

@@ -875,7 +875,7 @@ module cb_data
   assign tag_err_read  = d3_tag_err && d3_q.op.kind == OpRead;
   assign tag_err_write = d3_tag_err && d3_q.op.kind != OpRead;
   assign rd_pending_o  = d3_read_hit || tag_err_read;
-  assign wr_pending_o  = (d3_write_hit && !d3_q.ack_at_k) || tag_err_write;
+  assign wr_pending_o  = d3_write_hit || tag_err_write;
 
   // A refused read carries zeros, not the data register of an older op
   always_comb begin

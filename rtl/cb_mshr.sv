@@ -150,7 +150,6 @@ module cb_mshr
   logic k1_line_ok_q;
   logic k1_same_line_q;  // same line as the op ahead
   logic k1_fresh_q;  // write data arrives this cycle
-  logic k1_may_ack_q;  // a full-line write hit, which is acknowledged at K1 unless stale
   line_t k1_wdata_q;
   logic k1_wd_uncorr_q;
   logic prev_alloc_q;  // the op ahead allocated prev_idx_q for its line
@@ -200,7 +199,6 @@ module cb_mshr
   logic merge_read;
   logic merge_write;
   logic [IdxW-1:0] inst_idx;
-  logic ack_now;
   logic is_maint;
   cb_commit_t commit;
   cb_commit_t commit_q;
@@ -283,8 +281,7 @@ module cb_mshr
       .any_fill_match_o(any_fill_match),
       .match_idx_o     (match_idx),
       .next_target_o   (next_target),
-      .targets_full_o  (targets_full),
-      .ack_now_o       (ack_now)
+      .targets_full_o  (targets_full)
   );
 
   // K1 COMMIT
@@ -367,7 +364,6 @@ module cb_mshr
           (op.kind == OpInstall ? mshr_id_t'(inst_idx) : mshr_id_t'(match_idx));
       k_payload_q.aline <= alloc_rsp_i.line;
       k_payload_q.avictim <= alloc_rsp_i.victim;
-      k_payload_q.ack_at_k <= ack_now;
       k_payload_q.wdata <= wdata;
       k_payload_q.op.dirty <= (op.kind == OpInstall) ? (|mask_q[inst_idx]) : op.dirty;
     end
@@ -389,7 +385,6 @@ module cb_mshr
     if (!rst_ni) begin
       k1_valid_q   <= 1'b0;
       k1_fresh_q   <= 1'b0;
-      k1_may_ack_q <= 1'b0;
       prev_alloc_q <= 1'b0;
       prev_sae_q   <= 1'b0;
     end else begin
@@ -397,8 +392,6 @@ module cb_mshr
       if (advance) begin
         k1_valid_q <= t3_i.valid;
         k1_fresh_q <= t3_i.valid;
-        k1_may_ack_q <= t3_i.valid && t3_i.hit && (t3_i.op.kind inside {OpWrite, OpStash}) &&
-            (&t3_i.op.mask);
         prev_alloc_q <= commit_k1 && alloc_new;
         prev_sae_q <= commit_k1 && sae_commit;
       end
@@ -558,20 +551,12 @@ module cb_mshr
   );
 
   // RESPONSES
-  logic ack_push;
   logic rd_clear;
   logic [IdxW-1:0] rd_clear_idx;
   logic [TgtW-1:0] rd_clear_tgt;
   logic wr_clear;
   logic [IdxW-1:0] wr_clear_idx;
   logic [TgtW-1:0] wr_clear_tgt;
-  logic ack_need;
-
-  assign ack_push = advance && ack_now;
-  // The hold for a full acknowledge queue comes from a flag set at K0, not from
-  // the K1 decision, so hold_back starts at registers. A stale or retrying write
-  // hit therefore also waits for room, which the queue makes without the pipeline.
-  assign ack_need = k1_may_ack_q;
 
   cb_mshr_rsp #(
       .Cfg(Cfg)
@@ -589,9 +574,6 @@ module cb_mshr
       .ans_stage_idx_o(ans_stage_idx),
       .ans_line_i     (ans_line),
       .ans_bad_i      (ans_bad),
-      .ack_push_i     (ack_push),
-      .ack_i          ('{port: op.port, tag: op.tag, resp: RespOkay}),
-      .ack_need_i     (ack_need),
       .rd_pending_i   (rd_pending_i),
       .wr_pending_i   (wr_pending_i),
       .d_rd_valid_i   (d_rd_valid_i),

@@ -71,8 +71,7 @@ module cb_mshr_decide
     output logic any_fill_match_o,
     output logic [IdxW-1:0] match_idx_o,
     output logic [TgtW-1:0] next_target_o,
-    output logic targets_full_o,
-    output logic ack_now_o
+    output logic targets_full_o
 );
 
   // verilator lint_off UNUSEDSIGNAL
@@ -80,7 +79,6 @@ module cb_mshr_decide
   // verilator lint_on UNUSEDSIGNAL
   logic is_request;
   logic stale;
-  logic full_line;
   logic [IdxW-1:0] inst_idx;
   line_idx_t ahead_maint_line;
   logic [Entries-1:0] fill_match;
@@ -102,13 +100,11 @@ module cb_mshr_decide
   logic merge_read;
   logic merge_write;
   logic inst_drop;
-  logic ack_now;
 
   assign op = k1_i.op;
   assign is_request = op.kind == OpRead || op.kind == OpWrite || op.kind == OpStash;
   assign stale = is_request && ((op.gen != part_gen_i[op.pid]) ||
                                  (retry_ahead_i && retry_pid_i == op.pid));
-  assign full_line = &op.mask;
   assign inst_idx = IdxW'(op.mshr);
   assign ahead_maint_line = (ahead_i.op.kind == OpMaintAddr) ? ahead_i.hit_line : ahead_i.op.dline;
 
@@ -182,7 +178,6 @@ module cb_mshr_decide
     merge_read = 1'b0;
     merge_write = 1'b0;
     inst_drop = 1'b0;
-    ack_now = 1'b0;
     alloc_req_o = '0;
     alloc_req_o.pid = op.pid;
     alloc_req_o.draw = rand_head_i[$clog2(NumStreams)'(op.pid)];
@@ -236,7 +231,6 @@ module cb_mshr_decide
         act = ActReadHit;
       end else begin
         act = ActWriteHit;
-        ack_now = full_line;
       end
     end else if (k1_i.tag_uncorr) begin
       // The broken entry may hold this line, dirty, so memory's copy is not answered
@@ -319,7 +313,6 @@ module cb_mshr_decide
   assign match_idx_o = match_idx;
   assign next_target_o = next_target;
   assign targets_full_o = targets_full;
-  assign ack_now_o = ack_now;
 
   // ASSERTIONS
   match_onehot_a :

@@ -1,4 +1,4 @@
-// Response merge of one slice: pipeline hits, acknowledgements at K and MSHR answers.
+// Response merge of one slice: pipeline hits and MSHR answers.
 module cb_mshr_rsp
   import cb_pkg::*;
 #(
@@ -23,10 +23,6 @@ module cb_mshr_rsp
     output logic [IdxW-1:0] ans_stage_idx_o,
     input line_t ans_line_i,
     input logic ans_bad_i,  // the line holds an uncorrectable word
-    // full-line write hits acknowledged at K
-    input logic ack_push_i,
-    input cb_slc_wrack_t ack_i,
-    input logic ack_need_i,
     // pipeline responses at D3
     input logic rd_pending_i,
     input logic wr_pending_i,
@@ -50,32 +46,6 @@ module cb_mshr_rsp
     output logic [IdxW-1:0] wr_clear_idx_o,
     output logic [TgtW-1:0] wr_clear_tgt_o
 );
-
-  localparam int unsigned AckDepth = 4;
-
-  // ACKNOWLEDGEMENTS AT K
-  logic ack_full;
-  logic ack_pop;
-  logic ack_empty;
-  cb_slc_wrack_t ack_head;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(AckDepth+1)-1:0] ack_count;  // full and empty suffice
-  // verilator lint_on UNUSEDSIGNAL
-
-  cb_fifo #(
-      .T    (cb_slc_wrack_t),
-      .Depth(AckDepth)
-  ) u_ack_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (ack_push_i),
-      .data_i (ack_i),
-      .full_o (ack_full),
-      .pop_i  (ack_pop),
-      .data_o (ack_head),
-      .empty_o(ack_empty),
-      .count_o(ack_count)
-  );
 
   // ANSWERS OWED
   logic  [Entries-1:0]              rd_due_any;
@@ -196,14 +166,12 @@ module cb_mshr_rsp
   // channel is not its own; the hold depends on registers only.
   logic rd_turn_q;  // the MSHRs go next on the read channel
   logic wr_turn_q;
-  logic other_wr_any;
   logic rd_hold;
   logic wr_hold;
 
-  assign other_wr_any = !ack_empty || mshr_wr_any;
   assign rd_hold = rd_pending_i && (!rsp_rd_ready_i || (rd_turn_q && mshr_rd_any));
-  assign wr_hold = wr_pending_i && (!rsp_wr_ready_i || (wr_turn_q && other_wr_any));
-  assign rsp_hold_o = rd_hold || wr_hold || (ack_full && ack_need_i);
+  assign wr_hold = wr_pending_i && (!rsp_wr_ready_i || (wr_turn_q && mshr_wr_any));
+  assign rsp_hold_o = rd_hold || wr_hold;
 
   always_comb begin
     rsp_rd_valid_o = d_rd_valid_i || mshr_rd_any;
@@ -215,22 +183,17 @@ module cb_mshr_rsp
           rd_resp_i[ans_idx_q];
       rsp_rd_o.data = ans_line;
     end
-    rsp_wr_valid_o = d_wr_valid_i || other_wr_any;
+    rsp_wr_valid_o = d_wr_valid_i || mshr_wr_any;
     rsp_wr_o = d_wr_i;
     if (!d_wr_valid_i) begin
-      if (!ack_empty) begin
-        rsp_wr_o = ack_head;
-      end else begin
-        rsp_wr_o.port = target_i[wr_idx][wr_tgt].port;
-        rsp_wr_o.tag  = target_i[wr_idx][wr_tgt].tag;
-        rsp_wr_o.resp = wr_resp_i[wr_idx];
-      end
+      rsp_wr_o.port = target_i[wr_idx][wr_tgt].port;
+      rsp_wr_o.tag  = target_i[wr_idx][wr_tgt].tag;
+      rsp_wr_o.resp = wr_resp_i[wr_idx];
     end
   end
 
   assign mshr_rd_take = !d_rd_valid_i && mshr_rd_any && rsp_rd_ready_i;
-  assign ack_pop = !d_wr_valid_i && !ack_empty && rsp_wr_ready_i;
-  assign mshr_wr_take = !d_wr_valid_i && ack_empty && mshr_wr_any && rsp_wr_ready_i;
+  assign mshr_wr_take = !d_wr_valid_i && mshr_wr_any && rsp_wr_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -239,8 +202,8 @@ module cb_mshr_rsp
     end else begin
       if (d_rd_valid_i && rsp_rd_ready_i) rd_turn_q <= mshr_rd_any;
       else if (mshr_rd_take) rd_turn_q <= 1'b0;
-      if (d_wr_valid_i && rsp_wr_ready_i) wr_turn_q <= other_wr_any;
-      else if (ack_pop || mshr_wr_take) wr_turn_q <= 1'b0;
+      if (d_wr_valid_i && rsp_wr_ready_i) wr_turn_q <= mshr_wr_any;
+      else if (mshr_wr_take) wr_turn_q <= 1'b0;
     end
   end
 
@@ -257,9 +220,6 @@ module cb_mshr_rsp
 
   pipe_write_has_channel_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) d_wr_valid_i |-> rsp_wr_ready_i);
-
-  ack_not_lost_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_push_i |-> !ack_full);
 
   answer_vector_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -459,7 +459,6 @@ package cb_pkg;
     mshr_id_t            kmshr;       // allocated or matched MSHR
     line_idx_t           aline;       // claimed line of an allocating miss
     logic                avictim;     // aline must be evicted first
-    logic                ack_at_k;    // write hit already acknowledged at K
     line_t               wdata;       // write data, or install data
     line_words_t         poison;      // install words to store with the poison pattern
   } cb_pipe_t;

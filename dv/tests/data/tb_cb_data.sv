@@ -418,7 +418,6 @@ module tb_cb_data;
     op.hit_line = line;
     op.act = ActWriteHit;
     op.wdata = data;
-    op.ack_at_k = &mask;
     bad = 1'b0;
     for (int w = 0; w < 8; w++) begin
       logic [7:0] bytes;
@@ -430,7 +429,7 @@ module tb_cb_data;
       if (mask[b]) lines[line].data[b*8+:8] = data[b*8+:8];
     end
     lines[line].dirty = 1'b1;
-    if (!(&mask)) wr_expect.push_back(bad ? RespSlvErr : RespOkay);
+    wr_expect.push_back(bad ? RespSlvErr : RespOkay);
     issue(op);
   endtask
 

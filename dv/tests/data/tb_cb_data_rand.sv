@@ -399,7 +399,6 @@ module tb_cb_data_rand;
         op.wdata = cand_wdata;
         if (cand_write) begin
           op.act = ActWriteHit;
-          op.ack_at_k = &cand_mask;
         end else begin
           op.act = ActReadHit;
         end
@@ -409,7 +408,7 @@ module tb_cb_data_rand;
               if (cand_mask[b]) data_of[line][b*8+:8] = cand_wdata[b*8+:8];
             end
             dirty_of[line] = 1'b1;
-            if (!(&cand_mask)) wr_expect.push_back(RespOkay);
+            wr_expect.push_back(RespOkay);
           end else begin
             rd_expect.push_back('{RespOkay, data_of[line]});
           end

@@ -393,7 +393,7 @@ module tb_cb_mshr;
   cb_pipe_t d3;
   assign d3 = d_stage[DLatency-1];
   assign rd_pending = d3.valid && d3.act == ActReadHit;
-  assign wr_pending = d3.valid && d3.act == ActWriteHit && !d3.ack_at_k;
+  assign wr_pending = d3.valid && d3.act == ActWriteHit;
   assign d_wr_valid = wr_pending && !hold_back;
 
   always_comb begin
