@@ -167,9 +167,6 @@ module cb_data
   logic d3_maint;
   logic d3_maint_found;  // the line is resident, and by address it is the one that hit
   logic d3_maint_frees;
-  logic d3_hit_drops;  // a refused hit gives its line back
-  logic hit_op;
-  logic hit_error;
 
   assign d3_read_hit  = is_act(d3_q, ActReadHit);
   assign d3_write_hit = is_act(d3_q, ActWriteHit);
@@ -231,6 +228,9 @@ module cb_data
   logic        d3_rptr_corr_q;
 
   logic        hit_rptr_ok;
+  logic        hit_op;
+  logic        hit_error;
+  logic        d3_hit_drops;  // a refused hit gives its line back
   logic        sae_rptr_ok;
   logic        victim_live;
   word_flags_t merge_bad;
