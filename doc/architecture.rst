@@ -380,8 +380,9 @@ side effects:
   init walk, and an empty system stream at an SAE.
 - ``hold_back`` is the OR of the response hold of ``cb_mshr`` (a D3 response
   that the return queue cannot take) and ``hold_o`` of ``cb_data`` (a bank
-  write that must take a frozen cycle). It freezes every stage from I to D3. Both holds
-  are functions of registers only (see Registered stall and commit).
+  write that must take a frozen cycle). It freezes every stage from I to D3.
+  Both holds are functions of registers only (see Registered stall and
+  commit).
 
 Hazards
 ~~~~~~~

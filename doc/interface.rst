@@ -374,9 +374,10 @@ Writes
 
 A write that hits merges its bytes into the line and makes it dirty. It is
 acknowledged after the line's reverse pointer has been checked, with SLVERR if
-the pointer does not name the tag that hit. A partial write is also answered
-SLVERR if a word it merges held an uncorrectable error (see Errors). A
-full-line write (all 64 strobes set) overwrites every word and checks none.
+the pointer is uncorrectable or does not name the tag that hit. A partial
+write is also answered SLVERR if a word it merges held an uncorrectable error
+(see Errors). A full-line write (all 64 strobes set) replaces every word, so
+no data word is checked for it.
 
 A write that misses (``user[4]`` = 0) does not allocate a data line. It writes
 its bytes to memory with their strobes (write-around) and is acknowledged with
