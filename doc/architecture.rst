@@ -379,10 +379,10 @@ side effects:
   T2. Its causes are a read of a declared tag set, a tag bank conflict, the
   init walk, and an empty system stream at an SAE.
 - ``hold_back`` is the OR of the response hold of ``cb_mshr`` (a D3 response
-  that the return queue cannot take, or a full-line write hit at K1 while the
-  acknowledge queue is full) and ``hold_o`` of ``cb_data`` (a bank write that
-  must take a frozen cycle). It freezes every stage from I to D3. Both holds
-  are functions of registers only (see Registered stall and commit).
+  that the return queue cannot take) and ``hold_o`` of ``cb_data`` (a bank
+  write that must take a frozen cycle). It freezes every stage from I to D3.
+  Both holds are functions of registers only (see Registered stall and
+  commit).
 
 Hazards
 ~~~~~~~
@@ -396,8 +396,9 @@ consistent.
   declared set holds at T1 until the write is done.
 - An op that will evict, invalidate or move a data line declares the line as
   soon as it knows it. A capacity victim is known at K (the line is chosen
-  there), a maintenance op by line and a relocation know it at issue, and a
-  write hit or a maintenance op by address know it at T3. A younger lookup
+  there), a maintenance op by line and a relocation know it at issue, a
+  write hit or a maintenance op by address know it at T3, and a hit whose
+  reverse pointer fails its check knows it at D3. A younger lookup
   whose hit lands on a declared line retries, and a younger relocation is
   dropped, because the tag it read is stale.
 - An op reads a line's reverse pointer and data at D1, after every older write
@@ -426,10 +427,11 @@ Commit and retry
 
 K is where a queued request commits or retries.
 
-- A hit commits. A full-line write hit is acknowledged at K, because every
-  later op to the line is ordered behind it. A partial write hit is
-  acknowledged after D2 has checked the words it merges, so an uncorrectable
-  word can turn the acknowledgement into SLVERR.
+- A hit commits. A write hit is acknowledged at D3, after its reverse pointer
+  has been checked, because a pointer that does not name the hit's tag drops
+  the line and the write with it. A partial write hit also waits for D2 to
+  check the words it merges, so an uncorrectable word can turn the
+  acknowledgement into SLVERR.
 - A miss commits if it merges into an MSHR or allocates one. An allocating
   miss that will install pops one 32-bit draw of its partition's stream and
   chooses its data line at K (see Data placement).
@@ -454,12 +456,9 @@ pipeline holds or the crossbar in the cycle it is made. In the composed block of
 ``commit_o`` into the partition queues, about 4.1 ns in all. We cut it at
 three points.
 
-- The back stall is formed from registers. The only part of ``hold_back``
-  that depended on the decision was the acknowledge queue of ``cb_mshr``: a
-  full-line write hit is acknowledged at K1, so it must hold while that queue
-  is full. The flag that asks for the hold is now registered as the op enters
-  K1 (a valid full-line write or stash that hit), without the generation
-  compare and the retry causes of K1. ``cb_data`` keeps the clusters of D3
+- The back stall is formed from registers. Every hit is answered at D3, so
+  the response hold of ``cb_mshr`` depends on D3 and the return queue only,
+  never on the K1 decision. ``cb_data`` keeps the clusters of D3
   one-hot beside the one-hot bank reads of D1, so its bank conflict is an
   AND-OR of flops with no cluster select. Everything that ``hold_back``
   stops (``tinv_req``, the front stall, the cipher, the walker, maintenance)
@@ -513,10 +512,6 @@ stated:
   measures shares of 0.40, 0.30, 0.15 and 0.15 for weights 8:4:2:2, outside
   its 3 percent. The queue depth, or an entry freed at K1 rather than at
   the registered commit, has to cover it (see the known issues).
-- A stale or retrying full-line write hit at K1 holds the pipeline while the
-  acknowledge queue is full, where it did not before. The queue drains on
-  the write channel without the pipeline, because D3 sends no response
-  while the pipeline is held, so the hold always ends.
 
 Claims, the draw pop, the line choice and the quota stay in the K1 cycle.
 The free-line claim moves the partition's candidate in ``cb_data`` in the
@@ -631,7 +626,11 @@ At D1 of every hit and relocation, the line's reverse pointer must be valid and
 name the tag location that hit. On a mismatch or an uncorrectable reverse
 pointer the tag is invalidated, the error is logged with an interrupt, and the
 request gets SLVERR, so a corrupted forward pointer can never return another
-line's data.
+line's data. The line is dropped at D3 as maintenance drops one: its reverse
+pointer is cleared, it goes back to the free list with an occupancy event,
+and it stays declared until the invalidation is done. A younger hit of the
+same line that read the tags earlier then finds the pointer clear, is
+answered SLVERR as well, and frees nothing.
 
 ``cb_evict`` keeps each partition's occupancy from install and eviction events
 and does the victim arithmetic. A partition that owns no usable cluster in a

@@ -648,3 +648,43 @@ names the checks that ran on the result.
        0.2500, 0.1250 and 0.1250 on the merged RTL, and the reduced run gave
        the same with 32 entries.
      - ``m_drr_weights_reduced``, ``m_drr_weights.alt``
+
+Reverse pointer faults
+----------------------
+
+These rows come from the top-level tests that copy one data line's reverse
+pointer over another's, so that a hit finds a valid pointer naming another
+resident tag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A hit whose reverse pointer named another tag invalidated its tag but
+       never freed its data line, so ``OCCUPANCY`` stayed at 4 after the drop
+       and reached 5 when the line was fetched again. The pointer assertion
+       of cb_data also fired on this case, which the design handles.
+     - Medium
+     - Fixed. The refused hit clears the line's reverse pointer at D3,
+       frees the line with an occupancy event and declares it until the
+       invalidation is done, as maintenance does. A hit that finds the
+       pointer already clear frees nothing. The assertion now requires the
+       invalidation and the RPTR log for every refused hit.
+     - ``s4_rptr_mismatch`` in both simulators, ``cb_data`` unit test
+   * - V2
+     - A full-line write hit was acknowledged OKAY at K, before D1 read the
+       reverse pointer. With a mismatched pointer the line was dropped and
+       the write lost, and a later read returned memory's old data.
+     - High
+     - Fixed. Every write hit is acknowledged at D3 after the pointer
+       check, and the acknowledge queue of K1 and its hold are removed.
+       ``r12_write_hit_throughput.alt`` still measures 1.000 lookups per
+       cycle and ``m_hit_latency.alt`` 27 cycles.
+     - ``s4_rptr_mismatch_full_write`` in both simulators, ``cb_mshr`` unit
+       test

@@ -396,6 +396,11 @@ module tb_cb_data;
       expected = '{RespSlvErr, '0, 1'b0};
       tinv_expect.push_back('{valid: 1'b1, loc: loc, line: line, force_inv: 1'b1,
                             check_addr: 1'b0, addr: '0, keep: 1'b0});
+      // A pointer that names another tag drops the line and frees it
+      if (lines.exists(line) && lines[line].valid) begin
+        model_occ[owner(line)]--;
+        lines[line] = '{1'b0, 1'b0, '0, '0, '0};
+      end
     end
     rd_expect.push_back(expected);
     issue(op);
@@ -413,7 +418,6 @@ module tb_cb_data;
     op.hit_line = line;
     op.act = ActWriteHit;
     op.wdata = data;
-    op.ack_at_k = &mask;
     bad = 1'b0;
     for (int w = 0; w < 8; w++) begin
       logic [7:0] bytes;
@@ -425,7 +429,7 @@ module tb_cb_data;
       if (mask[b]) lines[line].data[b*8+:8] = data[b*8+:8];
     end
     lines[line].dirty = 1'b1;
-    if (!(&mask)) wr_expect.push_back(bad ? RespSlvErr : RespOkay);
+    wr_expect.push_back(bad ? RespSlvErr : RespOkay);
     issue(op);
   endtask
 
@@ -632,13 +636,11 @@ module tb_cb_data;
     drain();
 
     // Read through the stale tag of the evicted line
-    // The pipeline never issues this, so the pointer invariant is off here.
     errors_seen = 0;
-    $assertoff(0, dut.hit_pointers_agree_a);
     read_hit(used[2], stale_loc);
     drain();
-    $asserton(0, dut.hit_pointers_agree_a);
     if (errors_seen != 1) fail("pointer mismatch not logged");
+    if (!dut.u_free.free_q[used[2][15:10]][used[2][4:0]]) fail("line of a pointer mismatch not freed");
 
     // A victim whose tag no longer points back is dropped and logged
     errors_seen = 0;
