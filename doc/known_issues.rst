@@ -576,23 +576,8 @@ Known weaknesses
 Expected to fail
 ----------------
 
-These tests fail in both simulators (the ``.alt`` entries too) and are
-listed in ``dv/tests/known_fail.list``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Test
-     - Reason
-   * - ``s4_rptr_mismatch``
-     - A hit whose reverse pointer names another resident tag is answered
-       SLVERR and logged as RPTR, but ``OCCUPANCY`` does not fall, and it
-       rises when the line is installed again, so the dropped data line is
-       not freed. The assertion ``hit_pointers_agree_a`` of cb_data fires
-       on the mismatch that the design then handles.
-   * - ``s4_rptr_mismatch_full_write``
-     - A full-line write hit whose reverse pointer names another tag is
-       acknowledged OKAY at commit, and its data is lost when the line is
-       dropped. The specification gives both the SLVERR of the mismatch and
-       the early acknowledgement of a full-line write.
+No test is expected to fail, and ``dv/tests/known_fail.list`` is empty.
+``s4_rptr_mismatch`` and ``s4_rptr_mismatch_full_write`` pass since a refused
+hit frees its line and every write hit is acknowledged after the pointer
+check (review rows V1 and V2), and ``m_drr_weights_reduced`` passes with 32
+reorder-buffer lines per port (review row T12).
