@@ -534,9 +534,10 @@ Known weaknesses
   check of the partition-queue RAMs at the first clock edge, because a reset
   synchronizer that starts low gives the logic behind it no reset edge.
 - ``cb_mshr.sv`` keeps the K0 match, the K registers and the error
-  reporting of the commit stage, and is 672 lines of logic after the decision,
-  the entry file and the memory traffic moved to files of their own. That is
-  a little past the split guide of about 600.
+  reporting of the commit stage, and has 724 lines that are neither blank nor
+  comment after the decision, the entry file and the memory traffic moved to
+  files of their own. The registered commit added to it. That is past the
+  split guide of about 600.
 - The reference model knows which data line a miss takes only when a test
   fixes the commit order in each slice. The error-injection tests other than
   ``s4_rptr_mismatch`` do not, so they flip the same bits in every line of
