@@ -70,11 +70,13 @@ Tests not yet written or not run
   clusters and working set sized from the configuration. At that size the
   latency and share targets apply as they are, and the all-hit streams check
   that every lookup hits. The rate targets are reported but not applied,
-  because a reorder buffer of 16 lines per port covers only about 0.59
-  lookups per cycle at a hit latency of 27 cycles. The reduced build also has
-  two tag banks per skew instead of 16, which we expect to explain most of
-  the drop during a rekey. The figures and run times below are from the
-  Verilator runs of ``make test`` in CI.
+  because the reorder buffer of 32 lines per port (64 at full size) limits
+  what one port can keep in flight, so the four-port all-hit stream reaches
+  0.727 lookups per cycle per slice at the reduced size. The reduced build
+  also has two tag banks per skew instead of 16, which we expect to explain
+  most of the drop during a rekey. The figures and run times below are from
+  the Verilator runs of ``make test`` in the clean-clone CI run of commit
+  bfe6c17 on six cores.
 
   .. list-table::
      :header-rows: 1
@@ -85,30 +87,30 @@ Tests not yet written or not run
        - Run time
      * - ``m_hit_latency_reduced``
        - 27 cycles from AR to the first R beat (target 28, applied)
-       - 1 s
+       - 2 s
      * - ``m_all_hit_reduced``
-       - 0.560 lookups per cycle per slice
-       - 3 s
+       - 0.727 lookups per cycle per slice
+       - 8 s
      * - ``m_drr_weights_reduced``
        - Shares 0.5000, 0.2500, 0.1250 and 0.1250 for weights 8:4:2:2
          (applied)
-       - 285 s
+       - 531 s
      * - ``s5_enqueue_fair_reduced``
        - Shares of 0.2500 for each port (applied)
-       - 13 s
+       - 19 s
      * - ``r9_port_bandwidth_reduced``
-       - 0.571 lines per cycle on one port
-       - 3 s
+       - 1.000 lines per cycle on one port
+       - 8 s
      * - ``r12_write_hit_throughput_reduced``
-       - 0.742 lookups per cycle per slice
-       - 4 s
+       - 0.748 lookups per cycle per slice
+       - 8 s
      * - ``m_rekey_lookups_reduced``
-       - 0.335 to 0.337 lookups per cycle per slice during a rekey
-       - 2 s
+       - 0.451 to 0.455 lookups per cycle per slice during a rekey
+       - 5 s
      * - ``r8_rekey_throughput_reduced``
-       - 0.559 to 0.561 lookups per cycle per slice before a rekey and 0.367
-         to 0.368 during it
-       - 3 s
+       - 0.725 lookups per cycle per slice before a rekey and 0.476 to 0.477
+         during it
+       - 8 s
 
 - The MSHR buffer tests flip words through ``inject_error``. A fill can be
   flipped one cycle after the buffer stores it at the earliest, and the
@@ -142,7 +144,7 @@ Targets not measured or not met
 -------------------------------
 
 - The 400 MHz clock is not met in every unit. ``make synth`` at full size
-  (the RTL of this list) gives these worst slacks of each part's own
+  (commit bfe6c17) gives these worst slacks of each part's own
   synthesis, with ideal clocks and wires by fan-out. The synthesis tool's own
   layout estimate, which buffers large nets, is given beside each. A part's
   synthesis applies the block's port delays (a fifth of the period) to its
@@ -161,10 +163,11 @@ Targets not measured or not met
        - Estimate
        - Worst path
      * - ``cb_top``
-       - -100 ps
-       - +4 ps
-       - Inside cb_port, the AR queue's read pointer into its count. The
-         reorder-buffer release, at -222 ps before, is registered now.
+       - -86 ps
+       - +20 ps
+       - Inside cb_port, the AR queue's read pointer into the reorder
+         buffer's order registers. The reorder-buffer release, at -222 ps
+         before, is registered now.
      * - ``cb_xbar``
        - -262 ps
        - +42 ps
@@ -173,18 +176,20 @@ Targets not measured or not met
          -314 ps before the crossbar's stores took SECDED, -0.3 ps with one
          enqueue per port, and -1,363 ps before the enqueue was staged.
      * - ``cb_tag``
-       - -196 ps
-       - +73 ps
-       - ``tinv_q`` into the write buffer's ``loc_q``. The path from
+       - -195 ps
+       - +18 ps
+       - ``c11_i`` to ``hold_front_o``, between two ports. It was
+         ``tinv_q`` into the write buffer's ``loc_q`` at -196 ps before the
+         registered stall. The path from
          ``tinv_req_i`` onto the address pins of a bank's 28 macro tiles,
          at -1,503 ps and then -1,333 ps in the two attempts, is mostly the
          unbuffered fan-out of the bank select and address, which the
          estimate buffers. Closing it in the RTL needs a register on the RAM
          address, a cycle more on every tag access.
      * - ``cb_data``
-       - -131 ps
-       - +52 ps
-       - ``k_i`` into the free-line candidate ``cand_q`` of
+       - -127 ps
+       - +14 ps
+       - ``usable_q`` into the free-line candidate ``cand_q`` of
          ``cb_data_free``, through the pick of the next usable cluster (one
          of 64), which the synthesis tool builds as a chain. The bank
          address pins, at -2,138 ps before, are driven from registers of each
@@ -194,17 +199,20 @@ Targets not measured or not met
        - +3 ps
        - ``alloc_req_i`` straight to ``alloc_rsp_o``, between two ports.
      * - ``cb_mshr``
-       - +40 ps
        - -2 ps
-       - ``rd_token_ok_i`` to ``mem_rd_o``, between two ports. It was at
-         -684 ps.
+       - +17 ps
+       - ``mem_rret_i`` to the error report ``err_o``, between two ports. It
+         was at +40 ps before the crossbar's write-data check and the
+         writeback buffer's RAM, and at -684 ps before that. This row has
+         had no attempt. In the composed block the same ports are driven and
+         taken by registers, and cb_mshr meets at +73 ps.
      * - ``cb_mem``
        - +128 ps
        - +342 ps
        - ``part_cfg_i`` into the registered token flags.
      * - ``cb_cipher``
-       - +184 ps
-       - +71 ps
+       - +389 ps
+       - +109 ps
        - ``rand_key_load_i`` into the refill stream choice. It was at
          -202 ps.
      * - ``cb_rekey``
@@ -212,8 +220,8 @@ Targets not measured or not met
        - +117 ps
        - ``head_q`` to ``svc_op_o``.
      * - ``cb_maint``
-       - +1,073 ps
-       - +1,098 ps
+       - +1,104 ps
+       - +1,093 ps
        - ``cmd_i`` into ``todo_q``.
 
 - Across unit borders the block misses the clock by more. ``make synth``
@@ -314,25 +322,27 @@ Targets not measured or not met
   declaration tails one cycle longer), or the refill counters of cb_cipher
   made independent of the same-cycle front stall. Neither has been tried.
 
-  With the crossbar's store checks and the writeback buffer's RAM merged
-  (commit aec5eba), ``make synth`` gave 6,827,622 cells and a worst slack of
-  -918 ps. The worst of the four copies of each unit was cb_cipher -918 ps,
-  cb_data -434 ps, cb_tag -350 ps, cb_evict -234 ps, cb_xbar -221 ps and
-  cb_mshr -27 ps, while cb_mem (+167 ps), cb_rekey (+278 ps), cb_regs
-  (+293 ps), cb_port (+511 ps) and cb_maint (+749 ps) met. Three chains
-  fail.
+  With the crossbar's store checks, the writeback buffer's RAM and the
+  write-hit acknowledgement at D3 merged (commit bfe6c17), ``make synth``
+  gave 6,788,316 cells and a worst slack of -512 ps. The worst of the four
+  copies of each unit was cb_cipher -512 ps, cb_data -285 ps and cb_xbar
+  -64 ps, while cb_evict (+20 ps), cb_mem (+32 ps), cb_mshr (+73 ps),
+  cb_tag (+189 ps), cb_regs (+293 ps), cb_rekey (+352 ps), cb_port
+  (+511 ps) and cb_maint (+736 ps) met. Two chains fail.
 
-  - The hold chain above, from ``d3_q`` of cb_data into the cipher's
-    refill counters (-843 ps), ``occ_q`` of cb_evict and the crossbar's
-    return queue.
-  - ``rand_key_load_q`` of cb_regs into the cipher's stream blocks
-    (-918 ps) and cb_tag's ``head_candidate_q`` (-350 ps). The flop drives
-    162 loads through one inverter, which takes 1.2 ns, because the
-    composed netlist has no buffer tree on nets between parts. A register
-    of the load in each slice would end it.
+  - The hold chain above, from the MSHR targets ``tgt_q`` of
+    ``cb_mshr_entry`` through the response hold and ``hold_back`` into the
+    cipher's refill counters (-512 ps).
   - The crossbar's write-data check flag ``wd_rd_uncorr`` from
-    ``read_port_q`` through the K1 decision into ``usable_q`` of
-    ``cb_data_free`` (-434 ps).
+    ``read_port_q`` through the K1 decision into ``cand_q`` of
+    ``cb_data_free`` (-285 ps).
+
+  An earlier run on commit aec5eba, before the write-hit acknowledgement
+  moved, gave -918 ps, with ``rand_key_load_q`` of cb_regs driving 162
+  loads through one inverter into the cipher's stream blocks. That net met
+  in the later run, so paths between parts move by several hundred ps from
+  run to run.
+
 - The crossbar is above the 40,000-cell limit of ``make pnr`` for a block
   laid out whole, since its stores took SECDED, so its layout is taken unit
   by unit. Both units were laid out only on the RTL before the check bits

@@ -115,8 +115,8 @@ by fan-out, and the block's slack counts pin loads alone.
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights.alt` of `dv/tests/top_full.list`, and `m_drr_weights_reduced` in `make test` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
-| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | crossbar -262 ps, cb_top with ports and registers -100 ps, cb_mem +128 ps, cb_evict -65 ps, cb_cipher +184 ps, cb_tag -196 ps, cb_mshr +40 ps, cb_data -131 ps, cb_rekey +365 ps, cb_maint +1,073 ps | `make synth` |
-| 400 MHz clock, worst slack of the whole block of 6,827,622 cells (0 ps or more) | -918 ps, from cb_regs' random-key load into the cipher's stream blocks, on commit aec5eba | `make synth` |
+| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | crossbar -262 ps, cb_top with ports and registers -86 ps, cb_mem +128 ps, cb_evict -65 ps, cb_cipher +389 ps, cb_tag -195 ps, cb_mshr -2 ps, cb_data -127 ps, cb_rekey +365 ps, cb_maint +1,104 ps, on commit bfe6c17 | `make synth` |
+| 400 MHz clock, worst slack of the whole block of 6,788,316 cells (0 ps or more) | -512 ps, from the MSHR targets through the response hold into the cipher's refill counters, on commit bfe6c17 | `make synth` |
 | Crossbar units at the reduced configuration under the layout limit (40,000 cells each) | `cb_xbar_slice` 14,056 cells, `cb_xbar_ret` 20,163 cells (whole crossbar 73,280) | `make synth SYNTH_TOP=cb_xbar_slice SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced`, and the same for `cb_xbar_ret` and `cb_xbar` |
 | Blocks laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | 24 of 25 blocks pass, cb_xbar_slice has 681 DRC violations (see the place-and-route table) | `make pnr` |
 | Slice at the reduced configuration under the layout limit (40,000 cells) | 463,084 cells on commit 15177fe, so laid out unit by unit | `make synth SYNTH_TOP=cb_slice SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced` |
