@@ -388,13 +388,11 @@ Targets not measured or not met
   interrupt.
 - The write-data check flag ``wd_rd_uncorr`` reaches the K1 decision of
   cb_mshr behind the crossbar's eight decoders, in the cycle the data
-  arrives. cb_mshr alone (``make synth SYNTH_TOP=cb_mshr``) gave +6 ps with
-  wires by fan-out and +4 ps by the estimate with it, against +40 ps before,
-  on a path from ``rd_token_ok_i`` to ``mem_rd_o`` that the flag is not on.
-  That run puts a fifth of the period on the flag's port, while in the block
-  it comes from the crossbar's RAM output through the decoders, which only
-  the composed timing of ``make synth`` shows, and that has not been run on
-  this RTL.
+  arrives. In the composed timing of ``make synth`` on commit bfe6c17 it
+  runs from the crossbar's ``read_port_q`` through the decision into
+  ``cand_q`` of ``cb_data_free`` at -285 ps. A register on the flag would
+  refuse the write a cycle later than its data arrives, which the K stage
+  does not allow for. It has had no attempt.
 - Errors of two crossbar stores in one cycle are counted once, and only the
   first is logged, in the order routing part, request part, release word,
   write data, response.
