@@ -405,20 +405,17 @@ Targets not measured or not met
   before the last candidate changes, at +18 ps from port to port with the
   port delay on both sides. In the slice both of its ends are registers of
   ``cb_maint``.
-- CI time. The two-core time of ``.ci/run`` with coverage and the short
-  proofs was not measured to its end. A clean-clone run pinned to two cores
-  with an empty ``HOME`` was stopped after 32 minutes, still early in
-  ``make test``, while the machine ran at a load average of about 40 on its
-  eight cores. Lint had taken 7 minutes, ``cb_xbar.arb.reduced`` 829 s and
-  ``cb_data`` 545 s, and the coverage build of the top-level model had
-  compiled 49 of its 166 files. The profile of the flow before coverage, on
-  the same machine at a load average of 10 to 37, took 3 minutes for lint and
-  540 s for the top-level model, and had reached the second-simulator list
-  after 55 minutes, when it was stopped. The aim of thirty minutes on two
-  cores is therefore not shown for this stage. The coverage build of the
-  top-level model took 973 s of CPU, and ``rnd_mixed`` runs from it in 8.6 s
-  of CPU against 5.5 s from the plain model. Coverage through a model of its
-  own would need a second build and a second run of every top-level test.
+- CI time. A clean-clone ``.ci/run`` with an empty ``HOME``, pinned to two
+  cores, took 69 minutes (4,143 s) on commit a29514e and ended with 213
+  passed, 0 failed and 5 known failures that later commits fixed. For most
+  of that time the machine also ran a six-core CI run and a synthesis of
+  the whole block. The six-core run (cores 2 to 7) on commit bfe6c17 ended
+  with 218 passed, 0 failed and no known failure in 33 minutes (1,953 s).
+  The aim of thirty minutes on two cores is missed, and the two-hour limit
+  is kept. The coverage build of the top-level model takes about 973 s of
+  CPU, and ``rnd_mixed`` runs from it in 8.6 s of CPU against 5.5 s from the
+  plain model. Coverage through a model of its own would need a second
+  build and a second run of every top-level test.
   ``s3_noninterference.alt`` took 45 minutes in the second simulator after
   the MSHR buffers moved to RAM, during which that simulator restarted twice
   with an internal fault, so it runs

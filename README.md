@@ -96,8 +96,8 @@ CI runs the proofs that end within a few minutes on two jobs: `issue_arb_grants`
 `Makefile`). `noninterference`, `pointers`, `mshr_lines` and `slice_persist` take ten minutes or more each
 and run only in `make formal`.
 
-The two-core time of `.ci/run` with these stages was not measured to its end on the loaded machine (see
-the known issues).
+A clean-clone `.ci/run` pinned to two cores took 69 minutes, and 33 minutes on six cores, on a machine that
+was running other jobs (see the known issues).
 
 ## Measured results
 
@@ -123,8 +123,8 @@ by fan-out, and the block's slack counts pin loads alone.
 | Synthesis netlist of the whole block at the reduced configuration (1,998,671 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset, on commit 15177fe | `reset_x.gl` of `make gl-sim` |
 | The same netlist passes a top-level test | `d_read_miss_hit` passes in 505 cycles, on commit 15177fe | `d_read_miss_hit.gl` of `make gl-sim` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
-| Lines of `rtl/` hit by the Verilator runs of `make test` (90%) | 99.10% (3,286 of 3,316) | `make ci-coverage` after `make test COVERAGE=1` |
-| Branches of `rtl/` hit by the same runs (90%) | 98.70% (1,062 of 1,076) | `make ci-coverage` after `make test COVERAGE=1` |
+| Lines of `rtl/` hit by the Verilator runs of `make test` (90%) | 99.30% (3,416 of 3,440), on commit bfe6c17 | `make ci-coverage` after `make test COVERAGE=1` |
+| Branches of `rtl/` hit by the same runs (90%) | 98.76% (1,114 of 1,128), on commit bfe6c17 | `make ci-coverage` after `make test COVERAGE=1` |
 | Cover points of the top-level testbench hit (every one) | 16 of 16 | `make ci-coverage` after `make test COVERAGE=1` |
 
 The clock is missed in several units and on paths across their borders; see the known issues.
