@@ -177,7 +177,7 @@ PNR_RESULTS = $(PNR_OUT)/results/asap7/$(PNR_TOP)/base
 # Wall-clock limit of one equivalence check, in seconds
 EQ_WALL ?= 3000
 
-.PHONY: pnr pnr-block pnr-synth pnr-layout pnr-signoff eqcheck
+.PHONY: pnr pnr-block pnr-synth pnr-layout pnr-signoff equiv
 pnr:
 	@failed=""; \
 	for block in $(PNR_BLOCKS); do \
@@ -189,7 +189,7 @@ pnr:
 pnr-block:
 	@$(MAKE) -s --no-print-directory pnr-synth
 	@$(MAKE) -s --no-print-directory pnr-layout
-	@$(MAKE) -s --no-print-directory eqcheck
+	@$(MAKE) -s --no-print-directory equiv
 
 # The synthesis figures are printed but do not stop the layout, whose timing is
 # the one that counts.
@@ -231,9 +231,9 @@ pnr-signoff:
 	@echo "PASS pnr: $(PNR_TOP) laid out"
 
 # EQUIVALENCE
-# make eqcheck PNR_TOP=<top> proves the routed netlist of that block equal to its
+# make equiv PNR_TOP=<top> proves the routed netlist of that block equal to its
 # RTL in the synthesis view, with the macros compared at their pins.
-eqcheck:
+equiv:
 	@EQ_DEFINE=$(MACRO_DEFINE) EQ_MACROS="$(MACRO_NAMES)" EQ_MODELS="$(MACRO_MODEL_FILES)" \
 	  EQ_FLISTS="$(SYNTH_FLIST) $(MACRO_FLIST)" EQ_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" \
 	  EQ_THREADS=$(JOBS) EQ_WALL=$(EQ_WALL) GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) TMPDIR=/tmp \
