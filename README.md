@@ -155,7 +155,7 @@ without a clock input is timed port to port on a virtual clock of the same perio
 names `pnr/hold_repair.tcl` hold is repaired a second time with room for more buffers.
 
 Every figure below was measured on the RTL of commit 15177fe by `make pnr-layout PNR_TOP=<block>` and
-`make eqcheck PNR_TOP=<block>`, the layout and equivalence steps of `make pnr`. Slacks are in ps.
+`make equiv PNR_TOP=<block>`, the layout and equivalence steps of `make pnr`. Slacks are in ps.
 
 | Block | Cells in synthesis | Setup WC, BC | Hold WC, BC | Signal nets routed | Router DRC | Equivalence |
 |---|---|---|---|---|---|---|
