@@ -372,17 +372,102 @@ travels from I to D3, and each unit fills its own fields. A stage with
 The op kinds are read, write, stash, install, walk-read and relocation (rekey),
 and maintenance by address or by data line.
 
-Two hold signals stop the pipeline, and an op held in place repeats none of its
-side effects:
+The front of the pipeline (issue and the cipher) never stops, and the back
+(T1 to D3) stops only on registered holds, as described next.
 
-- ``hold_front`` comes from ``cb_tag``. It freezes I to T1 and sends a bubble into
-  T2. Its causes are a read of a declared tag set, a tag bank conflict, the
-  init walk, and an empty system stream at an SAE.
-- ``hold_back`` is the OR of the response hold of ``cb_mshr`` (a D3 response
-  that the return queue cannot take) and ``hold_o`` of ``cb_data`` (a bank
-  write that must take a frozen cycle). It freezes every stage from I to D3.
-  Both holds are functions of registers only (see Registered stall and
-  commit).
+Flow control
+~~~~~~~~~~~~
+
+No hold crosses a unit border in the cycle it is formed, and no logic in
+another unit is computed from a hold in that cycle. The pipeline is split at
+T1 into a front that never stops and a back that stops only on registered
+holds.
+
+**Front.** The crossbar's issue stage and the cipher stages C1 to C11 never
+hold, and neither does the random-stream refill. An op leaving C11 enters the
+front buffer (``cb_front_buf``) in front of T1, a FIFO of
+``FrontBufDepth`` ops (16 in both configurations). When the buffer is empty
+and T1 takes an op, the op passes straight from C11 to T1, so the hit latency
+does not grow.
+
+**Issue credits.** The crossbar keeps one credit per place of the front
+buffer. It issues an op (queued request, install or service op) only while it
+holds a credit, and takes one at issue. The slice returns a credit through a
+register (``credit_o``) in the cycle after an op leaves the buffer or passes
+it, and for every op dropped between issue and the buffer. An issued op
+therefore always has a place. The credit loop is issue (1 cycle), C1 to C11
+(11), the buffer's pop or bypass into T1 (1), the credit register (1) and the
+crossbar's count (1), about 15 cycles, so 16 places let one partition alone
+issue every cycle while T1 does not stall. The count never exceeds
+``FrontBufDepth`` and never goes below zero, and the buffer never overflows,
+each checked by an assertion.
+
+**Tag-stage conflicts.** A read of a declared tag set, a tag bank conflict
+(including an old and a new set of one skew in one bank during a rekey, which
+needs two reads), the init walk, and an install whose system draw is not yet
+reserved (see below) stop only the buffer's pop. T1 then takes a bubble. The
+conflict is formed in ``cb_tag`` and reaches only the buffer in the same
+cycle. It never reaches the crossbar or the cipher, which learn of it only
+through the credits that do not come back.
+
+**Back.** T1 to D3 stop together on ``hold_back``, the OR of the response
+hold of ``cb_mshr`` (the return queue cannot take the responses that may
+reach it) and the bank hold of ``cb_data`` (a data-bank write that needs a
+cycle). Both are registers. While ``hold_back`` is set the buffer is not
+popped and T1 to D3 keep their ops, and an op held in place repeats none of
+its side effects. A unit that acts on ``hold_back`` or on a conflict formed in
+another unit (tag invalidation, the walker, maintenance, the SAE watchers)
+registers what it derives from it, so no combinational path runs from one
+unit's hold through another unit's logic.
+
+**Return queue.** The pipeline puts at most one read response per cycle into
+the return queue, at D3. A read that merges into an MSHR whose fill has
+arrived is answered by the MSHR's answer logic, which waits for a free cycle
+of the same output. The registered response hold is raised while the free
+places of the destination queues could not take every response already
+between K and D3, so a response that reaches D3 always has a place.
+
+**Retry and squash.** A retry still rewinds the partition and bumps its
+generation one cycle after K1, and K drops every op of a stale generation.
+Ops in the buffer are dropped at K like ops in any other stage, so the buffer
+needs no squash logic of its own. An op never leaves the pipeline before K
+except at reset.
+
+**Refill.** Outside a rekey, datapath B makes one counter block in every
+cycle, for the stream that the fixed rotation names, unless that stream's FIFO
+is full. During a rekey, refill cycles come from a free-running counter in
+the crossbar: ``REKEY_SHARE`` of every 16 cycles are refill cycles, whatever
+is issued and whatever stalls. In a refill cycle only ops that leave datapath
+A free may issue (walk-reads, relocations and installs, which during a rekey
+index with datapath B alone), and datapath A makes the block. During a rekey
+the service slots of the walker and maintenance are these refill cycles, and
+a refill cycle that they leave goes to installs. Outside a rekey the service
+share is taken as before. The rotation
+therefore advances in cycles that no partition's traffic or stall can move,
+and a partition's draws are the same whatever its neighbours do.
+
+**Random key.** A write of ``RAND_KEY[3]`` expands the new key into a shadow
+schedule, and the key takes effect at an explicit load once the expansion is
+done. Each block carries the key generation it was made under, and at the
+switch the FIFOs and the blocks in flight of the old generation are dropped.
+No refill runs before the first load after reset, because blocks under the
+all-zero reset key could be computed by anyone. Until that load no partition
+allocates in the slice, and its misses are served from memory as for a
+partition that owns no cluster there.
+
+**System draws.** An SAE at T3 takes one draw of the system stream, and the
+op has left the buffer by then. An install therefore leaves the buffer only
+when the system stream holds a draw for it and for every install between T1
+and T3 (a registered count of reserved draws). An SAE at T3 always finds its
+draw. A rekey started by an SAE takes its key from unreserved draws only.
+
+**Rekey drain.** To enter or leave rekey mode the slice stops issue through a
+registered ``issue_stop_o`` to the crossbar, waits until C1 to C11, the
+buffer and T1 to T3 are empty, and then switches keys. The cipher never holds,
+so ops issued before the stop reached the crossbar drain by themselves.
+
+**Reset.** The buffer and the credit count are control state and are reset.
+The crossbar starts with ``FrontBufDepth`` credits.
 
 Hazards
 ~~~~~~~
@@ -471,16 +556,8 @@ three points.
   does then. It moves its commit pointer, reads the release RAM, rewinds the
   issue pointer, bumps the generation and blocks the partition one cycle
   after K1. The hit and miss events of the statistics leave with it.
-- ``issue_ready_o`` comes from a register in ``cb_slice``. An op that the
-  crossbar hands over while the front is held waits in a one-entry skid
-  register and enters C1 ahead of the next op, as it would have waited in the
-  crossbar's issue register, so neither latency nor issue rate changes. The
-  front stall therefore no longer reaches the crossbar's grant and install
-  take in the same cycle.
-
-During a rekey the cipher's refill slot follows the front stall, so
-``cb_cipher`` searches the next refill stream from both possible rotation
-pointers and the stall only selects between them.
+- The crossbar issues on credits (see Flow control), so the front stall
+  never reaches the crossbar's grant and install take.
 
 None of these registers adds to the hit latency, which stays at 27 cycles
 (``m_hit_latency``). The extra cycle opens these hazards, each closed as
@@ -815,8 +892,9 @@ stream of each slot is chosen a cycle ahead. Each block counter counts in
 segments of 8, 24 and 32 bits with a registered carry between them, and a
 stream's slot stays idle while its carry is on its way.
 During a rekey every lookup and install needs datapath B, so randomness is
-made in the walker's reserved slots, whose walk-reads and relocations leave
-datapath A free. That keeps a floor under the supply that no tenant's load
+made by datapath A in the refill cycles of the crossbar's free-running
+counter (see Flow control), in which only walk-reads, relocations and
+installs issue. That keeps a floor under the supply that no tenant's load
 can remove. One 128-bit block serves four allocating misses of 32 bits each.
 
 Rekey

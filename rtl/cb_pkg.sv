@@ -80,6 +80,7 @@ package cb_pkg;
     int unsigned WdataSlots;       // write-data slots per port per slice
     int unsigned RetQueueDepth;    // return queue per slice per port
     int unsigned RandFifoBlocks;   // per stream, in 128-bit blocks
+    int unsigned FrontBufDepth;    // ops between the cipher and T1, one issue credit each
   } cb_cfg_t;
 
   localparam cb_cfg_t CbCfgFull = '{
@@ -97,7 +98,8 @@ package cb_pkg;
       IngressDepth: 4,
       WdataSlots: 16,
       RetQueueDepth: 4,
-      RandFifoBlocks: 2
+      RandFifoBlocks: 2,
+      FrontBufDepth: 16
   };
 
   // Proofs, layout and fast tests
@@ -116,7 +118,8 @@ package cb_pkg;
       IngressDepth: 0,
       WdataSlots: 16,
       RetQueueDepth: 2,
-      RandFifoBlocks: 2
+      RandFifoBlocks: 2,
+      FrontBufDepth: 16
   };
 
   function automatic int unsigned cfg_ways(cb_cfg_t cfg);
