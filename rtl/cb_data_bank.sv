@@ -7,15 +7,16 @@ module cb_data_bank #(
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
-    input  logic                 advance_i,     // the D stages move this cycle
-    input  logic                 read_i,        // D1 wants a read; done only when advancing
-    input  logic [AddrWidth-1:0] read_addr_i,   // from a register, as is write_addr_i
-    input  logic                 write_i,       // D3 write not yet done
+    input  logic                 advance_i,      // the D stages move this cycle
+    input  logic                 read_i,         // D1 wants a read; done only when advancing
+    input  logic [AddrWidth-1:0] read_addr_i,    // from a register, as is write_addr_i
+    input  logic                 write_i,        // D3 write not yet done
     input  logic [AddrWidth-1:0] write_addr_i,
     input  logic [    Width-1:0] write_data_i,
-    output logic [    Width-1:0] read_data_o,   // for the read of the last advancing cycle
-    output logic                 conflict_o,    // a write would find no slot this cycle
-    output logic                 pending_o
+    output logic [    Width-1:0] read_data_o,    // for the read of the last advancing cycle
+    output logic                 conflict_o,     // a write would find no slot this cycle
+    output logic                 pending_o,
+    output logic                 pending_next_o  // pending_o of the next cycle
 );
 
   // PENDING WRITE
@@ -68,6 +69,8 @@ module cb_data_bank #(
       pending_clear = 1'b1;
     end
   end
+
+  assign pending_next_o = pending_load || (pending_q && !pending_clear);
 
   // ARRAY CONTROLS
   // The address does not wait for write_i or the pending compare. Whenever the array

@@ -109,6 +109,7 @@ module cb_data_free
   queue_count_t [Clusters-1:0]                 count_q;
   logic         [Clusters-1:0]                 pop;
   logic         [Clusters-1:0]                 flush;
+  logic         [Clusters-1:0]                 release_flush;  // flush without the late take
   logic         [Clusters-1:0]                 settle_q;  // the summary is a cycle behind a flush
   logic         [Clusters-1:0]                 push;
   line_t        [Clusters-1:0]                 found;
@@ -117,16 +118,18 @@ module cb_data_free
   // The claim comes late from the K1 decision and always takes its cluster's
   // queue head, so the bitmaps without it are formed first and the claim only
   // clears the head's bit of its cluster.
+  logic         [Clusters-1:0][     Lines-1:0] free_released;  // before the late take
   logic         [Clusters-1:0][     Lines-1:0] free_kept;
   logic         [Clusters-1:0][     Lines-1:0] head_bit;
 
   always_comb begin
-    free_kept = free_q;
+    free_released = free_q;
     for (int unsigned r = 0; r < 3; r++) begin
       if (release_q[r] && 32'(release_cluster[r]) < Clusters) begin
-        free_kept[release_cluster[r]][release_offset[r]] = 1'b1;
+        free_released[release_cluster[r]][release_offset[r]] = 1'b1;
       end
     end
+    free_kept = free_released;
     // A victim drawn while the free count was a cycle old can be a free
     // line, and every allocation clears the bit of the line it takes.
     if (take_i && 32'(take_cluster) < Clusters) begin
@@ -140,11 +143,12 @@ module cb_data_free
 
   always_comb begin
     for (int unsigned c = 0; c < Clusters; c++) begin
-      pop[c]   = claim_i && (claim_cluster == cluster_t'(c));
-      flush[c] = take_i && (take_cluster == cluster_t'(c));
+      pop[c] = claim_i && (claim_cluster == cluster_t'(c));
+      release_flush[c] = 1'b0;
       for (int unsigned r = 0; r < 3; r++) begin
-        if (release_q[r] && release_cluster[r] == cluster_t'(c)) flush[c] = 1'b1;
+        if (release_q[r] && release_cluster[r] == cluster_t'(c)) release_flush[c] = 1'b1;
       end
+      flush[c] = release_flush[c] || (take_i && (take_cluster == cluster_t'(c)));
     end
   end
 
@@ -263,30 +267,58 @@ module cb_data_free
   // starts at registers and sees the free lines and the ownership of the
   // previous cycle. A cluster that has just lost its last free line then gives
   // no candidate for a cycle, and one that has just gained a line is seen a
-  // cycle later. A claim always takes its partition's candidate, so the next
-  // candidate is found both with and without a claim, and the late claim only
-  // chooses between the two.
+  // cycle later. A victim taken at K reaches the usable clusters a cycle late
+  // as well, because the take comes late from the K1 decision. It flushes its
+  // cluster's queue, so that cluster offers no candidate meanwhile. A claim
+  // always takes its partition's candidate, so the next candidate is found
+  // both with and without a claim, and the late claim only chooses between
+  // the two.
   // The clusters after the last claim and after the candidate are kept as
-  // masks, so no cluster number is compared at the start of the search.
-  logic          [NumParts-1:0][Clusters-1:0] usable_q;
-  logic          [Clusters-1:0]               any_kept;
-  logic          [Clusters-1:0]               any_after_pop;
-  logic          [NumParts-1:0][Clusters-1:0] after_last_q;
-  logic          [NumParts-1:0][Clusters-1:0] after_cand_q;
-  cb_free_cand_t [NumParts-1:0]               cand_q;
-  logic          [NumParts-1:0]               any_q;
-  logic          [NumParts-1:0]               claimed_by;
+  // masks, so no cluster number is compared at the start of the search. The
+  // first usable cluster is found one-hot by a prefix OR of log depth, and its
+  // queue head is taken by an AND-OR, so the search has no priority chain.
+  // A victim taken at K flushes its cluster late in the cycle, so it only
+  // clears the validity of a candidate in that cluster at the end.
+  localparam int unsigned Levels = $clog2(Clusters) > 0 ? $clog2(Clusters) : 1;
 
-  function automatic cluster_t first_cluster(logic [Clusters-1:0] flags);
-    first_cluster = '0;
-    for (int c = Clusters - 1; c >= 0; c--) begin
-      if (flags[c]) first_cluster = cluster_t'(c);
+  typedef logic [Clusters-1:0] cluster_mask_t;
+
+  cluster_mask_t [NumParts-1:0] usable_q;
+  cluster_mask_t                any_kept;
+  cluster_mask_t                any_after_pop;
+  cluster_mask_t [NumParts-1:0] after_last_q;
+  cluster_mask_t [NumParts-1:0] after_cand_q;
+  cb_free_cand_t [NumParts-1:0] cand_q;
+  logic          [NumParts-1:0] any_q;
+  logic          [NumParts-1:0] claimed_by;
+  cluster_mask_t                has_one;  // queue offers a head
+  cluster_mask_t                has_two;  // and a line behind it
+
+  // Clusters above any set flag, by a log-depth prefix OR
+  function automatic cluster_mask_t above_flag(cluster_mask_t flags);
+    cluster_mask_t seen;
+    seen = flags << 1;
+    for (int unsigned level = 0; level < Levels; level++) begin
+      seen = seen | (seen << (1 << level));
+    end
+    return seen;
+  endfunction
+
+  function automatic cluster_mask_t first_onehot(cluster_mask_t flags);
+    return flags & ~above_flag(flags);
+  endfunction
+
+  function automatic cluster_t onehot_index(cluster_mask_t onehot);
+    onehot_index = '0;
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      onehot_index |= onehot[c] ? cluster_t'(c) : '0;
     end
   endfunction
 
-  function automatic logic [Clusters-1:0] above(cluster_t cluster);
+  function automatic line_t onehot_head(cluster_mask_t onehot, cluster_mask_t second);
+    onehot_head = '0;
     for (int unsigned c = 0; c < Clusters; c++) begin
-      above[c] = cluster_t'(c) > cluster;
+      onehot_head |= onehot[c] ? queue_q[c][second[c]] : '0;
     end
   endfunction
 
@@ -295,8 +327,10 @@ module cb_data_free
       claimed_by[p] = claim_i && cand_q[p].valid && claim_line_i == cand_q[p].line;
     end
     for (int unsigned c = 0; c < Clusters; c++) begin
-      any_kept[c]      = |free_kept[c];
-      any_after_pop[c] = |(free_kept[c] & ~head_bit[c]);
+      any_kept[c]      = |free_released[c];
+      any_after_pop[c] = |(free_released[c] & ~head_bit[c]);
+      has_one[c]       = count_q[c] != '0 && !release_flush[c];
+      has_two[c]       = count_q[c] > queue_count_t'(1) && !release_flush[c];
     end
   end
 
@@ -315,36 +349,43 @@ module cb_data_free
         end
       end
       for (int unsigned p = 0; p < NumParts; p++) begin
-        logic     [Clusters-1:0] usable;
-        logic     [Clusters-1:0] after_last;
-        logic     [Clusters-1:0] after_claim;
-        cluster_t                claimed;
-        cluster_t                kept;
-        cluster_t                moved;
-        logic                    kept_ok;
-        logic                    moved_ok;
-        line_t                   moved_line;
+        cluster_mask_t usable;
+        cluster_mask_t after_last;
+        cluster_mask_t after_claim;
+        cluster_mask_t claimed;
+        cluster_mask_t kept;
+        cluster_mask_t moved;
+        logic          kept_ok;
+        logic          moved_ok;
+        cluster_t      kept_index;
+        cluster_t      moved_index;
 
         usable = usable_q[p];
         after_last = usable & after_last_q[p];
         after_claim = usable & after_cand_q[p];
-        claimed = cand_q[p].line[LineInClusterW+:ClusterW];
-        kept = first_cluster((|after_last) ? after_last : usable);
-        moved = first_cluster((|after_claim) ? after_claim : usable);
-        kept_ok = (|usable) && count_q[kept] != '0 && !flush[kept];
-        moved_ok = (|usable) && count_q[moved] > queue_count_t'(moved == claimed) && !flush[moved];
-        moved_line = (moved == claimed) ? queue_q[moved][1] : queue_q[moved][0];
+        claimed = cluster_mask_t'(1) << cand_q[p].line[LineInClusterW+:ClusterW];
+        kept = (|after_last) ? first_onehot(after_last) : first_onehot(usable);
+        moved = (|after_claim) ? first_onehot(after_claim) : first_onehot(usable);
+        kept_index = onehot_index(kept);
+        moved_index = onehot_index(moved);
+        kept_ok = |(kept & has_one) && !(take_i && take_cluster == kept_index);
+        moved_ok    = |(moved & ((claimed & has_two) | (~claimed & has_one))) &&
+                      !(take_i && take_cluster == moved_index);
 
         any_q[p] <= |usable;
         if (claimed_by[p]) begin
           after_last_q[p] <= after_cand_q[p];
-          after_cand_q[p] <= above(moved);
+          after_cand_q[p] <= above_flag(moved);
           cand_q[p].valid <= moved_ok;
-          cand_q[p].line  <= moved_ok ? line_idx_t'({moved, LineInClusterW'(moved_line)}) : '0;
+          cand_q[p].line <= moved_ok ? line_idx_t'({moved_index, LineInClusterW'(onehot_head(
+              moved, claimed
+          ))}) : '0;
         end else begin
-          after_cand_q[p] <= above(kept);
+          after_cand_q[p] <= above_flag(kept);
           cand_q[p].valid <= kept_ok;
-          cand_q[p].line  <= kept_ok ? line_idx_t'({kept, LineInClusterW'(queue_q[kept][0])}) : '0;
+          cand_q[p].line <= kept_ok ? line_idx_t'({kept_index, LineInClusterW'(onehot_head(
+              kept, '0
+          ))}) : '0;
         end
       end
     end

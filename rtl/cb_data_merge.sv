@@ -18,8 +18,7 @@ module cb_data_merge
     input  logic                        install_i,
     input  logic                        evicts_i,
     input  logic                        frees_i,            // SAE victim of an install or drop
-    input  logic                        maint_i,            // maintenance on a resident line
-    input  logic                        maint_keep_i,       // CLEAN: the line stays, clean
+    input  logic                        maint_i,            // maintenance op at D3
     input  line_t                       data_i,             // line as read at D1
     input  logic     [WordsPerLine-1:0] bad_i,              // uncorrectable words of data_i
     input  cb_rptr_t                    rptr_i,
@@ -28,6 +27,9 @@ module cb_data_merge
     output logic                        hit_drop_o,         // a refused hit frees its line
     output logic                        sae_rptr_ok_o,
     output logic                        victim_live_o,
+    output logic                        maint_found_o,      // maintenance finds its line resident
+    output logic                        maint_frees_o,
+    output logic                        write_lost_o,       // a write hit whose data was lost
     output logic     [WordsPerLine-1:0] merge_bad_o,        // bad words a partial write merges into
     output logic     [WordsPerLine-1:0] poison_o,
     output logic                        write_data_o,
@@ -53,6 +55,18 @@ module cb_data_merge
   assign hit_drop_o = (read_hit_i || write_hit_i || reloc_i) && !hit_rptr_ok_o &&
       (rptr_bad_i || rptr_i.valid);
 
+  // The line is resident, and by address it is the one that hit
+  logic maint_keep;  // CLEAN: the line stays, clean
+
+  assign maint_found_o = maint_i && victim_live_o &&
+      (op_i.op.kind != OpMaintAddr || rptr_i.loc == op_i.hit_loc);
+  assign maint_keep = op_i.op.mop == MaintClean;
+  assign maint_frees_o = maint_found_o && !maint_keep;
+
+  // A write hit whose data the crossbar could not correct stores nothing and
+  // leaves the dirty bit alone, so the line keeps its old contents.
+  assign write_lost_o = write_hit_i && op_i.wd_lost;
+
   // MERGE
   logic  [WordsPerLine-1:0] word_touched;
   logic  [WordsPerLine-1:0] word_full;
@@ -71,7 +85,7 @@ module cb_data_merge
 
   // A bad word that the write does not cover entirely is written with the
   // poison pattern, so that its error stays visible to later reads.
-  assign merge_bad_o = bad_i & word_touched & ~word_full;
+  assign merge_bad_o = write_lost_o ? '0 : (bad_i & word_touched & ~word_full);
   assign poison_o    = write_hit_i ? (bad_i & ~word_full) : (install_i ? op_i.poison : '0);
 
   // WRITES
@@ -83,7 +97,7 @@ module cb_data_merge
     main_rptr_o       = '0;
     // A line that is already dirty keeps its reverse pointer, so a stream of
     // write hits to one cluster needs no pointer write after the first.
-    if (write_hit_i && hit_rptr_ok_o) begin
+    if (write_hit_i && hit_rptr_ok_o && !write_lost_o) begin
       write_data_o      = 1'b1;
       write_main_rptr_o = !rptr_i.dirty;
       write_value_o     = merged;
@@ -99,10 +113,10 @@ module cb_data_merge
       main_rptr_o       = '{valid: 1'b1, dirty: op_i.op.dirty, loc: op_i.ins_loc};
     end else if (evicts_i) begin
       write_main_rptr_o = 1'b1;
-    end else if (maint_i && maint_keep_i) begin
+    end else if (maint_found_o && maint_keep) begin
       write_main_rptr_o = rptr_i.dirty;
       main_rptr_o       = '{valid: 1'b1, dirty: 1'b0, loc: rptr_i.loc};
-    end else if (maint_i) begin
+    end else if (maint_found_o) begin
       write_main_rptr_o = 1'b1;
     end
   end
@@ -133,6 +147,7 @@ module cb_data_merge
     assert final (!(write_data_o && !(write_hit_i || install_i)));
     assert final (!(|poison_o) || write_hit_i || install_i);
     assert final ($onehot0({read_hit_i, write_hit_i, reloc_i, install_i, evicts_i, maint_i}));
+    assert final (!(write_lost_o && write_data_o));
   end
 
 endmodule

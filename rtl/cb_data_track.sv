@@ -4,8 +4,8 @@ module cb_data_track
 #(
     parameter  int unsigned Depth      = 4,
     parameter  int unsigned TailDepth  = 12,
-    parameter  int unsigned TailCycles = 6,
-    parameter  int unsigned Watchers   = 4,
+    parameter  int unsigned TailCycles = 7,
+    parameter  int unsigned Watchers   = 5,
     localparam int unsigned PtrW       = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
@@ -26,6 +26,7 @@ module cb_data_track
     input logic push_decl_i,
     input line_idx_t push_decl_line_i,
     output logic full_o,
+    output logic full_next_o,  // full_o of the next cycle
     input cb_tinv_rsp_t tinv_rsp_i,
     input logic [Watchers-1:0] sae_valid_i,  // SAE installs between K and D3
     input cb_tag_loc_t [Watchers-1:0] sae_loc_i,
@@ -75,8 +76,9 @@ module cb_data_track
   // overwrite it before the invalidation reads it, so the invalidation finds
   // another line. That install carries the evicted address, so it is taken
   // from there and the dirty data is still written back once. The install is
-  // matched while it is between K and D3, which covers the race because the
-  // tag stage answers an invalidation two cycles after the request.
+  // matched while it is between K and the stage after D3, which covers the
+  // race because the request leaves a cycle after D3 and the tag stage
+  // answers it two cycles later.
   logic       [Depth-1:0] patch_hit;
   line_addr_t [Depth-1:0] patch_addr;
 
@@ -235,13 +237,15 @@ module cb_data_track
   end
 
   assign full_o = (32'(count_q) == Depth);
+  assign full_next_o = (32'(count_q) + 32'(push_i) - 32'(pop) == Depth);
 
   // DECLARATION TAIL
   // An op that read a tag just before its invalidation is still on its way,
   // so the line stays declared for TailCycles more cycles in which the slice
   // advances. The longest case is an SAE install that picked the tag at T3
   // as the invalidation was requested: it reaches D3 seven cycles later,
-  // five after the answer.
+  // five after the answer. One more cycle covers the request, which leaves
+  // from a register a cycle after its op left D3.
   logic      [TailDepth-1:0]            tail_valid_q;
   line_idx_t [TailDepth-1:0]            tail_line_q;
   logic      [TailDepth-1:0][TailW-1:0] tail_count_q;

@@ -10,6 +10,7 @@ module cb_evict
     input  logic          [MaxClusters-1:0]           draining_i,
     input  cb_free_cand_t [   NumParts-1:0]           free_cand_i,
     input  logic          [   NumParts-1:0]           free_any_i,
+    input  rand_t         [   NumParts-1:0]           part_draw_i,  // head of each partition stream
     input  cb_alloc_req_t                             alloc_req_i,
     output cb_alloc_rsp_t                             alloc_rsp_o,
     input  cb_occ_evt_t                               occ_i,
@@ -26,89 +27,112 @@ module cb_evict
   typedef logic [CountW-1:0] count_t;
 
   // ELIGIBLE CLUSTERS
-  // The mask and count of each partition are registered because they change
-  // only with the cluster map, which keeps popcounts off the K path.
+  // The map is registered twice. The second stage keeps, for every cluster, its
+  // owner and its rank among the owner's eligible clusters, so the draw at K
+  // compares a few bits per cluster and selects no mask by partition. Clusters
+  // have one owner each, so the ranks of all partitions fit one table.
   localparam cluster_mask_t Present = cluster_mask_t'((65'd1 << Clusters) - 65'd1);
 
-  cluster_mask_t [NumParts-1:0] eligible_d;
   cluster_mask_t [NumParts-1:0] eligible_q;
-  count_t        [NumParts-1:0] owned_count_d;
-  count_t        [NumParts-1:0] owned_count_q;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NumParts; p++) begin
-      eligible_d[p]    = part_cfg_i[p].clusters & ~draining_i & Present;
-      owned_count_d[p] = count_t'($countones(eligible_d[p]));
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      eligible_q    <= '0;
-      owned_count_q <= '0;
+      eligible_q <= '0;
     end else begin
-      eligible_q    <= eligible_d;
-      owned_count_q <= owned_count_d;
-    end
-  end
-
-  // VICTIM DRAW
-  // k = floor(draw * n / 2^21) is uniform over 0 .. n-1 to within 2^-21.
-  cluster_mask_t                    mask;
-  count_t                           owned_count;
-  logic          [DrawClusterW-1:0] cluster_draw;
-  logic          [    ProductW-1:0] product;
-  count_t                           target;
-
-  assign mask         = eligible_q[alloc_req_i.pid];
-  assign owned_count  = owned_count_q[alloc_req_i.pid];
-  assign cluster_draw = alloc_req_i.draw[DrawClusterLsb+:DrawClusterW];
-  assign product      = ProductW'(cluster_draw) * ProductW'(owned_count);
-  assign target       = product[ProductW-1:DrawClusterW];
-
-  logic unused_product;
-  assign unused_product = ^product[DrawClusterW-1:0];
-
-  // K-th owned cluster
-  // Inclusive prefix counts by a log-depth tree, then the one owned cluster
-  // whose count reaches k + 1.
-  localparam int unsigned Levels = $clog2(MaxClusters);
-
-  count_t [       Levels:0][MaxClusters-1:0] prefix;
-  count_t                                    target_inclusive;
-  logic   [MaxClusters-1:0]                  pick_onehot;
-  logic   [   ClusterW-1:0]                  victim_cluster;
-
-  always_comb begin
-    prefix = '0;
-    for (int unsigned c = 0; c < MaxClusters; c++) begin
-      prefix[0][c] = count_t'(mask[c]);
-    end
-    for (int unsigned level = 0; level < Levels; level++) begin
-      for (int unsigned c = 0; c < MaxClusters; c++) begin
-        if (c >= (1 << level)) begin
-          prefix[level+1][c] = prefix[level][c] + prefix[level][c-(1<<level)];
-        end else begin
-          prefix[level+1][c] = prefix[level][c];
-        end
+      for (int unsigned p = 0; p < NumParts; p++) begin
+        eligible_q[p] <= part_cfg_i[p].clusters & ~draining_i & Present;
       end
     end
   end
 
-  assign target_inclusive = target + 1'b1;
+  cluster_mask_t                   usable_d;
+  pid_t          [MaxClusters-1:0] owner_d;
+  count_t        [MaxClusters-1:0] rank_d;
+  count_t        [   NumParts-1:0] owned_count_d;
 
   always_comb begin
     for (int unsigned c = 0; c < MaxClusters; c++) begin
-      pick_onehot[c] = mask[c] && (prefix[Levels][c] == target_inclusive);
+      usable_d[c] = 1'b0;
+      owner_d[c]  = '0;
+      for (int unsigned p = 0; p < NumParts; p++) begin
+        if (eligible_q[p][c]) begin
+          usable_d[c] = 1'b1;
+          owner_d[c]  = pid_t'(p);
+        end
+      end
+    end
+    for (int unsigned c = 0; c < MaxClusters; c++) begin
+      rank_d[c] = '0;
+      for (int unsigned below = 0; below < c; below++) begin
+        rank_d[c] += count_t'(usable_d[below] && owner_d[below] == owner_d[c]);
+      end
+    end
+    for (int unsigned p = 0; p < NumParts; p++) begin
+      owned_count_d[p] = count_t'($countones(eligible_q[p]));
     end
   end
 
-  always_comb begin
-    victim_cluster = '0;
-    for (int unsigned c = 0; c < MaxClusters; c++) begin
-      victim_cluster |= pick_onehot[c] ? ClusterW'(c) : '0;
+  cluster_mask_t                   usable_q;
+  pid_t          [MaxClusters-1:0] owner_q;
+  count_t        [MaxClusters-1:0] rank_q;
+  count_t        [   NumParts-1:0] owned_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      usable_q      <= '0;
+      owner_q       <= '0;
+      rank_q        <= '0;
+      owned_count_q <= '0;
+    end else begin
+      usable_q      <= usable_d;
+      owner_q       <= owner_d;
+      rank_q        <= rank_d;
+      owned_count_q <= owned_count_d;
     end
   end
+
+  cluster_mask_t mask;
+
+  for (genvar c = 0; c < MaxClusters; c++) begin : g_mask
+    assign mask[c] = usable_q[c] && owner_q[c] == alloc_req_i.pid;
+  end
+
+  // VICTIM DRAW
+  // k = floor(draw * n / 2^21) is uniform over 0 .. n-1 to within 2^-21. The
+  // victim cluster of every partition is found from the draw at the head of
+  // its stream, which is the draw its next allocating miss takes, so the
+  // partition of K only selects a result.
+  logic [NumParts-1:0][ClusterW-1:0] victim_of;
+
+  for (genvar p = 0; p < NumParts; p++) begin : g_victim
+    logic          [DrawClusterW-1:0] cluster_draw;
+    logic          [    ProductW-1:0] product;
+    count_t                           target;
+    cluster_mask_t                    pick;
+    logic                             unused_product;
+
+    assign cluster_draw   = part_draw_i[p][DrawClusterLsb+:DrawClusterW];
+    assign product        = ProductW'(cluster_draw) * ProductW'(owned_count_q[p]);
+    assign target         = product[ProductW-1:DrawClusterW];
+    assign unused_product = ^product[DrawClusterW-1:0];
+
+    for (genvar c = 0; c < MaxClusters; c++) begin : g_pick
+      assign pick[c] = usable_q[c] && owner_q[c] == pid_t'(p) && rank_q[c] == target;
+    end
+
+    always_comb begin
+      victim_of[p] = '0;
+      for (int unsigned c = 0; c < MaxClusters; c++) begin
+        victim_of[p] |= pick[c] ? ClusterW'(c) : '0;
+      end
+    end
+  end
+
+  count_t                owned_count;
+  logic   [ClusterW-1:0] victim_cluster;
+
+  assign owned_count    = owned_count_q[alloc_req_i.pid];
+  assign victim_cluster = victim_of[alloc_req_i.pid];
 
   // RESPONSE
   cb_free_cand_t candidate;
@@ -186,20 +210,37 @@ module cb_evict
     $error("cb_evict needs a power-of-two line count of at most 1,024 per cluster");
   end
 
-  victim_one_cluster_a :
+  // The register block gives every cluster one owner at most.
+  for (genvar c = 0; c < MaxClusters; c++) begin : g_owner_check
+    logic [NumParts-1:0] owners;
+
+    for (genvar p = 0; p < NumParts; p++) begin : g_part
+      assign owners[p] = eligible_q[p][c];
+    end
+
+    one_owner_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(owners));
+  end
+
+  draw_is_stream_head_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_req_i.valid && alloc_rsp_o.victim |-> $onehot(
-      pick_onehot
-  ));
+      alloc_req_i.valid |-> alloc_req_i.draw == part_draw_i[alloc_req_i.pid]);
 
   victim_owned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_req_i.valid && alloc_rsp_o.ok |->
         mask[alloc_rsp_o.line[LineInClusterW+:ClusterW]]);
 
-  target_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_req_i.valid && owned_count != '0 |-> target < owned_count);
+  for (genvar p = 0; p < NumParts; p++) begin : g_victim_check
+    victim_one_cluster_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) owned_count_q[p] != '0 |-> $onehot(
+        g_victim[p].pick
+    ));
+
+    target_in_range_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        owned_count_q[p] != '0 |-> g_victim[p].target < owned_count_q[p]);
+  end
 
   for (genvar p = 0; p < NumParts; p++) begin : g_occ_check
     occupancy_no_underflow_a :

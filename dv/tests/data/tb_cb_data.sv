@@ -433,6 +433,24 @@ module tb_cb_data;
     issue(op);
   endtask
 
+  // A write hit whose write data the crossbar lost stores nothing and is
+  // answered SLVERR, so the model line stays as it was.
+  task automatic write_lost(line_idx_t line, strb_t mask, line_t data);
+    cb_pipe_t op;
+    op = '0;
+    op.valid = 1'b1;
+    op.op.kind = OpWrite;
+    op.op.mask = mask;
+    op.hit = 1'b1;
+    op.hit_loc = lines[line].loc;
+    op.hit_line = line;
+    op.act = ActWriteHit;
+    op.wdata = data;
+    op.wd_lost = 1'b1;
+    wr_expect.push_back(RespSlvErr);
+    issue(op);
+  endtask
+
   task automatic alloc_victim(pid_t pid, mshr_id_t mshr, line_idx_t line);
     cb_pipe_t   op;
     cb_victim_t expected;
@@ -545,6 +563,23 @@ module tb_cb_data;
     for (int i = 0; i < 8; i++) read_hit(used[i], lines[used[i]].loc);
     drain();
 
+    // Lost write data: clean line kept, partial and full-line writes refused
+    write_lost(used[7], strb_t'(64'h00FF_0000), random_line());
+    read_hit(used[7], lines[used[7]].loc);
+    write_lost(used[7], '1, random_line());
+    write_hit(used[6], strb_t'(64'hFF), random_line());
+    write_lost(used[6], strb_t'(64'hFF00), random_line());
+    read_hit(used[6], lines[used[6]].loc);
+    read_hit(used[7], lines[used[7]].loc);
+    drain();
+    alloc_victim(4'd1, 6'd6, used[7]);
+    drain();
+    addr_of[used[7]] = line_addr_t'({$urandom(), $urandom()});
+    install(4'd1, 6'd6, used[7], addr_of[used[7]], loc_of(next_loc), 1'b0, random_line(), 1'b1);
+    next_loc++;
+    read_hit(used[7], lines[used[7]].loc);
+    drain();
+
     // Back-to-back hits with random holds: forwarding and pending writes
     hold_percent = 20;
     for (int i = 0; i < 600; i++) begin
@@ -625,7 +660,7 @@ module tb_cb_data;
     #0.1;
     if (!decl_hit) fail("victim line not declared");
     drain();
-    idle(4);
+    idle(6);  // registered request, answer and tail
     #0.1;
     if (decl_hit) fail("victim line still declared");
     k_hit_line = 16'hFFFF;

@@ -48,6 +48,7 @@ module tb_cb_data_rand;
   logic                                      ecc_uncorr;
   cb_err_evt_t                               err;
   cb_alloc_req_t                             alloc_req;
+  rand_t         [   NumParts-1:0]           part_draw;
   cb_alloc_rsp_t                             alloc_rsp;
   logic          [   NumParts-1:0][OccW-1:0] occ;
 
@@ -98,6 +99,12 @@ module tb_cb_data_rand;
       .walk_free_o  ()
   );
 
+  // The requester's draw is the head of its stream
+  always_comb begin
+    part_draw = '0;
+    part_draw[alloc_req.pid] = alloc_req.draw;
+  end
+
   cb_evict #(
       .Cfg(Cfg)
   ) u_evict (
@@ -107,6 +114,7 @@ module tb_cb_data_rand;
       .draining_i (draining),
       .free_cand_i(free_cand),
       .free_any_i (free_any),
+      .part_draw_i(part_draw),
       .alloc_req_i(alloc_req),
       .alloc_rsp_o(alloc_rsp),
       .occ_i      (occ_evt),

@@ -18,6 +18,8 @@ module tb_cb_evict;
   cb_free_cand_t [   NumParts-1:0]           free_cand;
   logic          [   NumParts-1:0]           free_any;
   cb_alloc_req_t                             alloc_req;
+  rand_t         [   NumParts-1:0]           part_draw;
+  rand_t         [   NumParts-1:0]           other_draws;  // heads of the other streams
   cb_alloc_rsp_t                             alloc_rsp;
   cb_occ_evt_t                               occ_evt;
   logic          [   NumParts-1:0][OccW-1:0] occ;
@@ -31,11 +33,18 @@ module tb_cb_evict;
       .draining_i (draining),
       .free_cand_i(free_cand),
       .free_any_i (free_any),
+      .part_draw_i(part_draw),
       .alloc_req_i(alloc_req),
       .alloc_rsp_o(alloc_rsp),
       .occ_i      (occ_evt),
       .occ_o      (occ)
   );
+
+  // The requester's draw is the head of its stream
+  always_comb begin
+    part_draw = other_draws;
+    part_draw[alloc_req.pid] = alloc_req.draw;
+  end
 
   // CLOCK AND WATCHDOG
   int unsigned cycles;
@@ -94,6 +103,7 @@ module tb_cb_evict;
   task automatic check_victim(int unsigned pid, rand_t draw);
     logic [MaxClusters-1:0] mask;
     int                     cluster;
+    for (int p = 0; p < NumParts; p++) other_draws[p] = $urandom();
     alloc_req = '{valid: 1'b1, pid: pid_t'(pid), draw: draw};
     #0.1;
     mask = model_mask(pid);
@@ -126,6 +136,7 @@ module tb_cb_evict;
     free_cand = '0;
     free_any  = '0;
     alloc_req = '0;
+    other_draws = '0;
     occ_evt   = '0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -138,7 +149,12 @@ module tb_cb_evict;
       end
       draining = {$urandom(), $urandom()} & {$urandom(), $urandom()} & {$urandom(), $urandom()};
       if (trial % 7 == 0) part_cfg[trial%NumParts].clusters = '0;
-      if (trial % 11 == 0) part_cfg[trial%NumParts].clusters = 64'(1) << $urandom_range(0, 63);
+      if (trial % 11 == 0) begin
+        int unsigned only;
+        only = $urandom_range(0, 63);
+        for (int p = 0; p < NumParts; p++) part_cfg[p].clusters[only] = 1'b0;
+        part_cfg[trial%NumParts].clusters = 64'(1) << only;
+      end
       settle();
       for (int i = 0; i < 8; i++) begin
         check_victim(trial % NumParts, $urandom());
