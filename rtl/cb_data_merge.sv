@@ -8,7 +8,7 @@ module cb_data_merge
     localparam int unsigned RptrW     = $bits(cb_rptr_t),
     localparam int unsigned RptrCodeW = RptrW + secded_check_width(RptrW)
 ) (
-    // Only the mask, write data, poison flags, tag locations and dirty bit of the op are used.
+    // Only the kind, mask, write data, flags, tag locations and dirty bit of the op are used.
     // verilator lint_off UNUSEDSIGNAL
     input  cb_pipe_t                    op_i,
     // verilator lint_on UNUSEDSIGNAL
