@@ -65,28 +65,34 @@ Pipeline model
 --------------
 
 The pipeline model has the stages C (the eleven cipher stages cut to one),
-T1 (tag read), T2 (compare), K (commit), D1 (reverse pointer and data read),
-D2 (merge) and D3 (tag, reverse pointer and data writes). One tag set holds
-both line addresses. Two data lines sit in one cluster and so in one
-single-port bank with its one-entry pending write. Partition 0 owns line 0
-and, in half of the start states, line 1, and has an MSHR maximum of 1. It
-queues two requests. Partition 1 owns no line and queues one, and
-maintenance issues one INVAL of line 0. Requests are read or full-line
-write hits and misses of either address, and each start has address 0
-resident and clean in line 0 (a write of partition 1 can dirty it). Memory returns a fill or a writeback's B
-in any cycle after the request. The issue arbiter chooses a bubble, a queued
-request of either partition, an install or the maintenance op in every cycle.
+the front buffer, T1 (tag read), T2 (compare), K (commit), D1 (reverse
+pointer and data read), D2 (merge) and D3 (tag, reverse pointer and data
+writes). One tag set holds both line addresses. Two data lines sit in one
+cluster and so in one single-port bank with its one-entry pending write.
+Partition 0 owns line 0 and, in half of the start states, line 1, and has an
+MSHR maximum of 1. It queues two requests. Partition 1 owns no line and
+queues one, and maintenance issues one INVAL of line 0. Requests are read or
+full-line write hits and misses of either address, and each start has address
+0 resident and clean in line 0 (a write of partition 1 can dirty it). Memory
+returns a fill or a writeback's B in any cycle after the request. The issue arbiter chooses a bubble, a queued
+request of either partition, an install or the maintenance op in every cycle,
+and issues only while it holds one of two credits.
 
 It models only the stalls and bypasses of the architecture:
 
+- C never holds. An op leaving C enters T1 when T1 takes an op and the
+  buffer is empty, and the buffer otherwise. T1 takes the buffer's head
+  first, and the credit comes back one cycle after an op enters T1.
 - an install declares the tag set at T1, and a younger T1 read of a declared
-  set stalls the front of the pipeline (C and T1 hold, a bubble enters T2)
+  set keeps its op in T1 while a bubble enters T2 (the conflict stops only
+  the buffer's pop)
 - a tag write at D3 stalls a T1 read in the same cycle
 - a miss with a victim declares the victim line at K and the INVAL declares
   its line at issue, and a younger hit on a declared line retries
 - a D3 write enters the bank's pending entry, which retires in a cycle with
-  no D1 read and forwards to D1, and the whole pipeline holds for one cycle
-  when a D3 write meets a full pending entry and a D1 read
+  no D1 read and forwards to D1, and T1 to D3 hold for one cycle when a D3
+  write meets a full pending entry and a D1 read (``hold_back``), while C
+  and issue go on
 - a retry rewinds the partition's issue pointer, flips its generation so
   younger queued ops are dropped at K, and blocks the partition until its
   wake-up. Installs are never dropped or blocked.
@@ -99,15 +105,17 @@ It models only the stalls and bypasses of the architecture:
 Besides the ownership and data invariants of the message model, it checks
 that every request is answered exactly once or is still held by its queue or
 an MSHR target, that the reverse pointer a hit reads at D1 names the hit
-address, that a waiting partition can be woken, and that a partition whose
-queue is blocked has a wake on its way.
+address, that a waiting partition can be woken, that a partition whose
+queue is blocked has a wake on its way, that the front buffer never
+overflows, and that every credit is held by the crossbar or by one op in
+front of T1.
 
 Results
 -------
 
 Times are from ``make model`` on an 8-core machine with rumur 2025.02.02.
-The slice_pipe time was taken at a load average near 25, with the late
-commit in the model.
+The slice_pipe time was taken at a load average near 15, with the late
+commit and the front buffer in the model.
 
 .. list-table::
    :header-rows: 1
@@ -123,9 +131,9 @@ commit in the model.
      - 37 s
      - no error
    * - slice_pipe
-     - 1,314,072
-     - 2,926,157
-     - 183 s
+     - 1,354,659
+     - 3,010,146
+     - 125 s
      - no error
 
 Each rule below was missing from the architecture and was found by a
@@ -218,7 +226,7 @@ Rules the models decide
   write from an older lookup can still merge into a filled MSHR after the
   install has issued.
 - A D3 write that meets a full pending entry and a D1 read of the same bank
-  holds the whole pipeline for one cycle while the pending entry retires.
+  holds T1 to D3 for one cycle while the pending entry retires.
 - The fill is taken only after the allocating op's victim read (D3), which
   memory latency guarantees in the slice.
 
@@ -233,6 +241,15 @@ Left out
 - Partial writes in the pipeline model (every write there is a full line).
 - Maintenance by address and by partition, and more than one maintenance
   operation or two requests per requester in one run.
+- The length of the credit loop. The model has two credits and a one-stage
+  cipher, so it checks that credits and the buffer stay consistent under
+  every interleaving of stalls, not that 14 credits cover 14 cycles (an
+  assertion in ``cb_front_buf`` and the throughput tests do that).
+- The timing of the holds. The model forms ``hold_back`` and the tag-stage
+  conflict from the state of the cycle they act in, as the registered holds
+  of the RTL are formed from the state their registers took. The response
+  hold, the bubble request for a waiting MSHR answer and the two-read case
+  of a rekey are not modelled.
 - Liveness. rumur's liveness check did not finish on either model, so
   progress is checked by the wake-up invariant and the request accounting
   instead, and a livelock would not be seen.

@@ -1,5 +1,8 @@
--- Stages C (the cipher, cut to one stage), T1 (tag read), T2 (compare), K
--- (commit), D1 (reverse pointer and data read), D2 (merge) and D3 (writes).
+-- Stages C (the cipher, cut to one stage), the front buffer, T1 (tag read),
+-- T2 (compare), K (commit), D1 (reverse pointer and data read), D2 (merge)
+-- and D3 (writes). C never stops. An op is issued only with a credit, and
+-- the credit comes back a cycle after the op enters T1. A tag-stage conflict
+-- keeps T1's op and the bank hold freezes T1 to D3, while C fills the buffer.
 -- One tag set holds both line addresses. Both data lines sit in one cluster
 -- and so in one single-port bank with its one-entry pending write. Partition
 -- 0 owns line 0 and maybe line 1 and issues two requests, partition 1 owns
@@ -12,6 +15,7 @@ const
   NMSHR: 2;
   NPART: 2;
   QDEPTH: 2;
+  NCRED: 2;               -- issue credits, one per place of the front buffer
   P0_MAX: 1;              -- MSHR_MAX of partition 0
   S_C: 0;
   S_T1: 1;
@@ -40,6 +44,8 @@ type
   kind_t: enum { RD, WR, INSTALL, INVAL };
   hold_t: 0..2;            -- cycles a finished declaration still holds
   wait_t: enum { WAIT_ANY_MSHR, WAIT_MSHR, WAIT_LINE };
+  fplace_t: 0..NCRED-1;
+  fcount_t: 0..NCRED;
 
   request_r: record
     kind: kind_t;          -- RD or WR
@@ -135,6 +141,10 @@ var
   late_wake: array [part_t] of boolean;
   wake_carry: array [part_t] of boolean;  -- a wake in the retry cycle, one more cycle
   owned1: boolean;                  -- line 1 is partition 0's too
+  fbuf: array [fplace_t] of op_r;   -- front buffer, oldest first
+  fcount: fcount_t;
+  credits: fcount_t;                -- the crossbar's count
+  credit_back: boolean;             -- credit register of the slice
 
 -- HELPERS
 
@@ -272,7 +282,7 @@ function busy(): boolean;
 begin
   return !all_answered() | maint_left > 0 |
          (exists m: mshr_t do mshr[m].phase != M_FREE endexists) |
-         (exists s: stage_t do pipe[s].valid endexists);
+         (exists s: stage_t do pipe[s].valid endexists) | fcount > 0;
 end;
 
 function bank_stall(): boolean;
@@ -291,7 +301,7 @@ end;
 function issue_ok(issue: 0..4): boolean;
 begin
   if issue = 0 then return true; endif;
-  if bank_stall() | front_stall() then return false; endif;
+  if credits = 0 then return false; endif;
   if issue = 1 | issue = 2 then
     return !queue[issue - 1].blocked & queue[issue - 1].issue < queue[issue - 1].count;
   elsif issue = 3 then
@@ -356,7 +366,9 @@ ruleset issue: 0..4; fill: 0..NMSHR; bresp: 0..NMSHR; victim_pick: line_t do
       l: line_t;
       x: addr_t;
       merged: boolean;
+      take: boolean;
   begin
+    take := false;
     for q: part_t do
       woken[q] := false;
       retried[q] := false;
@@ -629,8 +641,37 @@ ruleset issue: 0..4; fill: 0..NMSHR; bresp: 0..NMSHR; victim_pick: line_t do
         clear_op(pipe[S_T2]);
       else
         pipe[S_T2] := pipe[S_T1];
+        clear_op(pipe[S_T1]);
+        take := true;
+      endif;
+    endif;
+
+    -- FRONT
+    -- T1 takes the buffer's head, or the op of C when the buffer is empty.
+    -- C and issue go on whatever T1 to D3 do.
+    if credit_back then credits := credits + 1; endif;
+    credit_back := false;
+    if take then
+      if fcount > 0 then
+        pipe[S_T1] := fbuf[0];
+        for i: fplace_t do
+          if i + 1 < fcount then fbuf[i] := fbuf[i + 1]; endif;
+        endfor;
+        fcount := fcount - 1;
+        clear_op(fbuf[fcount]);
+        credit_back := true;
+      elsif pipe[S_C].valid then
         pipe[S_T1] := pipe[S_C];
         clear_op(pipe[S_C]);
+        credit_back := true;
+      endif;
+    endif;
+    if pipe[S_C].valid then
+      assert fcount < NCRED "front buffer overflows";
+      fbuf[fcount] := pipe[S_C];
+      fcount := fcount + 1;
+    endif;
+    clear_op(pipe[S_C]);
 
         -- issue
         clear_op(newop);
@@ -668,9 +709,8 @@ ruleset issue: 0..4; fill: 0..NMSHR; bresp: 0..NMSHR; victim_pick: line_t do
           newop.declares := true;
           newop.reads_bank := true;
         endif;
+        if issue != 0 then credits := credits - 1; endif;
         pipe[S_C] := newop;
-      endif;
-    endif;
 
     -- the queues take last cycle's commit, retry and wake; an issue of this
     -- cycle carries the old generation and does not move the pointer
@@ -805,6 +845,10 @@ ruleset two_lines: boolean do
       undefine mshr[m].victim_addr;
     endfor;
     maint_left := 1;
+    for i: fplace_t do clear_op(fbuf[i]); endfor;
+    fcount := 0;
+    credits := NCRED;
+    credit_back := false;
   end;
 endruleset;
 
@@ -888,3 +932,6 @@ invariant "no request is lost or answered twice"
     answered[p] + (queue[p].count - queue[p].commit) + targets(p) =
       queue[p].count + (late_commit[p] ? 1 : 0)
   endforall;
+
+invariant "every credit is held by the crossbar or by an op in front of T1"
+  credits + fcount + (pipe[S_C].valid ? 1 : 0) + (credit_back ? 1 : 0) = NCRED;

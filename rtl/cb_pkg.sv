@@ -80,7 +80,7 @@ package cb_pkg;
     int unsigned WdataSlots;       // write-data slots per port per slice
     int unsigned RetQueueDepth;    // return queue per slice per port
     int unsigned RandFifoBlocks;   // per stream, in 128-bit blocks
-    int unsigned FrontBufDepth;    // ops between the cipher and T1, one issue credit each
+    int unsigned FrontBufDepth;    // issue credits, equal to the 14-cycle credit loop
   } cb_cfg_t;
 
   localparam cb_cfg_t CbCfgFull = '{
@@ -94,12 +94,12 @@ package cb_pkg;
       MshrTargets: 4,
       NumWb: 16,
       RobEntries: 64,
-      PartQueueDepth: 24,
+      PartQueueDepth: 32,
       IngressDepth: 4,
       WdataSlots: 16,
       RetQueueDepth: 4,
       RandFifoBlocks: 2,
-      FrontBufDepth: 16
+      FrontBufDepth: 14
   };
 
   // Proofs, layout and fast tests
@@ -114,12 +114,12 @@ package cb_pkg;
       MshrTargets: 2,
       NumWb: 4,
       RobEntries: 32,
-      PartQueueDepth: 24,
+      PartQueueDepth: 32,
       IngressDepth: 0,
       WdataSlots: 16,
       RetQueueDepth: 2,
       RandFifoBlocks: 2,
-      FrontBufDepth: 16
+      FrontBufDepth: 14
   };
 
   function automatic int unsigned cfg_ways(cb_cfg_t cfg);
@@ -464,7 +464,16 @@ package cb_pkg;
     logic                avictim;     // aline must be evicted first
     line_t               wdata;       // write data, or install data
     line_words_t         poison;      // install words to store with the poison pattern
+    logic                wd_lost;     // write or stash whose write data came back uncorrectable
   } cb_pipe_t;
+
+  // An op in the front buffer: only the fields that exist before T1
+  typedef struct packed {
+    cb_op_t              op;
+    set_t [NumSkews-1:0] idx;
+    set_t [NumSkews-1:0] nidx;
+    logic                key_sel;
+  } cb_front_op_t;
 
   // MSHR ENTRIES
   typedef enum logic [1:0] {
@@ -654,15 +663,16 @@ package cb_pkg;
   } cb_maint_cmd_t;
 
   // SLICE -> REGISTERS
-  typedef enum logic [2:0] {
-    ErrNone     = 3'd0,
-    ErrTag      = 3'd1,
-    ErrRptr     = 3'd2,
-    ErrData     = 3'd3,
-    ErrMemRead  = 3'd4,
-    ErrMemWrite = 3'd5,
-    ErrPoisonWb = 3'd6,
-    ErrXbar     = 3'd7
+  typedef enum logic [3:0] {
+    ErrNone     = 4'd0,
+    ErrTag      = 4'd1,
+    ErrRptr     = 4'd2,
+    ErrData     = 4'd3,
+    ErrMemRead  = 4'd4,
+    ErrMemWrite = 4'd5,
+    ErrPoisonWb = 4'd6,
+    ErrXbar     = 4'd7,
+    ErrLost     = 4'd8   // both copies of a queue entry's routing or release word lost
   } err_kind_e;
 
   typedef struct packed {

@@ -15,7 +15,7 @@ module cb_rekey
     input  logic          sys_taken_i,    // the tag stage pops this cycle
     output logic          sys_pop_o,
     // pipeline
-    input  logic          front_empty_i,  // no op from C1 to T3
+    input  logic          front_empty_i,  // issue stopped, no op from issue to T3
     input  logic          key_busy_i,
     output logic          issue_hold_o,
     output logic          svc_valid_o,
@@ -268,7 +268,8 @@ module cb_rekey
     end
   end
 
-  // New ops wait while the front drains and while a key schedule expands
+  // Issue stops while the front drains and while a key schedule expands. The
+  // slice registers this into its stop for the crossbar.
   assign issue_hold_o = state_q inside {StateDrainIn, StateLoadNext, StateDrainOut, StateLoadCur};
 
   always_comb begin

@@ -10,7 +10,10 @@ module cb_slice
     // crossbar
     input  logic                            issue_valid_i,
     input  cb_op_t                          issue_op_i,
-    output logic                            issue_ready_o,
+    input  logic                            issue_refill_i,
+    output logic                            credit_o,
+    output logic                            issue_stop_o,
+    output logic                            rekey_mode_o,
     input  gen_t             [NumParts-1:0] part_gen_i,
     output cb_commit_t                      commit_o,
     output logic             [NumParts-1:0] wake_o,
@@ -41,116 +44,104 @@ module cb_slice
     input  cb_mem_rsp_t                     axi_rsp_i
 );
 
+  localparam int unsigned SysDrawsWidth = $clog2(BlockW / RandW * Cfg.RandFifoBlocks + 1);
+
   // PIPELINE
-  cb_pipe_t c11;
-  cb_pipe_t t3;
-  cb_pipe_t k_stage;
-  cb_pipe_t d3;
-  logic     hold_front;
-  logic     rsp_hold;
-  logic     data_hold;
-  logic     hold_back;
-
-  logic     issue_hold;
-  logic     cipher_issue;
-  cb_op_t   cipher_op;
-
-  assign hold_back = rsp_hold || data_hold;
-
-  // ISSUE SKID
-  // issue_ready_o comes from registers, so the front stall never reaches the
-  // crossbar's grant and install take in the same cycle. An op handed over while
-  // the front is held waits here and enters C1 ahead of the next one, as it
-  // would have waited in the crossbar's issue register.
-  logic   skid_valid_q;
-  cb_op_t skid_op_q;
-
-  assign issue_ready_o = !skid_valid_q && !issue_hold;
-  assign cipher_issue  = (skid_valid_q || issue_valid_i) && !issue_hold;
-  assign cipher_op     = skid_valid_q ? skid_op_q : issue_op_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skid_valid_q <= 1'b0;
-    end else begin
-      skid_valid_q <= (skid_valid_q || cipher_issue) && !(cipher_issue && !hold_front);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!skid_valid_q) skid_op_q <= issue_op_i;
-  end
+  cb_pipe_t                          c11;
+  cb_pipe_t                          t3;
+  cb_pipe_t                          k_stage;
+  cb_pipe_t                          d3;
+  logic                              rsp_hold;
+  logic                              data_hold;
+  logic                              hold_back;
+  logic                              d3_advance;
 
   // RANDOMNESS
-  logic         [NumStreams-1:0] rand_avail;
-  rand_t        [NumStreams-1:0] rand_head;
-  logic                          part_pop;
-  pid_t                          part_pop_pid;
-  logic                          sys_pop;
-  logic                          tag_sys_pop;
-  logic                          rekey_sys_pop;
-  cb_rand_pop_t                  rand_pop;
-  logic         [  NumParts-1:0] stream_en;
+  logic          [   NumStreams-1:0] rand_avail;
+  rand_t         [   NumStreams-1:0] rand_head;
+  logic          [SysDrawsWidth-1:0] sys_draws;
+  logic                              key_loaded;
+  logic                              rand_switch;
+  logic                              part_pop;
+  pid_t                              part_pop_pid;
+  logic                              tag_sys_pop;
+  logic                              rekey_sys_pop;
+  cb_rand_pop_t                      rand_pop;
+  logic          [     NumParts-1:0] stream_en;
+  cb_part_cfg_t  [     NumParts-1:0] evict_part_cfg;
 
-  assign rand_pop = '{part_pop: part_pop, part_pid: part_pop_pid, sys_pop: sys_pop};
+  // SLICE CONTROL
+  logic                              rekey_svc_valid;
+  cb_op_t                            rekey_svc_op;
+  logic                              rekey_svc_take;
+  logic                              maint_svc_valid;
+  cb_op_t                            maint_svc_op;
+  logic                              maint_svc_take;
+  cb_rekey_ctl_t                     rekey_ctl;
+  logic                              rekey_issue_hold;
+  logic                              cipher_empty;
+  logic                              tag_empty;
+  logic                              tag_init_done;
+  logic                              front_empty;
+  logic                              walker_op_done;
+  cb_alloc_req_t                     alloc_req;
+  cb_alloc_rsp_t                     alloc_rsp;
+  cb_free_cand_t [     NumParts-1:0] free_cand;
+  logic                              claim;
+  line_idx_t                         claim_line;
 
-  always_comb begin
-    for (int unsigned part = 0; part < NumParts; part++) begin
-      stream_en[part] = |cfg_i.part[part].clusters;
-    end
-  end
-
-  assign sys_pop = tag_sys_pop || rekey_sys_pop;
-
-  // SERVICE OPS
-  // The walker and maintenance share the reserved slots in turn.
-  logic   rekey_svc_valid;
-  cb_op_t rekey_svc_op;
-  logic   maint_svc_valid;
-  cb_op_t maint_svc_op;
-
-  localparam int unsigned SvcRekey = 0;
-  localparam int unsigned SvcMaint = 1;
-
-  logic [1:0] svc_req;
-  logic [1:0] svc_gnt;
-  logic [1:0] svc_take;  // an engine's grant while the crossbar takes the op
-  logic       svc_idx;
-
-  assign svc_req[SvcRekey] = rekey_svc_valid;
-  assign svc_req[SvcMaint] = maint_svc_valid;
-
-  cb_rr_arb #(
-      .N(2)
-  ) u_svc_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (svc_req),
-      .take_i   (svc_take_i),
-      .gnt_o    (svc_gnt),
-      .gnt_idx_o(svc_idx),
-      .valid_o  (svc_valid_o)
+  cb_slice_ctl u_ctl (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .part_cfg_i        (cfg_i.part),
+      .rsp_hold_i        (rsp_hold),
+      .data_hold_i       (data_hold),
+      .hold_back_o       (hold_back),
+      .advance_o         (d3_advance),
+      .rekey_svc_valid_i (rekey_svc_valid),
+      .rekey_svc_op_i    (rekey_svc_op),
+      .rekey_svc_take_o  (rekey_svc_take),
+      .maint_svc_valid_i (maint_svc_valid),
+      .maint_svc_op_i    (maint_svc_op),
+      .maint_svc_take_o  (maint_svc_take),
+      .svc_valid_o       (svc_valid_o),
+      .svc_op_o          (svc_op_o),
+      .svc_take_i        (svc_take_i),
+      .rekey_issue_hold_i(rekey_issue_hold),
+      .rekey_mode_i      (rekey_ctl.rekey_mode),
+      .tag_init_done_i   (tag_init_done),
+      .issue_valid_i     (issue_valid_i),
+      .cipher_empty_i    (cipher_empty),
+      .tag_empty_i       (tag_empty),
+      .issue_stop_o      (issue_stop_o),
+      .rekey_mode_o      (rekey_mode_o),
+      .front_empty_o     (front_empty),
+      .k_i               (k_stage),
+      .walker_op_done_o  (walker_op_done),
+      .part_pop_i        (part_pop),
+      .part_pop_pid_i    (part_pop_pid),
+      .tag_sys_pop_i     (tag_sys_pop),
+      .rekey_sys_pop_i   (rekey_sys_pop),
+      .rand_pop_o        (rand_pop),
+      .stream_en_o       (stream_en),
+      .key_loaded_i      (key_loaded),
+      .evict_part_cfg_o  (evict_part_cfg),
+      .alloc_req_i       (alloc_req),
+      .alloc_rsp_i       (alloc_rsp),
+      .free_cand_i       (free_cand),
+      .claim_o           (claim),
+      .claim_line_o      (claim_line)
   );
 
-  assign svc_op_o = (svc_idx == 1'(SvcMaint)) ? maint_svc_op : rekey_svc_op;
-  assign svc_take = svc_gnt & {2{svc_take_i}};
-
   // REKEY
-  cb_rekey_ctl_t rekey_ctl;
-  cb_walk_rsp_t  walk_rsp;
-  logic          cipher_empty;
-  logic          tag_empty;
-  logic          key_busy;
-  logic          rekey_busy;
-  logic          rekey_done;
-  logic          walker_op_done;
-  logic          tag_sae;
-  logic          wb_free_any;
-  wb_id_t        wb_free_id;
-  logic          reloc_wb_take;
-
-  // A walk-read or relocation leaves the pipeline as the K register advances
-  assign walker_op_done = k_stage.valid && (k_stage.op.kind inside {OpWalk, OpReloc}) && !hold_back;
+  cb_walk_rsp_t walk_rsp;
+  logic         key_busy;
+  logic         rekey_busy;
+  logic         rekey_done;
+  logic         tag_sae;
+  logic         wb_free_any;
+  wb_id_t       wb_free_id;
+  logic         reloc_wb_take;
 
   cb_rekey #(
       .Cfg(Cfg)
@@ -164,12 +155,12 @@ module cb_slice
       .sys_draw_i   (rand_head[SysStream]),
       .sys_taken_i  (tag_sys_pop),
       .sys_pop_o    (rekey_sys_pop),
-      .front_empty_i(cipher_empty && tag_empty),
+      .front_empty_i(front_empty),
       .key_busy_i   (key_busy),
-      .issue_hold_o (issue_hold),
+      .issue_hold_o (rekey_issue_hold),
       .svc_valid_o  (rekey_svc_valid),
       .svc_op_o     (rekey_svc_op),
-      .svc_take_i   (svc_take[SvcRekey]),
+      .svc_take_i   (rekey_svc_take),
       .walk_rsp_i   (walk_rsp),
       .wb_free_any_i(wb_free_any),
       .wb_free_id_i (wb_free_id),
@@ -199,7 +190,7 @@ module cb_slice
       .part_cfg_i    (cfg_i.part),
       .svc_valid_o   (maint_svc_valid),
       .svc_op_o      (maint_svc_op),
-      .svc_take_i    (svc_take[SvcMaint]),
+      .svc_take_i    (maint_svc_take),
       .wb_free_any_i (wb_free_any),
       .wb_free_id_i  (wb_free_id),
       .wb_take_o     (maint_wb_take),
@@ -207,7 +198,7 @@ module cb_slice
       .walk_word_o   (walk_word),
       .walk_free_i   (walk_free),
       .d3_i          (d3),
-      .d3_advance_i  (!hold_back),
+      .d3_advance_i  (d3_advance),
       .mshr_valid_i  (mshr_valid),
       .busy_o        (maint_busy)
   );
@@ -219,9 +210,9 @@ module cb_slice
   ) u_cipher (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .hold_front_i   (hold_front),
-      .issue_valid_i  (cipher_issue),
-      .issue_op_i     (cipher_op),
+      .issue_valid_i  (issue_valid_i),
+      .issue_op_i     (issue_op_i),
+      .refill_slot_i  (issue_refill_i),
       .c11_o          (c11),
       .key_load_i     (rekey_ctl.key_load),
       .key_i          (rekey_ctl.next_key),
@@ -234,7 +225,9 @@ module cb_slice
       .rand_pop_i     (rand_pop),
       .rand_avail_o   (rand_avail),
       .rand_head_o    (rand_head),
-      .rand_slot_i    (cipher_issue && (cipher_op.kind inside {OpWalk, OpReloc})),
+      .sys_draws_o    (sys_draws),
+      .key_loaded_o   (key_loaded),
+      .rand_switch_o  (rand_switch),
       .empty_o        (cipher_empty),
       .key_busy_o     (key_busy)
   );
@@ -242,40 +235,38 @@ module cb_slice
   // TAGS
   cb_tinv_req_t tinv_req;
   cb_tinv_rsp_t tinv_rsp;
-  logic         tag_init_done;
   cb_err_evt_t  tag_err;
   logic         tag_ecc_corr;
 
   cb_tag #(
       .Cfg(Cfg)
   ) u_tag (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .c11_i       (c11),
-      .hold_back_i (hold_back),
-      .hold_front_o(hold_front),
-      .t3_o        (t3),
-      .rsv_ways_i  (cfg_i.rsv_ways),
-      .epoch_i     (rekey_ctl.epoch),
-      .rekey_mode_i(rekey_ctl.rekey_mode),
-      .sys_avail_i (rand_avail[SysStream]),
-      .sys_draw_i  (rand_head[SysStream]),
-      .sys_pop_o   (tag_sys_pop),
-      .rand_key_load_i(cfg_i.rand_key_load),
-      .tinv_req_i  (tinv_req),
-      .tinv_rsp_o  (tinv_rsp),
-      .init_done_o (tag_init_done),
-      .sae_o       (tag_sae),
-      .err_o       (tag_err),
-      .ecc_corr_o  (tag_ecc_corr),
-      .k_i         (k_stage),
-      .walk_rsp_o  (walk_rsp),
-      .empty_o     (tag_empty)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_valid_i(issue_valid_i),
+      .c11_i        (c11),
+      .credit_o     (credit_o),
+      .hold_back_i  (hold_back),
+      .t3_o         (t3),
+      .rsv_ways_i   (cfg_i.rsv_ways),
+      .epoch_i      (rekey_ctl.epoch),
+      .rekey_mode_i (rekey_ctl.rekey_mode),
+      .sys_avail_i  (rand_avail[SysStream]),
+      .sys_draw_i   (rand_head[SysStream]),
+      .sys_pop_o    (tag_sys_pop),
+      .rand_switch_i(rand_switch),
+      .tinv_req_i   (tinv_req),
+      .tinv_rsp_o   (tinv_rsp),
+      .init_done_o  (tag_init_done),
+      .sae_o        (tag_sae),
+      .err_o        (tag_err),
+      .ecc_corr_o   (tag_ecc_corr),
+      .k_i          (k_stage),
+      .walk_rsp_o   (walk_rsp),
+      .empty_o      (tag_empty)
   );
 
   // MSHRS
-  cb_alloc_req_t                alloc_req;
-  cb_alloc_rsp_t                alloc_rsp;
   logic                         fill_fail;
   mshr_id_t                     fill_fail_mshr;
   logic                         decl_hit;
@@ -375,33 +366,21 @@ module cb_slice
       .ecc_corr_o      (mshr_ecc_corr),
       .ecc_uncorr_o    (mshr_ecc_uncorr),
       .err_o           (mshr_err),
-      .wb_free_any_o  (wb_free_any),
-      .wb_free_id_o   (wb_free_id),
-      .maint_wb_take_i(maint_wb_take),
-      .reloc_wb_take_i(reloc_wb_take),
-      .maint_wb_idle_o(maint_wb_idle),
-      .mshr_valid_o   (mshr_valid)
+      .wb_free_any_o   (wb_free_any),
+      .wb_free_id_o    (wb_free_id),
+      .maint_wb_take_i (maint_wb_take),
+      .reloc_wb_take_i (reloc_wb_take),
+      .maint_wb_idle_o (maint_wb_idle),
+      .mshr_valid_o    (mshr_valid)
   );
 
   // DATA
-  cb_free_cand_t [NumParts-1:0] free_cand;
-  logic          [NumParts-1:0] free_any;
-  logic                         claim;
-  cb_occ_evt_t                  occ_evt;
-  logic                         data_init_done;
-  logic                         data_ecc_corr;
-  logic                         data_ecc_uncorr;
-  cb_err_evt_t                  data_err;
-
-  // A free line is claimed in the cycle its miss leaves K with a line that
-  // holds nothing, so the next miss at K already sees the following free line.
-  // The claimed line is the partition's candidate, taken here by the registered
-  // partition of K1 rather than from the response, which waits for the victim
-  // draw.
-  line_idx_t claim_line;
-
-  assign claim = alloc_req.valid && alloc_rsp.ok && !alloc_rsp.victim && !hold_back;
-  assign claim_line = free_cand[alloc_req.pid].line;
+  logic        [NumParts-1:0] free_any;
+  cb_occ_evt_t                occ_evt;
+  logic                       data_init_done;
+  logic                       data_ecc_corr;
+  logic                       data_ecc_uncorr;
+  cb_err_evt_t                data_err;
 
   cb_data #(
       .Cfg(Cfg)
@@ -440,9 +419,9 @@ module cb_slice
       .ecc_corr_o      (data_ecc_corr),
       .ecc_uncorr_o    (data_ecc_uncorr),
       .err_o           (data_err),
-      .walk_cluster_i(walk_cluster),
-      .walk_word_i   (walk_word),
-      .walk_free_o   (walk_free)
+      .walk_cluster_i  (walk_cluster),
+      .walk_word_i     (walk_word),
+      .walk_free_o     (walk_free)
   );
 
   // EVICTION
@@ -453,9 +432,10 @@ module cb_slice
   ) u_evict (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .part_cfg_i (cfg_i.part),
+      .part_cfg_i (evict_part_cfg),
       .draining_i (cfg_i.draining),
       .free_cand_i(free_cand),
+      .part_draw_i(rand_head[NumParts-1:0]),
       .free_any_i (free_any),
       .alloc_req_i(alloc_req),
       .alloc_rsp_o(alloc_rsp),
@@ -488,50 +468,44 @@ module cb_slice
   );
 
   // EVENTS AND STATUS
-  // Errors of one cycle are logged tag first, then data, then MSHR. The
-  // partition-queue stalls are the crossbar's and are added at the top.
-  always_comb begin
-    evt_o              = '0;
-    evt_o.hit          = stat_hit;
-    evt_o.hit_pid      = stat_hit_pid;
-    evt_o.miss         = stat_miss;
-    evt_o.miss_pid     = stat_miss_pid;
-    evt_o.wback        = stat_wback;
-    evt_o.wback_pid    = stat_wback_pid;
-    evt_o.stall_quota  = stall_quota;
-    evt_o.stall_hazard = stall_hazard;
-    evt_o.stall_token  = stall_token;
-    evt_o.stall_rand   = stall_rand;
-    evt_o.sae          = tag_sae;
-    evt_o.rekey_done   = rekey_done;
-    evt_o.ecc_corr     = tag_ecc_corr || data_ecc_corr || mshr_ecc_corr;
-    evt_o.ecc_uncorr   = tag_err.valid || data_ecc_uncorr || mshr_ecc_uncorr;
-    evt_o.mem_err      = mem_err;
-    evt_o.err          = tag_err.valid ? tag_err : (data_err.valid ? data_err : mshr_err);
-  end
-
-  always_comb begin
-    status_o               = '0;
-    status_o.init_done     = tag_init_done && data_init_done;
-    status_o.rekey_busy    = rekey_busy;
-    status_o.maint.busy    = maint_busy;
-    status_o.maint.wb_idle = maint_wb_idle;
-    status_o.occ           = occupancy;
-  end
+  cb_slice_evt u_evt (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .hit_i            (stat_hit),
+      .hit_pid_i        (stat_hit_pid),
+      .miss_i           (stat_miss),
+      .miss_pid_i       (stat_miss_pid),
+      .wback_i          (stat_wback),
+      .wback_pid_i      (stat_wback_pid),
+      .stall_quota_i    (stall_quota),
+      .stall_hazard_i   (stall_hazard),
+      .stall_token_i    (stall_token),
+      .stall_rand_i     (stall_rand),
+      .sae_i            (tag_sae),
+      .rekey_done_i     (rekey_done),
+      .tag_ecc_corr_i   (tag_ecc_corr),
+      .data_ecc_corr_i  (data_ecc_corr),
+      .mshr_ecc_corr_i  (mshr_ecc_corr),
+      .data_ecc_uncorr_i(data_ecc_uncorr),
+      .mshr_ecc_uncorr_i(mshr_ecc_uncorr),
+      .mem_err_i        (mem_err),
+      .tag_err_i        (tag_err),
+      .data_err_i       (data_err),
+      .mshr_err_i       (mshr_err),
+      .tag_init_done_i  (tag_init_done),
+      .data_init_done_i (data_init_done),
+      .rekey_busy_i     (rekey_busy),
+      .maint_busy_i     (maint_busy),
+      .maint_wb_idle_i  (maint_wb_idle),
+      .occ_i            (occupancy),
+      .evt_o            (evt_o),
+      .status_o         (status_o)
+  );
 
   // ASSERTIONS
-  skid_no_handover_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> !issue_ready_o);
-
-  skid_waits_a :
+  sys_count_matches_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      skid_valid_q && (hold_front || issue_hold) |=> skid_valid_q && $stable(skid_op_q));
-
-  claim_is_free_line_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> !alloc_rsp.no_cluster);
-
-  claim_is_response_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> claim_line == alloc_rsp.line);
+      rand_avail[SysStream] == (sys_draws != '0));
 
   if (SliceId >= NumSlices) begin : g_slice_check
     $error("cb_slice: SliceId out of range");

@@ -28,8 +28,13 @@ module tb_cb_tag;
   logic clk;
   logic rst_n;
   cb_pipe_t c11;
+  cb_pipe_t cipher_q[CipherStages+1];  // issue register, then an ideal C1 to C11
+  logic issue_valid;
+  logic credit;
+  int credits;  // issue credits held by the testbench
+  cb_pipe_t issued_ops[$];  // issued and not yet in T1, in order
   logic hold_back;
-  logic hold_front;
+  logic hold_front;  // the head stays where it is
   cb_pipe_t t3;
   logic [WayW-1:0] rsv_ways;
   logic epoch;
@@ -55,9 +60,10 @@ module tb_cb_tag;
   ) u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .issue_valid_i(issue_valid),
       .c11_i       (c11),
+      .credit_o    (credit),
       .hold_back_i (hold_back),
-      .hold_front_o(hold_front),
       .t3_o        (t3),
       .rsv_ways_i  (rsv_ways),
       .epoch_i     (epoch),
@@ -65,7 +71,7 @@ module tb_cb_tag;
       .sys_avail_i (sys_avail),
       .sys_draw_i  (sys_draw),
       .sys_pop_o   (sys_pop),
-      .rand_key_load_i(1'b0),
+      .rand_switch_i(1'b0),
       .tinv_req_i  (tinv_req),
       .tinv_rsp_o  (tinv_rsp),
       .init_done_o (init_done),
@@ -76,6 +82,10 @@ module tb_cb_tag;
       .walk_rsp_o  (walk_rsp),
       .empty_o     ()
   );
+
+  assign hold_front = u_dut.head.valid && !u_dut.head_go;
+  assign c11 = cipher_q[CipherStages];
+  assign issue_valid = cipher_q[0].valid;
 
   // BACKDOOR
   // Flips stored code bits in one way RAM, only while no access is in flight.
@@ -189,6 +199,9 @@ module tb_cb_tag;
   int unsigned n_reloc_in_place;
   int unsigned n_reloc_sae;  // relocations that evicted their own line at K
   int unsigned sae_owed;  // SAE events not yet signalled on sae_o
+  int unsigned sae_new;  // SAE events of this cycle, signalled from the next
+  bit err_due;  // a lookup error must show on err_o this cycle
+  logic [31:0] err_due_where;
   int unsigned n_new_hit;  // hits on a next-epoch tag during a rekey
 
   function automatic int unsigned key_of(logic skew, set_t set, int unsigned way);
@@ -247,6 +260,8 @@ module tb_cb_tag;
   task automatic model_clear();
     model.delete();
     sae_owed = 0;
+    sae_new = 0;
+    err_due = 0;
     line_loc.delete();
     in_flight.delete();
     draws.delete();
@@ -688,20 +703,20 @@ module tb_cb_tag;
       if (expected.size() > 0 && cycle - last_output > ProgressCycles) fail("no progress at T3");
 
       // Stall coverage, read from inside the tag store
-      if (c11.valid && u_dut.read_stall && !hold_back) begin
-        if (|u_dut.bank_busy) n_stall_bank++;
-        if (|u_dut.declared) n_stall_declared++;
+      if (u_dut.head.valid && u_dut.u_probe.read_stall && !hold_back) begin
+        if (|u_dut.u_probe.bank_busy) n_stall_bank++;
+        if (|u_dut.u_probe.declared) n_stall_declared++;
         if (|u_dut.wbuf_probe_hit) n_stall_pending++;
         if (u_dut.draw_short) n_stall_draw++;
-        if (|u_dut.tinv_pending) n_stall_tinv++;
+        if (|u_dut.u_probe.tinv_pending) n_stall_tinv++;
       end
-      if (u_dut.tinv_q.valid && u_dut.wbuf_find_hit) n_tinv_forward++;
-      if (u_dut.wbuf_count >= u_dut.WbufHoldLevel) n_stall_wbuf++;
-      if (u_dut.tinv_q.valid) begin
+      if (u_dut.u_inv.tinv_q.valid && u_dut.wbuf_find_hit) n_tinv_forward++;
+      if (u_dut.wbuf_count >= u_dut.u_probe.WbufHoldLevel) n_stall_wbuf++;
+      if (u_dut.u_inv.tinv_q.valid) begin
         int unsigned same;
         same = 0;
         for (int unsigned slot = 0; slot < u_dut.wbuf_count; slot++) begin
-          if (u_dut.u_wbuf.loc_q[slot] == u_dut.tinv_q.loc) same++;
+          if (u_dut.u_post.u_wbuf.loc_q[slot] == u_dut.u_inv.tinv_q.loc) same++;
         end
         if (same >= 2) n_tinv_stacked++;
       end
@@ -720,7 +735,7 @@ module tb_cb_tag;
                       '0);
           if (kreg_stage.sae) begin
             n_reloc_sae++;
-            sae_owed++;
+            sae_new++;
           end else begin
             n_reloc_moved++;
             model_write(key_of(kreg_stage.ins_loc.skew, kreg_stage.ins_loc.set,
@@ -774,16 +789,22 @@ module tb_cb_tag;
       end
 
       // T3 output
-      // An install's SAE is signalled as it leaves T3 and a relocation's as it
+      // Tag events leave from registers. An install's SAE is signalled in the
+      // cycle after it leaves T3 and a relocation's in the cycle after it
       // leaves K. One of two in the same cycle follows a cycle later.
-      if (t3.valid && !hold_back && t3.sae && t3.op.kind == OpInstall) sae_owed++;
+      if (t3.valid && !hold_back && t3.sae && t3.op.kind == OpInstall) sae_new++;
       if (sae) begin
         if (sae_owed == 0) fail("sae_o without an SAE");
         sae_owed--;
       end else if (sae_owed != 0) begin
         fail("SAE not signalled on sae_o");
       end
+      sae_owed += sae_new;
+      sae_new = 0;
       if (err.valid) err_seen.push_back(err.where);
+      if (err_due && !(err.valid && err.where == err_due_where))
+        fail("lookup error not reported in the cycle after its op");
+      err_due = 0;
       if (ecc_corr) corr_seen++;
       if (t3.valid && !hold_back) begin
         expect_t want;
@@ -798,8 +819,10 @@ module tb_cb_tag;
           end
           fail($sformatf("T3 output differs for %s of line %h", t3.op.kind.name(), t3.op.line));
         end
-        if (want.uncorr && !(err.valid && err.where == want.where))
-          fail("lookup error not reported with its op");
+        if (want.uncorr) begin
+          err_due = 1;
+          err_due_where = want.where;
+        end
         if (want.corr) corr_wanted++;
         if (want.uncorr) begin
           err_wanted.push_back(want.where);
@@ -833,10 +856,16 @@ module tb_cb_tag;
       if (tinv_req.valid) apply_tinv(tinv_req);
 
       // Op entering T1 this cycle
-      if (c11.valid && !hold_front) begin
-        expected.push_back(evaluate(c11, rsv_ways, u_dut.split));
-        if (c11.op.kind == OpInstall) installs_ahead.push_back(c11);
-        if (c11.op.kind == OpReloc) relocs_ahead.push_back(c11);
+      if (u_dut.head_go) begin
+        cb_pipe_t entering;
+        if (issued_ops.size() == 0) fail("op enters T1 that was never issued");
+        entering = issued_ops.pop_front();
+        if (u_dut.head.op !== entering.op || u_dut.head.idx !== entering.idx ||
+            u_dut.head.nidx !== entering.nidx)
+          fail("front buffer changed or reordered an op");
+        expected.push_back(evaluate(entering, rsv_ways, u_dut.split));
+        if (entering.op.kind == OpInstall) installs_ahead.push_back(entering);
+        if (entering.op.kind == OpReloc) relocs_ahead.push_back(entering);
       end
 
       // Invalidation answers
@@ -864,16 +893,27 @@ module tb_cb_tag;
       end
 
       // NEXT CYCLE
-      // A bubble in C11 may be replaced while the front is held.
-      if (!hold_front || !c11.valid) begin
-        if (traffic_on && !quiet_hold && pending_ops.size() == 0 && $urandom_range(99) < 85) begin
-          queue_random_op();
-        end
-        if (pending_ops.size() > 0 && !quiet_hold && (storm_mode || $urandom_range(99) < 90)) begin
-          c11 <= pending_ops.pop_front();
-        end else begin
-          c11 <= '0;
-        end
+      // An op is issued only with a credit in hand, and reaches C11 eleven
+      // cycles later whatever the tag stage does.
+      if (credit) credits++;
+      for (int stage = CipherStages; stage > 0; stage--) cipher_q[stage] <= cipher_q[stage-1];
+      cipher_q[0] <= '0;
+      if (traffic_on && !quiet_hold && pending_ops.size() == 0 && $urandom_range(99) < 85) begin
+        queue_random_op();
+      end
+      if (credits > 0 && pending_ops.size() > 0 && !quiet_hold &&
+          (storm_mode || $urandom_range(99) < 90)) begin
+        cb_pipe_t issued;
+        issued = '0;
+        issued.valid = 1'b1;
+        issued.op = pending_ops[0].op;
+        issued.idx = pending_ops[0].idx;
+        issued.nidx = pending_ops[0].nidx;
+        issued.key_sel = pending_ops[0].key_sel;
+        void'(pending_ops.pop_front());
+        cipher_q[0] <= issued;
+        issued_ops.push_back(issued);
+        credits--;
       end
       next_hold = !quiet_hold && ($urandom_range(99) < hold_rate);
       hold_back <= next_hold;
@@ -904,8 +944,8 @@ module tb_cb_tag;
     while (pending_ops.size() > 0) @(posedge clk);
     quiet_hold = 1'b1;
     wait_cycles(8);
-    while (expected.size() > 0 || tinv_expected.size() > 0 || k1_stage.valid || kreg_stage.valid ||
-           u_dut.wbuf_count != 0) @(posedge clk);
+    while (issued_ops.size() > 0 || expected.size() > 0 || tinv_expected.size() > 0 ||
+           k1_stage.valid || kreg_stage.valid || u_dut.wbuf_count != 0) @(posedge clk);
     wait_cycles(4);
   endtask
 
@@ -919,7 +959,9 @@ module tb_cb_tag;
   task automatic reset_dut(input int unsigned hold_cycles, input line_addr_t first_line);
     int unsigned saved_hold_rate;
     rst_n = 1'b0;
-    c11 = '0;
+    for (int stage = 0; stage <= CipherStages; stage++) cipher_q[stage] = '0;
+    issued_ops.delete();
+    credits = Cfg.FrontBufDepth;
     k1_stage = '0;
     kreg_stage = '0;
     tinv_req = '0;
@@ -937,12 +979,12 @@ module tb_cb_tag;
     // Every way reads invalid after the walk, and the front is held until then.
     for (int unsigned count = 0; count < Rows; count++) begin
       @(posedge clk);
-      if (!hold_front) fail("front not held during the init walk");
+      if (!u_dut.stop) fail("front buffer not stopped during the init walk");
       if (init_done) fail("init done before the walk ended");
     end
     @(posedge clk);
     if (!init_done) fail("init walk longer than one cycle per row");
-    if (!c11.valid || hold_front) fail("op not taken in the first cycle after the walk");
+    if (u_dut.head.valid && !u_dut.head_go) fail("op not taken in the first cycle after the walk");
     drain();
     hold_rate = saved_hold_rate;
   endtask
@@ -1095,7 +1137,7 @@ module tb_cb_tag;
     held = 0;
     while (pending_ops.size() > 0) begin
       @(posedge clk);
-      if (c11.valid && hold_front) held++;
+      if (hold_front) held++;
     end
     drain();
     hold_rate = saved_hold_rate;
@@ -1128,7 +1170,8 @@ module tb_cb_tag;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "cb_tag";
     rst_n = 1'b0;
-    c11 = '0;
+    for (int stage = 0; stage <= CipherStages; stage++) cipher_q[stage] = '0;
+    credits = Cfg.FrontBufDepth;
     hold_back = 1'b0;
     tinv_req = '0;
     rsv_ways = WayW'(Cfg.ReserveWays);

@@ -24,8 +24,12 @@ module tb_cb_tag_sae;
   // DUT
   logic clk;
   logic rst_n;
-  logic hold_front;
   logic issue_valid;
+  logic issue_fire;  // an op enters C1 with a credit
+  logic credit;
+  int credits;
+  logic key_loaded;
+  logic rand_switch;
   cb_op_t issue_op;
   cb_pipe_t c11;
   cb_pipe_t t3;
@@ -55,9 +59,9 @@ module tb_cb_tag_sae;
   ) u_cipher (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .hold_front_i   (hold_front),
-      .issue_valid_i  (issue_valid),
+      .issue_valid_i  (issue_fire),
       .issue_op_i     (issue_op),
+      .refill_slot_i  (1'b0),
       .c11_o          (c11),
       .key_load_i     (key_load),
       .key_i          (index_key),
@@ -70,7 +74,11 @@ module tb_cb_tag_sae;
       .rand_pop_i     (rand_pop),
       .rand_avail_o   (rand_avail),
       .rand_head_o    (rand_head),
-      .rand_slot_i    (1'b0)
+      .sys_draws_o    (),
+      .key_loaded_o   (key_loaded),
+      .rand_switch_o  (rand_switch),
+      .empty_o        (),
+      .key_busy_o     ()
   );
 
   cb_tag #(
@@ -78,10 +86,11 @@ module tb_cb_tag_sae;
   ) u_tag (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .issue_valid_i(issue_fire),
       .c11_i       (c11),
+      .credit_o    (credit),
       .hold_back_i (1'b0),
       .k_i         ('0),
-      .hold_front_o(hold_front),
       .t3_o        (t3),
       .rsv_ways_i  (rsv_ways),
       .epoch_i     (1'b0),
@@ -89,14 +98,18 @@ module tb_cb_tag_sae;
       .sys_avail_i (rand_avail[SysStream]),
       .sys_draw_i  (rand_head[SysStream]),
       .sys_pop_o   (sys_pop),
-      .rand_key_load_i(rand_key_load),
+      .rand_switch_i(rand_switch),
       .tinv_req_i  (tinv_req),
       .tinv_rsp_o  (tinv_rsp),
       .init_done_o (init_done),
       .sae_o       (sae),
       .err_o       (err),
-      .ecc_corr_o  (ecc_corr)
+      .ecc_corr_o  (ecc_corr),
+      .walk_rsp_o  (),
+      .empty_o     ()
   );
+
+  assign issue_fire = issue_valid && credits != 0;
 
   // RANDOM SOURCE
   // A splitmix64 sequence, so both simulators draw the same keys and addresses.
@@ -208,7 +221,8 @@ module tb_cb_tag_sae;
     if (rst_n) begin
       cycle <= cycle + 1;
       tinv_req <= '0;
-      if (issue_valid && !hold_front) begin
+      credits <= credits + int'(credit) - int'(issue_fire);
+      if (issue_fire) begin
         issued_lines.push_back(issue_op.line);
         tinv_req <= tinv_next;
         if (tinv_next.valid) tinv_wanted.push_back(tinv_next);
@@ -225,7 +239,7 @@ module tb_cb_tag_sae;
   // INDEX CHECK
   // Every index leaving the cipher is compared with OpenSSL under the same key.
   always @(posedge clk) begin
-    if (rst_n && c11.valid && !hold_front) begin
+    if (rst_n && c11.valid) begin
       bit [127:0] cipher;
       line_addr_t line;
       if (issued_lines.size() == 0) fail("op at C11 that was never issued");
@@ -330,6 +344,7 @@ module tb_cb_tag_sae;
     key_load = 1'b0;
     rand_key_load = 1'b0;
     tinv_req = '0;
+    credits = Cfg.FrontBufDepth;
     cycle = 0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -342,7 +357,7 @@ module tb_cb_tag_sae;
     key_load <= 1'b0;
     rand_key_load <= 1'b0;
     repeat (12) @(posedge clk);
-    wait (init_done);
+    wait (init_done && key_loaded);
 
     $display("cb_tag_sae: %0d sets x %0d skews x %0d ways, %0d in use, %0d lines", Cfg.TagSets,
              NumSkews, Ways, Cfg.BaseWays + 32'(rsv_ways), Lines);

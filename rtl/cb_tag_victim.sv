@@ -1,0 +1,179 @@
+// System draws held for SAEs, the ways in use and the next SAE candidate.
+module cb_tag_victim
+  import cb_pkg::*;
+#(
+    parameter cb_cfg_t Cfg = CbCfgFull,
+    localparam int unsigned Ways = Cfg.BaseWays + Cfg.ReserveWays,
+    localparam int unsigned CandWidth = $clog2(NumSkews * Ways + 1)
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     hold_back_i,
+    // system stream
+    input  logic                     sys_avail_i,
+    input  rand_t                    sys_draw_i,
+    output logic                     sys_pop_o,
+    input  logic                     rand_switch_i,  // the random key changed
+    // installs that hold a reservation
+    // verilator lint_off UNUSEDSIGNAL
+    // Only valid and kind are read.
+    input  cb_pipe_t                 head_i,         // at the buffer's head
+    input  cb_pipe_t                 t1_i,
+    input  cb_pipe_t                 t2_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                     head_take_i,    // T1 takes the head
+    input  logic                     draw_pop_i,     // an SAE leaves T2
+    output logic                     draw_short_o,
+    // ways in use
+    input  logic     [     WayW-1:0] rsv_ways_i,
+    output logic     [       WayW:0] usable_o,
+    output logic     [     Ways-1:0] usable_mask_o,
+    output logic     [CandWidth-1:0] candidate_o
+);
+
+  // Three draws cover the installs in T1, T2 and at the head, and the fourth
+  // lets the store refill while they are held.
+  localparam int unsigned DrawDepth = 4;
+  localparam int unsigned DrawCountWidth = $clog2(DrawDepth + 1);
+
+  logic head_install_i;
+  logic t1_install_i;
+  logic t2_install_i;
+
+  assign head_install_i = head_i.valid && head_i.op.kind == OpInstall;
+  assign t1_install_i   = t1_i.valid && t1_i.op.kind == OpInstall;
+  assign t2_install_i   = t2_i.valid && t2_i.op.kind == OpInstall;
+
+  // DRAW STORE
+  // Prefetched draws sit in a shift store with the head in entry 0. A key
+  // switch keeps only the draws owed to the installs that T1 and T2 will hold
+  // next, so every later SAE uses a draw of the new key.
+  logic draw_full;
+  logic draw_empty;
+  logic [DrawCountWidth-1:0] draw_count_q;
+  rand_t [DrawDepth-1:0] draw_q;
+  logic [DrawCountWidth-1:0] draw_keep;
+  logic [DrawCountWidth-1:0] draw_left;  // after this cycle's SAE
+  logic [DrawCountWidth-1:0] draw_base;
+  logic [DrawCountWidth-1:0] installs_ahead;
+
+  assign draw_full = draw_count_q == DrawCountWidth'(DrawDepth);
+  assign draw_empty = draw_count_q == '0;
+  assign sys_pop_o = sys_avail_i && !draw_full && !rand_switch_i;
+
+  assign installs_ahead = DrawCountWidth'(t1_install_i) + DrawCountWidth'(t2_install_i);
+  assign draw_keep = DrawCountWidth'(t1_install_i) + DrawCountWidth'(hold_back_i && t2_install_i) +
+      DrawCountWidth'(head_install_i && head_take_i);
+
+  // No draw is popped in a switch cycle, so the store is written at draw_left
+  // and the switch trims only the count.
+  assign draw_left = draw_count_q - DrawCountWidth'(draw_pop_i);
+
+  always_comb begin
+    draw_base = draw_left;
+    if (rand_switch_i && draw_left > draw_keep) draw_base = draw_keep;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      draw_count_q <= '0;
+    end else begin
+      draw_count_q <= draw_base + DrawCountWidth'(sys_pop_o);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (draw_pop_i) begin
+      for (int unsigned entry = 0; entry + 1 < DrawDepth; entry++) begin
+        draw_q[entry] <= draw_q[entry+1];
+      end
+    end
+    if (sys_pop_o) draw_q[draw_left[DrawCountWidth-2:0]] <= sys_draw_i;
+  end
+
+  // RESERVATION
+  // An install leaves the buffer only while the store holds a draw for it and
+  // for every install in T1 and T2. Both counts are flops.
+  assign draw_short_o = head_install_i && (draw_count_q <= installs_ahead);
+
+  // WAYS IN USE
+  // RSV_WAYS comes across the die from the register block, so it is decoded
+  // and registered here, off the free-way counts.
+  logic [  WayW:0] usable_d;
+  logic [  WayW:0] usable_q;
+  logic [Ways-1:0] usable_mask_q;
+
+  assign usable_d = (WayW + 1)'(Cfg.BaseWays) +
+      ((32'(rsv_ways_i) > Cfg.ReserveWays) ? (WayW + 1)'(Cfg.ReserveWays) : (WayW + 1)'(rsv_ways_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      usable_q      <= (WayW + 1)'(Ways);
+      usable_mask_q <= '1;
+    end else begin
+      usable_q <= usable_d;
+      for (int unsigned way = 0; way < Ways; way++) begin
+        usable_mask_q[way] <= (WayW + 1)'(way) < usable_d;
+      end
+    end
+  end
+
+  assign usable_o = usable_q;
+  assign usable_mask_o = usable_mask_q;
+
+  // SAE CANDIDATE
+  // Multiply-shift maps the head draw onto the 2W candidates. It is worked out
+  // a cycle ahead for each draw that can be the next head, so the multiply
+  // stays out of T3.
+  function automatic logic [CandWidth-1:0] candidate_of(rand_t draw, logic [WayW:0] ways);
+    logic [RandW+CandWidth-1:0] scaled;
+    scaled = (RandW + CandWidth)'(draw) * (RandW + CandWidth)'({ways, 1'b0});
+    return CandWidth'(scaled >> RandW);
+  endfunction
+
+  // The SAE pop arrives late from T2, so all three candidates are ready before
+  // it selects.
+  logic [CandWidth-1:0] candidate_q;
+  logic [CandWidth-1:0] candidate_sys;
+  logic [CandWidth-1:0] candidate_head;
+  logic [CandWidth-1:0] candidate_next;
+  logic take_sys;
+
+  assign candidate_sys = candidate_of(sys_draw_i, usable_d);
+  assign candidate_head = candidate_of(draw_q[0], usable_d);
+  assign candidate_next = candidate_of(draw_q[1], usable_d);
+  assign take_sys = sys_pop_o &&
+      (draw_count_q == '0 || (draw_count_q == DrawCountWidth'(1) && draw_pop_i));
+
+  always_ff @(posedge clk_i) begin
+    if (take_sys) begin
+      candidate_q <= candidate_sys;
+    end else if (draw_pop_i) begin
+      candidate_q <= candidate_next;
+    end else begin
+      candidate_q <= candidate_head;
+    end
+  end
+
+  assign candidate_o = candidate_q;
+
+  // ASSERTIONS
+  sae_has_draw_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) draw_pop_i |-> !draw_empty);
+
+  draws_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(draw_count_q) <= DrawDepth);
+
+  sys_pop_when_available_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sys_pop_o |-> sys_avail_i);
+
+  reserved_install_advances_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_install_i && head_take_i |-> draw_count_q > installs_ahead);
+
+  usable_ways_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(usable_q) >= Cfg.BaseWays && 32'(usable_q) <= Ways &&
+      usable_mask_q == Ways'((32'd1 << usable_q) - 1));
+
+endmodule
