@@ -145,12 +145,26 @@ module cb_maint
   end
 
   // PIPELINE EXIT
+  // The exit is registered before it is counted, because d3_advance_i comes
+  // from the back hold and nothing here may be computed from it in its cycle.
   logic maint_exit;
   logic exit_retry;
+  logic exit_line;
 
-  assign maint_exit = d3_advance_i && d3_i.valid &&
-      (d3_i.op.kind == OpMaintAddr || d3_i.op.kind == OpMaintLine);
-  assign exit_retry = maint_exit && d3_i.act == ActRetry;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_exit <= 1'b0;
+      exit_retry <= 1'b0;
+      exit_line  <= 1'b0;
+    end else begin
+      maint_exit <= d3_advance_i && d3_i.valid &&
+          (d3_i.op.kind == OpMaintAddr || d3_i.op.kind == OpMaintLine);
+      exit_retry <= d3_advance_i && d3_i.valid && d3_i.op.kind == OpMaintAddr &&
+          d3_i.act == ActRetry;
+      exit_line  <= d3_advance_i && d3_i.valid && d3_i.op.kind == OpMaintLine &&
+          d3_i.act != ActMaint;
+    end
+  end
 
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -258,8 +272,7 @@ module cb_maint
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_i.start |-> mode_q == MaintIdle);
 
   walk_ops_never_retry_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      maint_exit && d3_i.op.kind == OpMaintLine |-> d3_i.act == ActMaint);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !exit_line);
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -92,34 +92,37 @@ module cb_mshr
   pid_t [Entries-1:0] pid_q;
   line_addr_t [Entries-1:0] line_q;
   mshr_kind_e [Entries-1:0] kind_q;
-  logic [Entries-1:0] active_q;  // lookups of line_q meet this entry
-  logic [Entries-1:0] taken_q;  // a later miss took the reserved line
+  logic [Entries-1:0] active_q;
+  logic [Entries-1:0] taken_q;
   logic [Entries-1:0] fetch_need_q;
   // verilator lint_off UNUSEDSIGNAL
   logic [Entries-1:0] fetch_wait_q;  // read by the formal harness
   // verilator lint_on UNUSEDSIGNAL
   logic [Entries-1:0] filled_q;
-  logic [Entries-1:0][1:0] resp_q;  // answer code of read targets
+  logic [Entries-1:0][1:0] resp_q;
   mshr_inst_e [Entries-1:0] inst_q;
   strb_t [Entries-1:0] mask_q;
   line_idx_t [Entries-1:0] dline_q;
   logic [Entries-1:0] wr_need_q;
   logic [Entries-1:0] wr_wait_q;
-  logic [Entries-1:0][1:0] wr_resp_q;  // answer code of write targets
+  logic [Entries-1:0][1:0] wr_resp_q;
   mshr_vic_e [Entries-1:0] vic_q;
   line_addr_t [Entries-1:0] vic_line_q;
   logic [Entries-1:0] vic_poison_q;
   logic [Entries-1:0][Targets-1:0] tgt_valid_q;
   cb_mshr_target_t [Entries-1:0][Targets-1:0] tgt_q;
   logic [Entries-1:0][Targets-1:0] tgt_due_q;
+  logic [Entries-1:0][Targets-1:0] tgt_lost_q;
   logic [Entries-1:0] retire;
+  logic [Entries-1:0] vic_send;
+  logic [Entries-1:0] vic_none;
 
   // WRITEBACK BUFFER
   logic wb_free_any;
   wb_id_t wb_free_id;
   logic wb_reserve;
-  wb_id_t wb_reserve_id;
   logic wb_resolve;
+  logic wb_release;
   logic wb_match;
   wb_id_t wb_match_id;
   logic [MaxWb-1:0] wb_busy;
@@ -128,62 +131,53 @@ module cb_mshr
   logic wb_wr_take;
   logic wb_poison;
   logic wb_wr_maint;
-  // verilator lint_off UNUSEDSIGNAL
-  line_addr_t wb_poison_line;  // low bits go to the error log
+  line_addr_t wb_poison_line;
   line_addr_t wb_b_line;
   line_addr_t wb_sent_line;
-  // verilator lint_on UNUSEDSIGNAL
   logic wb_sent_corr;
   logic wb_sent_uncorr;
 
-  // K0: CAPTURE, ADDRESS MATCH, WRITE-DATA READ
-  // K1 decides on state sampled at K0, corrected for the one op ahead of it
-  // (now in D1), whose allocation or SAE entry the K0 match could not see.
-  logic advance;
+  // K STAGE
+  logic commit_k1;
   cb_pipe_t k1_q;
-  logic k1_valid_q;
-  logic [Entries-1:0] k1_fill_match_q;
-  logic [Entries-1:0] k1_vic_match_q;
-  logic k1_wb_match_q;
-  wb_id_t k1_wb_match_id_q;
-  logic k1_decl_q;
-  logic k1_line_ok_q;
-  logic k1_same_line_q;  // same line as the op ahead
-  logic k1_fresh_q;  // write data arrives this cycle
-  line_t k1_wdata_q;
-  logic k1_wd_uncorr_q;
-  logic prev_alloc_q;  // the op ahead allocated prev_idx_q for its line
-  logic [IdxW-1:0] prev_idx_q;
-  logic prev_sae_q;  // the op ahead sent an SAE victim to the writeback buffer
+  logic k1_valid;
+  logic [Entries-1:0] k1_fill_match;
+  logic [Entries-1:0] k1_vic_match;
+  logic k1_wb_match;
+  wb_id_t k1_wb_match_id;
+  logic k1_decl;
+  logic k1_line_ok;
+  logic k1_same_line;
+  logic prev_alloc;
+  logic [IdxW-1:0] prev_idx;
+  logic prev_sae;
+  line_addr_t prev_sae_line;
+  logic retry_ahead;
+  pid_t retry_pid;
+  logic maint_block;
+  logic [IdxW-1:0] inst_idx;
+  logic part_alloc;
+  logic part_retry;
+  logic k1_wbuf_read;
+  logic k1_fill_read;
+  logic [IdxW-1:0] k1_buf_idx;
+  logic k1_write;
+  logic [IdxW-1:0] k1_write_idx;
+  strb_t k1_held_mask;
+  strb_t k1_inst_mask;
   logic sae_commit;
-  line_addr_t prev_sae_line_q;
-
-  logic [Entries-1:0] k0_fill_match;
-  logic [Entries-1:0] k0_vic_match;
-
-  assign advance = !hold_back_i;
-
-  for (genvar i = 0; i < Entries; i++) begin : gen_k0_match
-    assign k0_fill_match[i] = valid_q[i] && active_q[i] && (line_q[i] == t3_i.op.line);
-    assign k0_vic_match[i] = valid_q[i] && (vic_q[i] == VicSend || vic_q[i] == VicWaitB) &&
-        (vic_line_q[i] == t3_i.op.line);
-  end
-
-  always_comb begin
-    wd_rd_o = '0;
-    wd_rd_o.valid = t3_i.valid && (t3_i.op.kind == OpWrite || t3_i.op.kind == OpStash);
-    wd_rd_o.port = t3_i.op.port;
-    wd_rd_o.slot = t3_i.op.wslot;
-  end
+  logic take_any;
+  logic [NumParts-1:0] wake;
+  logic hit_q;
+  logic d1_lost;
+  logic [IdxW-1:0] d1_idx;
+  logic [TgtW-1:0] d1_tgt;
+  strb_t d1_new_bytes;
+  logic d1_alloc;
 
   // K1 DECISION
-  // verilator lint_off UNUSEDSIGNAL
-  cb_op_t op;  // the old tag location is not used here
-  // verilator lint_on UNUSEDSIGNAL
-  logic k1_valid;
   logic is_request;
   logic stale;
-  line_t wdata;
   logic any_fill_match;
   logic [IdxW-1:0] match_idx;
   logic [NumParts-1:0] quota_ok;
@@ -198,33 +192,139 @@ module cb_mshr
   logic [IdxW-1:0] new_idx;
   logic merge_read;
   logic merge_write;
-  logic [IdxW-1:0] inst_idx;
-  logic is_maint;
-  cb_commit_t commit;
-  cb_commit_t commit_q;
-  logic retry_q;  // the crossbar takes this retry in the current cycle
-  logic [NumParts-1:0] wake;
-  logic [NumParts-1:0] wake_q;
-  logic k1_hit;
-  logic k1_miss;
-  logic hit_q;
-  logic miss_q;
 
-  assign op = k1_q.op;
-  assign k1_valid = k1_valid_q;
-  assign wdata = k1_fresh_q ? wd_rd_data_i : k1_wdata_q;
+  // BUFFERS, RESPONSES AND MEMORY
+  line_t d1_line;
+  line_words_t d1_bad;
+  logic d1_first;
+  logic d1_corr;
+  logic d1_merge_bad;
+  logic [Entries-1:0] line_busy;
+  logic ans_req;
+  logic [IdxW-1:0] ans_idx;
+  logic ans_gnt;
+  logic [IdxW-1:0] ans_stage_idx;
+  line_t ans_line;
+  logic ans_bad;
+  logic ans_corr;
+  logic mw_gnt;
+  line_t mw_line;
+  logic mw_bad;
+  logic mw_corr;
+  logic mw_req;
+  logic mw_victim;
+  logic [IdxW-1:0] mw_idx;
+  logic rd_take;
+  logic [IdxW-1:0] rd_idx;
+  logic wr_take;
+  logic wr_offer_victim;
+  logic [IdxW-1:0] wr_offer_idx;
+  logic rd_clear;
+  logic [IdxW-1:0] rd_clear_idx;
+  logic [TgtW-1:0] rd_clear_tgt;
+  logic wr_clear;
+  logic [IdxW-1:0] wr_clear_idx;
+  logic [TgtW-1:0] wr_clear_tgt;
+  logic r_here;
+  logic b_here;
 
-  // A write whose data came back uncorrectable is refused
-  cb_pipe_t k1_checked;
-
-  always_comb begin
-    k1_checked = k1_q;
-    if (op.kind == OpWrite || op.kind == OpStash) begin
-      k1_checked.op.refuse = op.refuse || (k1_fresh_q ? wd_rd_uncorr_i : k1_wd_uncorr_q);
-    end
+  for (genvar i = 0; i < Entries; i++) begin : gen_vic_flags
+    assign vic_send[i] = vic_q[i] == VicSend;
+    assign vic_none[i] = vic_q[i] == VicNone;
   end
-  assign inst_idx = IdxW'(op.mshr);
-  assign is_maint = op.kind == OpMaintAddr || op.kind == OpMaintLine;
+
+  assign r_here = mem_rret_i.valid && (mem_rret_i.id < MemIdW'(Entries));
+  assign b_here = mem_bret_i.valid && (mem_bret_i.id < MemIdW'(Entries));
+
+  // K0, K1 AND THE K REGISTER
+  cb_mshr_k #(
+      .Cfg(Cfg)
+  ) u_k (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hold_back_i     (hold_back_i),
+      .t3_i            (t3_i),
+      .valid_i         (valid_q),
+      .active_i        (active_q),
+      .line_i          (line_q),
+      .vic_i           (vic_q),
+      .vic_line_i      (vic_line_q),
+      .mask_i          (mask_q),
+      .wb_match_i      (wb_match),
+      .wb_match_id_i   (wb_match_id),
+      .decl_hit_i      (decl_hit_i),
+      .line_ok_i       (line_ok_i),
+      .wd_rd_o         (wd_rd_o),
+      .wd_rd_data_i    (wd_rd_data_i),
+      .wd_rd_uncorr_i  (wd_rd_uncorr_i),
+      .k1_valid_o      (k1_valid),
+      .k1_o            (k1_q),
+      .fill_match_o    (k1_fill_match),
+      .vic_match_o     (k1_vic_match),
+      .wb_match_o      (k1_wb_match),
+      .wb_match_id_o   (k1_wb_match_id),
+      .decl_o          (k1_decl),
+      .line_ok_o       (k1_line_ok),
+      .same_line_o     (k1_same_line),
+      .prev_alloc_o    (prev_alloc),
+      .prev_idx_o      (prev_idx),
+      .prev_sae_o      (prev_sae),
+      .prev_sae_line_o (prev_sae_line),
+      .retry_ahead_o   (retry_ahead),
+      .retry_pid_o     (retry_pid),
+      .maint_block_o   (maint_block),
+      .is_request_i    (is_request),
+      .stale_i         (stale),
+      .act_i           (act),
+      .retry_cause_i   (retry_cause),
+      .alloc_new_i     (alloc_new),
+      .new_idx_i       (new_idx),
+      .match_idx_i     (match_idx),
+      .next_target_i   (next_target),
+      .any_fill_match_i(any_fill_match),
+      .merge_write_i   (merge_write),
+      .alloc_rsp_i     (alloc_rsp_i),
+      .commit_k1_o     (commit_k1),
+      .inst_idx_o      (inst_idx),
+      .part_pop_o      (part_pop_o),
+      .part_alloc_o    (part_alloc),
+      .part_retry_o    (part_retry),
+      .k1_wbuf_read_o  (k1_wbuf_read),
+      .k1_fill_read_o  (k1_fill_read),
+      .k1_buf_idx_o    (k1_buf_idx),
+      .k1_write_o      (k1_write),
+      .k1_write_idx_o  (k1_write_idx),
+      .k1_held_mask_o  (k1_held_mask),
+      .k1_inst_mask_o  (k1_inst_mask),
+      .take_any_i      (take_any),
+      .maint_wb_take_i (maint_wb_take_i),
+      .reloc_wb_take_i (reloc_wb_take_i),
+      .wb_reserve_o    (wb_reserve),
+      .wb_resolve_o    (wb_resolve),
+      .wb_release_o    (wb_release),
+      .sae_commit_o    (sae_commit),
+      .wake_i          (wake),
+      .commit_o        (commit_o),
+      .wake_o          (wake_o),
+      .hit_o           (hit_q),
+      .miss_o          (miss_o),
+      .d1_line_i       (d1_line),
+      .d1_bad_i        (d1_bad),
+      .k_o             (k_o),
+      .d1_lost_o       (d1_lost),
+      .d1_idx_o        (d1_idx),
+      .d1_tgt_o        (d1_tgt),
+      .d1_new_bytes_o  (d1_new_bytes),
+      .d1_alloc_o      (d1_alloc)
+  );
+
+  assign hit_o = hit_q;
+  assign hit_pid_o = commit_o.pid;
+  assign miss_pid_o = commit_o.pid;
+  assign part_pop_pid_o = k1_q.op.pid;
+  assign wb_free_any_o = wb_free_any;
+  assign wb_free_id_o = wb_free_id;
+  assign mshr_valid_o = MaxMshr'(valid_q);
 
   cb_mshr_decide #(
       .Cfg(Cfg)
@@ -232,21 +332,22 @@ module cb_mshr
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .k1_valid_i      (k1_valid),
-      .k1_i            (k1_checked),
+      .k1_i            (k1_q),
       .part_gen_i      (part_gen_i),
-      .retry_ahead_i   (retry_q),
-      .retry_pid_i     (commit_q.pid),
-      .fill_match_i    (k1_fill_match_q),
-      .vic_match_i     (k1_vic_match_q),
-      .wb_match_i      (k1_wb_match_q),
-      .wb_match_id_i   (k1_wb_match_id_q),
-      .decl_i          (k1_decl_q),
-      .line_ok_i       (k1_line_ok_q),
-      .same_line_i     (k1_same_line_q),
-      .prev_alloc_i    (prev_alloc_q),
-      .prev_idx_i      (prev_idx_q),
-      .prev_sae_i      (prev_sae_q),
-      .prev_sae_line_i (prev_sae_line_q),
+      .retry_ahead_i   (retry_ahead),
+      .retry_pid_i     (retry_pid),
+      .fill_match_i    (k1_fill_match),
+      .vic_match_i     (k1_vic_match),
+      .wb_match_i      (k1_wb_match),
+      .wb_match_id_i   (k1_wb_match_id),
+      .decl_i          (k1_decl),
+      .line_ok_i       (k1_line_ok),
+      .same_line_i     (k1_same_line),
+      .prev_alloc_i    (prev_alloc),
+      .prev_idx_i      (prev_idx),
+      .prev_sae_i      (prev_sae),
+      .prev_sae_line_i (prev_sae_line),
+      .maint_block_i   (maint_block),
       .ahead_i         (k_o),
       .valid_i         (valid_q),
       .active_i        (active_q),
@@ -284,172 +385,7 @@ module cb_mshr
       .targets_full_o  (targets_full)
   );
 
-  // K1 COMMIT
-  logic commit_k1;  // K1 leaves this cycle with a decision that changes state
-
-  assign commit_k1 = advance && k1_valid;
-
-  // The crossbar sees the commit and the wake a cycle after K1, so its
-  // generation count is a cycle late for the op right behind a retry. That op
-  // is made stale here from retry_q instead. The hit and miss events leave
-  // with the commit, so a checker sees both in one cycle.
-  always_comb begin
-    commit = '0;
-    commit.valid = commit_k1 && is_request && !stale;
-    commit.pid = op.pid;
-    commit.retry = act == ActRetry;
-    commit.cause = retry_cause;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_q <= '0;
-      wake_q   <= '0;
-      hit_q    <= 1'b0;
-      miss_q   <= 1'b0;
-    end else begin
-      commit_q <= commit;
-      wake_q   <= wake;
-      hit_q    <= k1_hit;
-      miss_q   <= k1_miss;
-    end
-  end
-
-  assign retry_q = commit_q.valid && commit_q.retry;
-  assign commit_o = commit_q;
-  assign wake_o = wake_q;
-
-  assign part_pop_o = commit_k1 && act == ActAlloc;
-  assign part_pop_pid_o = op.pid;
-
-  // K REGISTER (D1 input)
-  logic k_valid_q;
-  k_act_e k_act_q;
-  cb_pipe_t k_payload_q;
-  line_t d1_line;  // an install's line, read from the buffers at K1
-  line_words_t d1_bad;
-  logic d1_first;
-  logic d1_corr;
-  logic k1_wbuf_read;
-  logic k1_write;
-  logic [IdxW-1:0] k1_buf_idx;
-  logic [Entries-1:0] line_busy;
-  logic ans_req;
-  logic [IdxW-1:0] ans_idx;
-  logic ans_gnt;
-  logic [IdxW-1:0] ans_stage_idx;
-  line_t ans_line;
-  logic ans_bad;
-  logic ans_corr;
-  logic mw_gnt;
-  line_t mw_line;
-  logic mw_bad;
-  logic mw_corr;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      k_valid_q <= 1'b0;
-      k_act_q   <= ActNone;
-    end else if (advance) begin
-      k_valid_q <= k1_valid && act != ActNone;
-      k_act_q   <= act;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      k_payload_q <= k1_q;
-      k_payload_q.retry <= retry_cause;
-      k_payload_q.kmshr <= alloc_new ? mshr_id_t'(new_idx) :
-          (op.kind == OpInstall ? mshr_id_t'(inst_idx) : mshr_id_t'(match_idx));
-      k_payload_q.aline <= alloc_rsp_i.line;
-      k_payload_q.avictim <= alloc_rsp_i.victim;
-      k_payload_q.wdata <= wdata;
-      k_payload_q.op.dirty <= (op.kind == OpInstall) ? (|mask_q[inst_idx]) : op.dirty;
-    end
-  end
-
-  always_comb begin
-    k_o = k_payload_q;
-    k_o.valid = k_valid_q;
-    k_o.act = k_act_q;
-    k_o.poison = '0;
-    if (k_payload_q.op.kind == OpInstall) begin
-      k_o.wdata  = d1_line;
-      k_o.poison = d1_bad;
-    end
-  end
-
-  // K0 -> K1 REGISTERS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      k1_valid_q   <= 1'b0;
-      k1_fresh_q   <= 1'b0;
-      prev_alloc_q <= 1'b0;
-      prev_sae_q   <= 1'b0;
-    end else begin
-      k1_fresh_q <= 1'b0;
-      if (advance) begin
-        k1_valid_q <= t3_i.valid;
-        k1_fresh_q <= t3_i.valid;
-        prev_alloc_q <= commit_k1 && alloc_new;
-        prev_sae_q <= commit_k1 && sae_commit;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (k1_fresh_q) k1_wdata_q <= wd_rd_data_i;
-    if (k1_fresh_q) k1_wd_uncorr_q <= wd_rd_uncorr_i;
-    if (advance) begin
-      k1_q <= t3_i;
-      k1_fill_match_q <= k0_fill_match;
-      k1_vic_match_q <= k0_vic_match;
-      k1_wb_match_q <= wb_match;
-      k1_wb_match_id_q <= wb_match_id;
-      k1_decl_q <= decl_hit_i;
-      k1_line_ok_q <= line_ok_i;
-      k1_same_line_q <= k1_valid && (op.line == t3_i.op.line);
-      prev_idx_q <= new_idx;
-      prev_sae_line_q <= k1_q.sae_line;
-    end
-  end
-
-  logic take_any;
-
-  assign wb_reserve = take_any || maint_wb_take_i || reloc_wb_take_i;
-  assign wb_reserve_id = wb_free_id;
-
-  // An install carries out its SAE even when dropped. A late relocation
-  // takes its own line only if it commits, and otherwise frees its entry.
-  assign sae_commit = k1_q.sae && (op.kind == OpInstall || act == ActReloc);
-  assign wb_resolve = commit_k1 && (op.kind == OpInstall || (op.kind == OpReloc && op.wb_valid));
-  assign wb_free_any_o = wb_free_any;
-  assign wb_free_id_o = wb_free_id;
-  assign mshr_valid_o = MaxMshr'(valid_q);
-
-  // A maintenance op that does no D work gives its writeback entry back here
-  logic wb_maint_release;
-
-  assign wb_maint_release = commit_k1 && is_maint && op.wb_valid && act != ActMaint;
-
   // MEMORY READS AND WRITES
-  logic rd_take;
-  logic [IdxW-1:0] rd_idx;
-  logic wr_take;
-  logic wr_offer_victim;
-  logic [IdxW-1:0] wr_offer_idx;
-  logic mw_req;
-  logic mw_victim;
-  logic [IdxW-1:0] mw_idx;
-  logic [Entries-1:0] vic_send;
-  logic [Entries-1:0] vic_none;
-
-  for (genvar i = 0; i < Entries; i++) begin : gen_vic_flags
-    assign vic_send[i] = vic_q[i] == VicSend;
-    assign vic_none[i] = vic_q[i] == VicNone;
-  end
-
   cb_mshr_mem #(
       .Cfg(Cfg)
   ) u_mem (
@@ -488,47 +424,32 @@ module cb_mshr
       .offer_idx_o   (wr_offer_idx)
   );
 
-  // MEMORY RETURNS
-  logic r_here;
-  logic b_here;
-  logic [IdxW-1:0] r_idx;
-  logic [IdxW-1:0] b_idx;
-
-  assign r_here = mem_rret_i.valid && (mem_rret_i.id < MemIdW'(Entries));
-  assign b_here = mem_bret_i.valid && (mem_bret_i.id < MemIdW'(Entries));
-  assign r_idx = IdxW'(mem_rret_i.id);
-  assign b_idx = IdxW'(mem_bret_i.id);
-
   // LINE BUFFERS
-  assign k1_wbuf_read = k1_valid && (op.kind == OpInstall ||
-                                     (is_request && op.kind != OpRead && any_fill_match));
-  assign k1_write = k1_valid && ((act == ActMerge && merge_write) ||
-                                 (alloc_new && op.kind != OpRead));
-  assign k1_buf_idx = (op.kind == OpInstall) ? inst_idx : match_idx;
-
   cb_mshr_buf #(
       .Cfg(Cfg)
   ) u_buf (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .advance_i     (advance),
+      .advance_i     (!hold_back_i),
       .k1_wbuf_read_i(k1_wbuf_read),
-      .k1_fill_read_i(k1_valid && op.kind == OpInstall),
+      .k1_fill_read_i(k1_fill_read),
       .k1_idx_i      (k1_buf_idx),
       .k1_write_i    (k1_write),
       .k1_merge_i    (!alloc_new),
-      .k1_write_idx_i(alloc_new ? new_idx : match_idx),
-      .k1_mask_i     (op.mask),
-      .k1_held_mask_i(mask_q[match_idx]),
-      .k1_inst_mask_i(mask_q[inst_idx]),
-      .d1_wdata_i    (k_payload_q.wdata),
+      .k1_write_idx_i(k1_write_idx),
+      .k1_mask_i     (k1_q.op.mask),
+      .k1_held_mask_i(k1_held_mask),
+      .k1_inst_mask_i(k1_inst_mask),
+      .d1_wdata_i    (k_o.wdata),
+      .d1_lost_i     (k_o.wd_lost),
       .d1_line_o     (d1_line),
       .d1_bad_o      (d1_bad),
       .d1_first_o    (d1_first),
       .d1_corr_o     (d1_corr),
+      .d1_merge_bad_o(d1_merge_bad),
       .busy_o        (line_busy),
       .fill_we_i     (r_here),
-      .fill_idx_i    (r_idx),
+      .fill_idx_i    (IdxW'(mem_rret_i.id)),
       .fill_data_i   (mem_rret_i.data),
       .victim_we_i   (victim_i.valid && victim_i.kind == VictimMiss),
       .victim_idx_i  (IdxW'(victim_i.mshr)),
@@ -551,13 +472,6 @@ module cb_mshr
   );
 
   // RESPONSES
-  logic rd_clear;
-  logic [IdxW-1:0] rd_clear_idx;
-  logic [TgtW-1:0] rd_clear_tgt;
-  logic wr_clear;
-  logic [IdxW-1:0] wr_clear_idx;
-  logic [TgtW-1:0] wr_clear_tgt;
-
   cb_mshr_rsp #(
       .Cfg(Cfg)
   ) u_rsp (
@@ -567,6 +481,7 @@ module cb_mshr
       .target_i       (tgt_q),
       .rd_resp_i      (resp_q),
       .wr_resp_i      (wr_resp_q),
+      .tgt_lost_i     (tgt_lost_q),
       .line_ready_i   (~line_busy),
       .ans_req_o      (ans_req),
       .ans_idx_o      (ans_idx),
@@ -574,6 +489,8 @@ module cb_mshr
       .ans_stage_idx_o(ans_stage_idx),
       .ans_line_i     (ans_line),
       .ans_bad_i      (ans_bad),
+      .hold_back_i    (hold_back_i),
+      .k_i            (k_o),
       .rd_pending_i   (rd_pending_i),
       .wr_pending_i   (wr_pending_i),
       .d_rd_valid_i   (d_rd_valid_i),
@@ -603,13 +520,13 @@ module cb_mshr
       .rst_ni          (rst_ni),
       .commit_i        (commit_k1),
       .act_i           (act),
-      .op_i            (op),
+      .op_i            (k1_q.op),
       .alloc_i         (alloc_new),
       .alloc_kind_i    (alloc_kind),
       .new_idx_i       (new_idx),
       .alloc_line_i    (alloc_rsp_i.line),
       .alloc_victim_i  (alloc_rsp_i.victim),
-      .alloc_tie_i     (rand_head_i[$clog2(NumStreams)'(op.pid)][DrawTieBit]),
+      .alloc_tie_i     (rand_head_i[$clog2(NumStreams)'(k1_q.op.pid)][DrawTieBit]),
       .merge_read_i    (merge_read),
       .merge_write_i   (merge_write),
       .match_idx_i     (match_idx),
@@ -618,11 +535,17 @@ module cb_mshr
       .ahead_alloc_i   (k_o.valid && k_o.act == ActAlloc),
       .ahead_line_i    (k_o.aline),
       .ahead_mshr_i    (k_o.kmshr),
+      .d1_lost_i       (d1_lost),
+      .d1_merge_bad_i  (d1_merge_bad),
+      .d1_alloc_i      (d1_alloc),
+      .d1_idx_i        (d1_idx),
+      .d1_tgt_i        (d1_tgt),
+      .d1_new_bytes_i  (d1_new_bytes),
       .r_here_i        (r_here),
-      .r_idx_i         (r_idx),
+      .r_idx_i         (IdxW'(mem_rret_i.id)),
       .r_resp_i        (mem_rret_i.resp),
       .b_here_i        (b_here),
-      .b_idx_i         (b_idx),
+      .b_idx_i         (IdxW'(mem_bret_i.id)),
       .b_resp_i        (mem_bret_i.resp),
       .rd_take_i       (rd_take),
       .rd_idx_i        (rd_idx),
@@ -667,6 +590,7 @@ module cb_mshr
       .tgt_valid_o     (tgt_valid_q),
       .tgt_o           (tgt_q),
       .tgt_due_o       (tgt_due_q),
+      .tgt_lost_o      (tgt_lost_q),
       .retire_o        (retire)
   );
 
@@ -677,13 +601,13 @@ module cb_mshr
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .part_cfg_i      (part_cfg_i),
-      .alloc_i         (commit_k1 && alloc_new),
-      .alloc_pid_i     (op.pid),
+      .alloc_i         (part_alloc),
+      .alloc_pid_i     (k1_q.op.pid),
       .retire_i        (retire),
       .entry_pid_i     (pid_q),
       .entry_valid_i   (valid_q),
-      .retry_i         (commit_k1 && is_request && !stale && act == ActRetry),
-      .retry_pid_i     (op.pid),
+      .retry_i         (part_retry),
+      .retry_pid_i     (k1_q.op.pid),
       .retry_cause_i   (retry_cause),
       .retry_wait_wb_i (retry_wait_wb),
       .retry_wait_idx_i(retry_wait_idx),
@@ -705,14 +629,14 @@ module cb_mshr
       .free_any_o     (wb_free_any),
       .free_id_o      (wb_free_id),
       .reserve_i      (wb_reserve),
-      .reserve_id_i   (wb_reserve_id),
+      .reserve_id_i   (wb_free_id),
       .reserve_maint_i(maint_wb_take_i),
-      .release_i      (wb_maint_release),
-      .release_id_i   (op.wb),
+      .release_i      (wb_release),
+      .release_id_i   (k1_q.op.wb),
       .maint_idle_o   (maint_wb_idle_o),
       .wr_maint_o     (wb_wr_maint),
       .resolve_i      (wb_resolve),
-      .resolve_id_i   (op.wb),
+      .resolve_id_i   (k1_q.op.wb),
       .resolve_sae_i  (sae_commit),
       .resolve_line_i (k1_q.sae_line),
       .victim_i       (victim_i),
@@ -733,62 +657,48 @@ module cb_mshr
   );
 
   // STATISTICS AND ERRORS
-  // verilator lint_off UNUSEDSIGNAL
-  line_addr_t b_line;  // low bits go to the error log
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign b_line = !b_here ? wb_b_line :
-      (vic_q[b_idx] == VicWaitB ? vic_line_q[b_idx] : line_q[b_idx]);
-
-  // Line buffer check bits, counted where a line leaves the buffers
-  logic install_new;
-  logic install_bad;
-  logic sent_bad;
-
-  assign install_new = k_valid_q && k_act_q == ActInstall && d1_first;
-  assign install_bad = install_new && (|d1_bad);
-  assign sent_bad = wr_take && ((wr_offer_victim && vic_poison_q[wr_offer_idx]) || mw_bad);
-  assign ecc_corr_o = (install_new && d1_corr) || ans_corr || (wr_take && mw_corr) || wb_sent_corr;
-  assign ecc_uncorr_o = install_bad || ans_bad || (wr_take && mw_bad) || wb_sent_uncorr;
-
-  assign k1_hit = commit_k1 && is_request && !stale &&
-      (act == ActReadHit || act == ActWriteHit || (act == ActMerge && !alloc_new));
-  assign k1_miss = commit_k1 && is_request && !stale && (alloc_new || act == ActTagErr);
-
-  always_comb begin
-    hit_o = hit_q;
-    hit_pid_o = commit_q.pid;
-    miss_o = miss_q;
-    miss_pid_o = commit_q.pid;
-    wback_o = (wr_take && wr_offer_victim) || (wb_wr_take && wb_wr_maint);
-    wback_pid_o = wb_wr_take ? wb_wr.pid : pid_q[wr_offer_idx];
-    mem_err_o = (mem_rret_i.valid && mem_rret_i.resp != RespOkay) ||
-        (mem_bret_i.valid && mem_bret_i.resp != RespOkay);
-    err_o = '0;
-    if (r_here && mem_rret_i.resp != RespOkay) begin
-      err_o = '{valid: 1'b1, kind: ErrMemRead, where: line_q[r_idx][31:0]};
-    end else if (mem_bret_i.valid && mem_bret_i.resp != RespOkay) begin
-      err_o = '{valid: 1'b1, kind: ErrMemWrite, where: b_line[31:0]};
-    end else if (wb_poison) begin
-      err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: wb_poison_line[31:0]};
-    end else if (wb_sent_uncorr) begin
-      err_o = '{valid: 1'b1, kind: ErrPoisonWb, where: wb_sent_line[31:0]};
-    end else if (sent_bad) begin
-      err_o = '{
-          valid: 1'b1,
-          kind: ErrPoisonWb,
-          where: wr_offer_victim ? vic_line_q[wr_offer_idx][31:0] : line_q[wr_offer_idx][31:0]
-      };
-    end else if (install_bad) begin
-      err_o = '{valid: 1'b1, kind: ErrData, where: 32'(k_payload_q.op.dline)};
-    end else if (ans_bad) begin
-      err_o = '{
-          valid: 1'b1,
-          kind: ErrData,
-          where: (kind_q[ans_stage_idx] == KindThru) ? '0 : 32'(dline_q[ans_stage_idx])
-      };
-    end
-  end
+  cb_mshr_stat #(
+      .Cfg(Cfg)
+  ) u_stat (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .pid_i           (pid_q),
+      .line_i          (line_q),
+      .kind_i          (kind_q),
+      .dline_i         (dline_q),
+      .vic_i           (vic_q),
+      .vic_line_i      (vic_line_q),
+      .vic_poison_i    (vic_poison_q),
+      .k_i             (k_o),
+      .d1_first_i      (d1_first),
+      .d1_bad_i        (d1_bad),
+      .d1_corr_i       (d1_corr),
+      .ans_bad_i       (ans_bad),
+      .ans_corr_i      (ans_corr),
+      .ans_idx_i       (ans_stage_idx),
+      .wr_take_i       (wr_take),
+      .wr_victim_i     (wr_offer_victim),
+      .wr_idx_i        (wr_offer_idx),
+      .mw_bad_i        (mw_bad),
+      .mw_corr_i       (mw_corr),
+      .wb_wr_take_i    (wb_wr_take),
+      .wb_wr_pid_i     (wb_wr.pid),
+      .wb_wr_maint_i   (wb_wr_maint),
+      .wb_poison_i     (wb_poison),
+      .wb_poison_line_i(wb_poison_line),
+      .wb_b_line_i     (wb_b_line),
+      .wb_sent_corr_i  (wb_sent_corr),
+      .wb_sent_uncorr_i(wb_sent_uncorr),
+      .wb_sent_line_i  (wb_sent_line),
+      .mem_rret_i      (mem_rret_i),
+      .mem_bret_i      (mem_bret_i),
+      .wback_o         (wback_o),
+      .wback_pid_o     (wback_pid_o),
+      .mem_err_o       (mem_err_o),
+      .ecc_corr_o      (ecc_corr_o),
+      .ecc_uncorr_o    (ecc_uncorr_o),
+      .err_o           (err_o)
+  );
 
   // ASSERTIONS
   one_miss_per_line_a :
@@ -801,7 +711,8 @@ module cb_mshr
 
   install_issued_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_k1 && op.kind == OpInstall |-> valid_q[inst_idx] && inst_q[inst_idx] == InstIssued);
+      commit_k1 && k1_q.op.kind == OpInstall |->
+      valid_q[inst_idx] && inst_q[inst_idx] == InstIssued);
 
   maint_take_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -811,18 +722,11 @@ module cb_mshr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       reloc_wb_take_i |-> !take_any && wb_free_any);
 
-  // One commit message per op that leaves K1, whatever hold_back does next,
-  // and only queued requests are ever stale.
-  commit_once_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_q.valid |-> $past(
-      commit_k1 && is_request
-  ));
-
   stale_request_only_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stale |-> is_request);
 
   sae_relocation_reserved_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_k1 && op.kind == OpReloc && k1_q.sae |-> op.wb_valid);
+      commit_k1 && k1_q.op.kind == OpReloc && k1_q.sae |-> k1_q.op.wb_valid);
 
 endmodule

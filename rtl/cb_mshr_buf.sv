@@ -20,10 +20,12 @@ module cb_mshr_buf
     input strb_t k1_held_mask_i,  // bytes the MSHR held before this write
     input strb_t k1_inst_mask_i,  // written bytes of an installing MSHR
     input line_t d1_wdata_i,  // the op's own bytes, held in the K register
+    input logic d1_lost_i,  // the op's bytes were lost and are not written
     output line_t d1_line_o,  // line of the install in D1
     output line_words_t d1_bad_o,
     output logic d1_first_o,  // the install entered D1 at the last edge
     output logic d1_corr_o,  // valid in the first D1 cycle
+    output logic d1_merge_bad_o,  // the write lands in part of a damaged word
     output logic [Entries-1:0] busy_o,  // a D1 write into the line is pending
     // fills and victims
     input logic fill_we_i,
@@ -165,6 +167,7 @@ module cb_mshr_buf
   line_words_t               wbuf_poison;
   logic                      wbuf_we;
   logic        [Entries-1:0] busy_q;
+  strb_t                     d1_mask;
 
   assign fwd_hit       = fwd_valid_q && fwd_idx_q == d1_idx_q;
   assign old_live      = fwd_hit ? fwd_data_q : wbuf_rdata;
@@ -174,7 +177,8 @@ module cb_mshr_buf
   assign fill_line     = d1_first_q ? fill_rdata : fill_hold_q;
   assign fill_line_bad = d1_first_q ? fill_bad : fill_bad_hold_q;
   assign old_held      = d1_merge_q ? over(d1_held_mask_q, old_line, '0) : '0;
-  assign wbuf_wdata    = over(d1_mask_q, d1_wdata_i, old_held);
+  assign d1_mask       = d1_lost_i ? '0 : d1_mask_q;
+  assign wbuf_wdata    = over(d1_mask, d1_wdata_i, old_held);
   assign wbuf_we       = advance_i && d1_write_q;
   assign d1_line_o     = over(d1_inst_mask_q, old_line, fill_line);
   assign d1_bad_o      = words_over(d1_inst_mask_q, old_bad, fill_line_bad);
@@ -187,9 +191,13 @@ module cb_mshr_buf
   always_comb begin
     for (int w = 0; w < WordsPerLine; w++) begin
       wbuf_poison[w] = d1_merge_q && old_bad[w] &&
-          (|(d1_held_mask_q[w*WordBytes+:WordBytes] & ~d1_mask_q[w*WordBytes+:WordBytes]));
+          (|(d1_held_mask_q[w*WordBytes+:WordBytes] & ~d1_mask[w*WordBytes+:WordBytes]));
     end
   end
+
+  // A write whose bytes share a word that keeps the poison pattern is lost as
+  // a partial write into an uncorrectable word of a data line would be.
+  assign d1_merge_bad_o = wbuf_we && (|(wbuf_poison & words_touched(d1_mask)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -31,6 +31,7 @@ module cb_mshr_decide
     input logic [IdxW-1:0] prev_idx_i,
     input logic prev_sae_i,
     input line_addr_t prev_sae_line_i,
+    input logic maint_block_i,  // a maintenance op waits on this line
     // Only the action and the lines it claims or touches are used.
     // verilator lint_off UNUSEDSIGNAL
     input cb_pipe_t ahead_i,
@@ -235,6 +236,10 @@ module cb_mshr_decide
     end else if (k1_i.tag_uncorr) begin
       // The broken entry may hold this line, dirty, so memory's copy is not answered
       act = ActTagErr;
+    end else if (maint_block_i) begin
+      // A miss behind a waiting maintenance op would keep its line busy
+      act = ActRetry;
+      retry_cause = RetryHazard;
     end else if (wb_match_now) begin
       act = ActRetry;
       retry_cause = RetryLine;

@@ -32,6 +32,13 @@ module cb_mshr_entry
     input logic ahead_alloc_i,
     input line_idx_t ahead_line_i,
     input mshr_id_t ahead_mshr_i,
+    // the op leaving D1 with its write bytes lost
+    input logic d1_lost_i,
+    input logic d1_merge_bad_i,  // or landing in part of a damaged word
+    input logic d1_alloc_i,  // the op in D1 allocated its entry
+    input logic [IdxW-1:0] d1_idx_i,
+    input logic [TgtW-1:0] d1_tgt_i,
+    input strb_t d1_new_bytes_i,  // bytes the op added to the written mask
     // memory
     input logic r_here_i,
     input logic [IdxW-1:0] r_idx_i,
@@ -89,6 +96,7 @@ module cb_mshr_entry
     output logic [Entries-1:0][Targets-1:0] tgt_valid_o,
     output cb_mshr_target_t [Entries-1:0][Targets-1:0] tgt_o,
     output logic [Entries-1:0][Targets-1:0] tgt_due_o,
+    output logic [Entries-1:0][Targets-1:0] tgt_lost_o,
     output logic [Entries-1:0] retire_o
 );
 
@@ -117,8 +125,17 @@ module cb_mshr_entry
   logic [Entries-1:0][Targets-1:0] tgt_valid_q;
   cb_mshr_target_t [Entries-1:0][Targets-1:0] tgt_q;
   logic [Entries-1:0][Targets-1:0] tgt_due_q;
+  logic [Entries-1:0][Targets-1:0] tgt_lost_q;  // the write target is answered SLVERR
 
   // INSTALL OFFERS
+  // An entry is not offered while its allocating op is in D1, because a
+  // full-line stash whose bytes were lost turns back into a memory read there.
+  logic [Entries-1:0] d1_new;
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_d1_new
+    assign d1_new[i] = d1_alloc_i && d1_idx_i == IdxW'(i);
+  end
+
   logic [NumParts-1:0][IdxW-1:0] offer_idx;
   logic [NumParts-1:0] offer_any;
   logic take_any;
@@ -130,7 +147,7 @@ module cb_mshr_entry
     for (int p = 0; p < NumParts; p++) begin
       for (int i = Entries - 1; i >= 0; i--) begin
         if (valid_q[i] && pid_q[i] == pid_t'(p) && kind_q[i] == KindInstall && filled_q[i] &&
-            resp_q[i] == RespOkay && inst_q[i] == InstWait) begin
+            resp_q[i] == RespOkay && inst_q[i] == InstWait && !d1_new[i]) begin
           offer_any[p] = 1'b1;
           offer_idx[p] = IdxW'(i);
         end
@@ -223,6 +240,7 @@ module cb_mshr_entry
       wr_wait_q <= '0;
       tgt_valid_q <= '0;
       tgt_due_q <= '0;
+      tgt_lost_q <= '0;
       give_back_q <= '0;
       for (int i = 0; i < Entries; i++) begin
         inst_q[i] <= InstWait;
@@ -293,6 +311,19 @@ module cb_mshr_entry
       if (rd_clear_i) tgt_due_q[rd_clear_idx_i][rd_clear_tgt_i] <= 1'b0;
       if (wr_clear_i) tgt_due_q[wr_clear_idx_i][wr_clear_tgt_i] <= 1'b0;
 
+      // lost write bytes, at the edge the op leaves D1
+      if (d1_lost_i || d1_merge_bad_i) tgt_lost_q[d1_idx_i][d1_tgt_i] <= 1'b1;
+      if (d1_lost_i && kind_q[d1_idx_i] == KindAround) begin
+        // A write-around keeps one target, so nothing is left to send
+        wr_need_q[d1_idx_i] <= 1'b0;
+        tgt_due_q[d1_idx_i][0] <= 1'b1;
+      end
+      if (d1_lost_i && d1_alloc_i && kind_q[d1_idx_i] == KindInstall && filled_q[d1_idx_i]) begin
+        // A full-line stash without its bytes reads the line from memory
+        filled_q[d1_idx_i] <= 1'b0;
+        fetch_need_q[d1_idx_i] <= 1'b1;
+      end
+
       // commit at K1
       if (commit_i) begin
         if (op_i.kind == OpInstall) begin
@@ -310,6 +341,7 @@ module cb_mshr_entry
         end
         if (act_i == ActMerge && !alloc_i) begin
           tgt_valid_q[match_idx_i][next_target_i] <= 1'b1;
+          tgt_lost_q[match_idx_i][next_target_i] <= 1'b0;
           // A merge in the cycle its fill arrives counts as filled, since the
           // fill's own pass over the targets does not see the new one.
           if ((merge_read_i && (filled_q[match_idx_i] || (r_here_i && r_idx_i == match_idx_i))) ||
@@ -325,6 +357,7 @@ module cb_mshr_entry
           vic_q[new_idx_i] <= (alloc_kind_i == KindInstall && alloc_victim_i) ? VicWait : VicNone;
           tgt_valid_q[new_idx_i] <= Targets'(1);
           tgt_due_q[new_idx_i] <= '0;
+          tgt_lost_q[new_idx_i] <= '0;
           unique case (alloc_kind_i)
             KindAround: begin
               fetch_need_q[new_idx_i] <= 1'b0;
@@ -346,7 +379,16 @@ module cb_mshr_entry
     end
   end
 
-  // Payloads
+  // PAYLOADS
+  // The bytes of a lost write leave the written mask as the op leaves D1, also
+  // when the op behind merges into the same entry at that edge.
+  strb_t [Entries-1:0] mask_kept;
+
+  always_comb begin
+    mask_kept = mask_q;
+    if (d1_lost_i) mask_kept[d1_idx_i] = mask_q[d1_idx_i] & ~d1_new_bytes_i;
+  end
+
   // A write sent with an uncorrectable word is answered SLVERR unless
   // memory's own B is worse.
   always_ff @(posedge clk_i) begin
@@ -360,13 +402,14 @@ module cb_mshr_entry
       vic_line_q[IdxW'(victim_i.mshr)]   <= victim_i.line;
       vic_poison_q[IdxW'(victim_i.mshr)] <= victim_i.uncorr;
     end
+    if (d1_lost_i) mask_q[d1_idx_i] <= mask_kept[d1_idx_i];
     if (commit_i && act_i == ActMerge && !alloc_i) begin
       tgt_q[match_idx_i][next_target_i] <= '{
           write: merge_write_i,
           port: op_i.port,
           tag: op_i.tag
       };
-      if (merge_write_i) mask_q[match_idx_i] <= mask_q[match_idx_i] | op_i.mask;
+      if (merge_write_i) mask_q[match_idx_i] <= mask_kept[match_idx_i] | op_i.mask;
     end
     if (commit_i && alloc_i) begin
       pid_q[new_idx_i] <= op_i.pid;
@@ -404,6 +447,7 @@ module cb_mshr_entry
   assign tgt_valid_o = tgt_valid_q;
   assign tgt_o = tgt_q;
   assign tgt_due_o = tgt_due_q;
+  assign tgt_lost_o = tgt_lost_q;
   assign retire_o = retire;
 
   // ASSERTIONS
@@ -428,6 +472,10 @@ module cb_mshr_entry
 
   give_back_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_here_i |-> !give_back_q[r_idx_i]);
+
+  lost_write_entry_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d1_lost_i || d1_merge_bad_i |-> valid_q[d1_idx_i] && tgt_valid_q[d1_idx_i][d1_tgt_i]);
 
   allocation_has_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i && alloc_i |-> !valid_q[new_idx_i]);

@@ -15,6 +15,7 @@ module cb_mshr_rsp
     input cb_mshr_target_t [Entries-1:0][Targets-1:0] target_i,
     input logic [Entries-1:0][1:0] rd_resp_i,
     input logic [Entries-1:0][1:0] wr_resp_i,
+    input logic [Entries-1:0][Targets-1:0] tgt_lost_i,  // the write's bytes were lost
     input logic [Entries-1:0] line_ready_i,  // no write into the line pending
     // reads of the answer line, which arrives in the next cycle
     output logic ans_req_o,
@@ -23,8 +24,13 @@ module cb_mshr_rsp
     output logic [IdxW-1:0] ans_stage_idx_o,
     input line_t ans_line_i,
     input logic ans_bad_i,  // the line holds an uncorrectable word
-    // pipeline responses at D3
-    input logic rd_pending_i,
+    // pipeline responses
+    input logic hold_back_i,
+    // Only the action, kind and valid bit of the op entering D1 are used.
+    // verilator lint_off UNUSEDSIGNAL
+    input cb_pipe_t k_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic rd_pending_i,  // checked against the own D3 flags
     input logic wr_pending_i,
     input logic d_rd_valid_i,
     input cb_slc_rdrsp_t d_rd_i,
@@ -33,10 +39,10 @@ module cb_mshr_rsp
     // slice outputs
     output logic rsp_rd_valid_o,
     output cb_slc_rdrsp_t rsp_rd_o,
-    input logic rsp_rd_ready_i,
+    input logic rsp_rd_ready_i,  // a read response fits in the next cycle
     output logic rsp_wr_valid_o,
     output cb_slc_wrack_t rsp_wr_o,
-    input logic rsp_wr_ready_i,
+    input logic rsp_wr_ready_i,  // an acknowledge fits in the next cycle
     output logic rsp_hold_o,
     // answers sent this cycle
     output logic rd_clear_o,
@@ -160,21 +166,89 @@ module cb_mshr_rsp
     end
   end
 
+  // RESPONSES IN FLIGHT
+  // Flags of the responses that D1 to D3 will give, advanced with the
+  // pipeline, so the hold never waits for cb_data.
+  localparam int unsigned Stages = 3;
+
+  logic advance;
+  logic [Stages-1:0] rd_stage_q;
+  logic [Stages-1:0] wr_stage_q;
+  logic k_rd;
+  logic k_wr;
+
+  assign advance = !hold_back_i;
+  assign k_rd = k_i.valid && (k_i.act == ActReadHit ||
+                              (k_i.act == ActTagErr && k_i.op.kind == OpRead));
+  assign k_wr = k_i.valid && (k_i.act == ActWriteHit ||
+                              (k_i.act == ActTagErr && k_i.op.kind != OpRead));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_stage_q <= '0;
+      wr_stage_q <= '0;
+    end else if (advance) begin
+      rd_stage_q <= {rd_stage_q[Stages-2:0], k_rd};
+      wr_stage_q <= {wr_stage_q[Stages-2:0], k_wr};
+    end
+  end
+
   // MERGE
-  // The pipeline's response at D3 and the other answers alternate when both
-  // wait, so neither side can starve the other. The pipeline is held while the
-  // channel is not its own; the hold depends on registers only.
+  // The crossbar's ready says whether a response fits in the next cycle, so
+  // the registered hold stops D3 in time and a response that reaches D3
+  // always has a place. Answers take the cycles in which D3 sends nothing.
+  // When an answer has waited behind a pipeline response, the next D3
+  // response is held for one cycle, so streaming hits cannot starve it.
+  logic rd_room_q;  // a read response fits in this cycle
+  logic wr_room_q;
   logic rd_turn_q;  // the MSHRs go next on the read channel
   logic wr_turn_q;
-  logic rd_hold;
-  logic wr_hold;
+  logic rd_turn_d;
+  logic wr_turn_d;
+  logic rd_next;  // D3 holds a read response in the next cycle
+  logic wr_next;
+  logic rd_wait_d;  // an answer still waits in the next cycle
+  logic wr_wait_d;
+  logic hold_q;
 
-  assign rd_hold = rd_pending_i && (!rsp_rd_ready_i || (rd_turn_q && mshr_rd_any));
-  assign wr_hold = wr_pending_i && (!rsp_wr_ready_i || (wr_turn_q && mshr_wr_any));
-  assign rsp_hold_o = rd_hold || wr_hold;
+  assign mshr_rd_take = !d_rd_valid_i && mshr_rd_any && rd_room_q;
+  assign mshr_wr_take = !d_wr_valid_i && mshr_wr_any && wr_room_q;
 
   always_comb begin
-    rsp_rd_valid_o = d_rd_valid_i || mshr_rd_any;
+    rd_turn_d = rd_turn_q;
+    if (d_rd_valid_i) rd_turn_d = mshr_rd_any;
+    else if (mshr_rd_take) rd_turn_d = 1'b0;
+    wr_turn_d = wr_turn_q;
+    if (d_wr_valid_i) wr_turn_d = mshr_wr_any;
+    else if (mshr_wr_take) wr_turn_d = 1'b0;
+  end
+
+  assign rd_next = advance ? rd_stage_q[Stages-2] : rd_stage_q[Stages-1];
+  assign wr_next = advance ? wr_stage_q[Stages-2] : wr_stage_q[Stages-1];
+  assign rd_wait_d = mshr_rd_any && !mshr_rd_take;
+  assign wr_wait_d = mshr_wr_any && !mshr_wr_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_room_q <= 1'b0;
+      wr_room_q <= 1'b0;
+      rd_turn_q <= 1'b0;
+      wr_turn_q <= 1'b0;
+      hold_q    <= 1'b0;
+    end else begin
+      rd_room_q <= rsp_rd_ready_i;
+      wr_room_q <= rsp_wr_ready_i;
+      rd_turn_q <= rd_turn_d;
+      wr_turn_q <= wr_turn_d;
+      hold_q    <= (rd_next && (!rsp_rd_ready_i || (rd_turn_d && rd_wait_d))) ||
+          (wr_next && (!rsp_wr_ready_i || (wr_turn_d && wr_wait_d)));
+    end
+  end
+
+  assign rsp_hold_o = hold_q;
+
+  always_comb begin
+    rsp_rd_valid_o = d_rd_valid_i || mshr_rd_take;
     rsp_rd_o = d_rd_i;
     if (!d_rd_valid_i) begin
       rsp_rd_o.port = target_i[ans_idx_q][ans_tgt_q].port;
@@ -183,27 +257,13 @@ module cb_mshr_rsp
           rd_resp_i[ans_idx_q];
       rsp_rd_o.data = ans_line;
     end
-    rsp_wr_valid_o = d_wr_valid_i || mshr_wr_any;
+    rsp_wr_valid_o = d_wr_valid_i || mshr_wr_take;
     rsp_wr_o = d_wr_i;
     if (!d_wr_valid_i) begin
       rsp_wr_o.port = target_i[wr_idx][wr_tgt].port;
       rsp_wr_o.tag  = target_i[wr_idx][wr_tgt].tag;
-      rsp_wr_o.resp = wr_resp_i[wr_idx];
-    end
-  end
-
-  assign mshr_rd_take = !d_rd_valid_i && mshr_rd_any && rsp_rd_ready_i;
-  assign mshr_wr_take = !d_wr_valid_i && mshr_wr_any && rsp_wr_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_turn_q <= 1'b0;
-      wr_turn_q <= 1'b0;
-    end else begin
-      if (d_rd_valid_i && rsp_rd_ready_i) rd_turn_q <= mshr_rd_any;
-      else if (mshr_rd_take) rd_turn_q <= 1'b0;
-      if (d_wr_valid_i && rsp_wr_ready_i) wr_turn_q <= mshr_wr_any;
-      else if (mshr_wr_take) wr_turn_q <= 1'b0;
+      rsp_wr_o.resp = (tgt_lost_i[wr_idx][wr_tgt] && wr_resp_i[wr_idx] == RespOkay) ?
+          RespSlvErr : wr_resp_i[wr_idx];
     end
   end
 
@@ -215,11 +275,19 @@ module cb_mshr_rsp
   assign wr_clear_tgt_o = wr_tgt;
 
   // ASSERTIONS
-  pipe_read_has_channel_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) d_rd_valid_i |-> rsp_rd_ready_i);
+  pipe_read_has_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d_rd_valid_i |-> rd_room_q);
 
-  pipe_write_has_channel_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) d_wr_valid_i |-> rsp_wr_ready_i);
+  pipe_write_has_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) d_wr_valid_i |-> wr_room_q);
+
+  pipe_read_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_pending_i == rd_stage_q[Stages-1] && d_rd_valid_i == (advance && rd_pending_i));
+
+  pipe_write_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_pending_i == wr_stage_q[Stages-1] && d_wr_valid_i == (advance && wr_pending_i));
 
   answer_vector_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -228,9 +296,5 @@ module cb_mshr_rsp
   answer_still_due_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ans_valid_q |-> rd_due[ans_idx_q][ans_tgt_q]);
-
-  rd_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_rd_valid_o && !rsp_rd_ready_i |=> rsp_rd_valid_o);
 
 endmodule

@@ -11,6 +11,8 @@ rtl/cb_mshr_part.sv
 rtl/cb_mshr_entry.sv
 rtl/cb_mshr_mem.sv
 rtl/cb_mshr_decide.sv
+rtl/cb_mshr_k.sv
+rtl/cb_mshr_stat.sv
 rtl/cb_mshr.sv
 +incdir+dv/tests/mshr
 dv/tests/mshr/tb_cb_mshr.sv

@@ -29,6 +29,7 @@ module tb_cb_mshr;
   logic [NumParts-1:0] inst_take;
   cb_wd_rd_t wd_rd;
   line_t wd_rd_data;
+  logic wd_rd_uncorr;
   logic [NumStreams-1:0] rand_avail;
   rand_t [NumStreams-1:0] rand_head;
   logic part_pop;
@@ -96,6 +97,7 @@ module tb_cb_mshr;
       .inst_take_i     (inst_take),
       .wd_rd_o         (wd_rd),
       .wd_rd_data_i    (wd_rd_data),
+      .wd_rd_uncorr_i  (wd_rd_uncorr),
       .rand_avail_i    (rand_avail),
       .rand_head_i     (rand_head),
       .part_pop_o      (part_pop),
@@ -315,7 +317,8 @@ module tb_cb_mshr;
   // PIPELINE FEED
   cb_pipe_t t3_q[$];
   // The data stages' own holds, at random in the random test
-  assign hold_back = rsp_hold || (random_mode && noise[0] && noise[3]);
+  logic force_hold;  // a test holds the back of the pipeline
+  assign hold_back = rsp_hold || force_hold || (random_mode && noise[0] && noise[3]);
 
   always @(posedge clk or negedge rst_n) begin
     cb_pipe_t next;
@@ -392,15 +395,19 @@ module tb_cb_mshr;
 
   cb_pipe_t d3;
   assign d3 = d_stage[DLatency-1];
-  assign rd_pending = d3.valid && d3.act == ActReadHit;
-  assign wr_pending = d3.valid && d3.act == ActWriteHit;
+  // Refused requests are answered SLVERR at D3, as the data unit does, and a
+  // write hit whose data came back lost too.
+  logic d3_tag_err;
+  assign d3_tag_err = d3.valid && d3.act == ActTagErr;
+  assign rd_pending = (d3.valid && d3.act == ActReadHit) || (d3_tag_err && d3.op.kind == OpRead);
+  assign wr_pending = (d3.valid && d3.act == ActWriteHit) || (d3_tag_err && d3.op.kind != OpRead);
   assign d_wr_valid = wr_pending && !hold_back;
 
   always_comb begin
     d_wr = '0;
     d_wr.port = d3.op.port;
     d_wr.tag = d3.op.tag;
-    d_wr.resp = RespOkay;
+    d_wr.resp = (d3_tag_err || d3.wd_lost) ? RespSlvErr : RespOkay;
   end
 
   always_comb begin
@@ -408,7 +415,7 @@ module tb_cb_mshr;
     d_rd = '0;
     d_rd.port = d3.op.port;
     d_rd.tag = d3.op.tag;
-    d_rd.resp = RespOkay;
+    d_rd.resp = d3_tag_err ? RespSlvErr : RespOkay;
     d_rd.data = hit_data.exists(key_of(d3.op)) ? hit_data[key_of(d3.op)] : '0;
   end
 
@@ -464,6 +471,7 @@ module tb_cb_mshr;
 
   // WRITE DATA SLOTS
   line_t wdata_slot[int];
+  bit wdata_lost[int];  // slots whose data comes back uncorrectable
 
   always @(posedge clk) begin
     if (wd_rd.valid && trace)
@@ -471,6 +479,7 @@ module tb_cb_mshr;
     if (wd_rd.valid) begin
       wd_rd_data <= wdata_slot.exists(int'({wd_rd.port, wd_rd.slot})) ?
           wdata_slot[int'({wd_rd.port, wd_rd.slot})] : '0;
+      wd_rd_uncorr <= wdata_lost.exists(int'({wd_rd.port, wd_rd.slot}));
     end
   end
 
@@ -538,15 +547,78 @@ module tb_cb_mshr;
   rsp_t wr_rsps[int];
   int unsigned extra_rsps;
 
-  assign rsp_rd_ready = !random_mode || noise[2] || noise[3];
-  assign rsp_wr_ready = !random_mode || noise[3] || noise[0];
+  // RETURN QUEUES
+  // One queue per port and response type, as in the crossbar. Ready says that
+  // every queue of its type has a place in the next cycle, counting this
+  // cycle's pop and a push whether one comes or not. A push into a full queue
+  // is an error.
+  localparam int unsigned RetDepth = Cfg.RetQueueDepth;
+  int unsigned rd_count[NumPorts];
+  int unsigned wr_count[NumPorts];
+  logic ret_stall;  // a test stops the ports from taking responses
+  logic [NumPorts-1:0] rd_pop;
+  logic [NumPorts-1:0] wr_pop;
+  int unsigned rd_pushes;
+  int unsigned ret_held_cycles;  // response hold raised with a queue at its last place
+
+  always_comb begin
+    logic [NumPorts-1:0] rd_push;
+    logic [NumPorts-1:0] wr_push;
+    logic rd_room;
+    logic wr_room;
+    rd_pop = '0;
+    wr_pop = '0;
+    // one read pop per cycle, from a rotating first port
+    if (!ret_stall && (!random_mode || noise[2])) begin
+      for (int n = 0; n < int'(NumPorts); n++) begin
+        int port;
+        port = (n + int'(cycle)) % int'(NumPorts);
+        if (rd_pop == '0 && rd_count[port] != 0) rd_pop[port] = 1'b1;
+      end
+    end
+    for (int port = 0; port < int'(NumPorts); port++) begin
+      wr_pop[port] = !ret_stall && (!random_mode || noise[port%4]) && wr_count[port] != 0;
+    end
+    rd_push = '1;
+    wr_push = '1;
+    rd_room = 1'b1;
+    wr_room = 1'b1;
+    for (int port = 0; port < int'(NumPorts); port++) begin
+      if (rd_count[port] + int'(rd_push[port]) - int'(rd_pop[port]) >= RetDepth) rd_room = 1'b0;
+      if (wr_count[port] + int'(wr_push[port]) - int'(wr_pop[port]) >= RetDepth) wr_room = 1'b0;
+    end
+    rsp_rd_ready = rst_n && rd_room;
+    rsp_wr_ready = rst_n && wr_room;
+  end
 
   always @(posedge clk) begin
-    if (rst_n && !random_mode && rsp_rd_valid && rsp_rd_ready) begin
+    if (!rst_n) begin
+      for (int port = 0; port < int'(NumPorts); port++) begin
+        rd_count[port] <= 0;
+        wr_count[port] <= 0;
+      end
+    end else begin
+      if (rsp_rd_valid && rd_count[rsp_rd.port] >= RetDepth)
+        fail($sformatf("read response pushed into the full queue of port %0d", rsp_rd.port));
+      if (rsp_wr_valid && wr_count[rsp_wr.port] >= RetDepth)
+        fail($sformatf("acknowledge pushed into the full queue of port %0d", rsp_wr.port));
+      if (rsp_rd_valid) rd_pushes++;
+      for (int port = 0; port < int'(NumPorts); port++) begin
+        if (rsp_hold && rd_count[port] + 1 >= RetDepth) ret_held_cycles++;
+        rd_count[port] <= rd_count[port] + int'(rsp_rd_valid && rsp_rd.port == port_id_t'(port)) -
+            int'(rd_pop[port]);
+        wr_count[port] <= wr_count[port] + int'(rsp_wr_valid && rsp_wr.port == port_id_t'(port)) -
+            int'(wr_pop[port]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !random_mode && rsp_rd_valid) begin
       if (rd_rsps.exists(int'({rsp_rd.port, rsp_rd.tag}))) extra_rsps++;
       rd_rsps[int'({rsp_rd.port, rsp_rd.tag})] = '{rsp_rd.resp, rsp_rd.data, cycle};
     end
-    if (rst_n && !random_mode && rsp_wr_valid && rsp_wr_ready) begin
+    if (rst_n && !random_mode && rsp_wr_valid) begin
       if (wr_rsps.exists(int'({rsp_wr.port, rsp_wr.tag}))) extra_rsps++;
       wr_rsps[int'({rsp_wr.port, rsp_wr.tag})] = '{rsp_wr.resp, '0, cycle};
     end
@@ -579,7 +651,7 @@ module tb_cb_mshr;
   int slot_owner[NumPorts*8];
 
   always @(posedge clk) begin
-    if (rsp_wr_valid && rsp_wr_ready) begin
+    if (rsp_wr_valid) begin
       for (int n = 0; n < int'(NumPorts * Cfg.WdataSlots); n++) begin
         if (slot_owner[n] == int'({rsp_wr.port, rsp_wr.tag})) slot_busy[n] = 1'b0;
       end
@@ -760,6 +832,7 @@ module tb_cb_mshr;
   `include "tb_cb_mshr_tests.svh"
   `include "tb_cb_mshr_wb_tests.svh"
   `include "tb_cb_mshr_ecc_tests.svh"
+  `include "tb_cb_mshr_flow_tests.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -782,6 +855,8 @@ module tb_cb_mshr;
     wr_block = 1'b0;
     sae_next = 1'b0;
     sae_dirty = 1'b0;
+    ret_stall = 1'b0;
+    force_hold = 1'b0;
     for (int n = 0; n < int'(NumPorts); n++) port_tag[n] = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;

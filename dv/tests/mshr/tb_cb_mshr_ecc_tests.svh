@@ -92,6 +92,7 @@ task automatic test_ecc_fill();
   expect_act(r2, ActMerge, merged);
   expect_read(r2, RespSlvErr, '0);
   expect_ecc_counts(corrs + 2, uncorrs + 2, "double-bit fill word under a merged read");
+  @(negedge clk);  // the error event leaves through a register
   if (!error_logged(ErrData, 32'h0035)) fail("damaged answer logged as DATA with its line");
   auto_install = 1'b1;
   wait_install(result.mshr, inst);
@@ -126,7 +127,7 @@ task automatic test_ecc_merge();
   wait_install(result.mshr, inst);
   if (inst.poison != 8'h01) fail($sformatf("install poisons words %h, expected 01", inst.poison));
   expect_write(s, RespOkay, at);
-  expect_write(w, RespOkay, at);
+  expect_write(w, RespSlvErr, at);
   if (ecc_uncorrs != uncorrs + 1) fail("install of a poisoned word counted once");
   settle();
 endtask

@@ -370,9 +370,9 @@ task automatic random_step();
   end
 
   // responses
-  if (rsp_rd_valid && rsp_rd_ready)
+  if (rsp_rd_valid)
     check_read(int'({rsp_rd.port, rsp_rd.tag}), rsp_rd.resp, rsp_rd.data);
-  if (rsp_wr_valid && rsp_wr_ready) check_write(int'({rsp_wr.port, rsp_wr.tag}), rsp_wr.resp);
+  if (rsp_wr_valid) check_write(int'({rsp_wr.port, rsp_wr.tag}), rsp_wr.resp);
 
   // copies for the design's inputs, after this edge's updates
   slot_used_q <= slot_used;

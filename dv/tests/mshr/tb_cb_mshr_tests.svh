@@ -480,6 +480,7 @@ task automatic test_tag_uncorr();
   op.tag_uncorr = 1'b1;
   send(op);
   expect_act(r, ActTagErr, result);
+  expect_read(r, RespSlvErr, '0);
   op = request(OpRead, 4'd9, 42'hd40, '0, 1'b1, r);
   op.tag_uncorr = 1'b1;
   hit_data[r] = data_of(7);
@@ -821,5 +822,9 @@ task automatic run_tests();
   test_ecc_memory();
   test_wb_rate();
   test_ecc_wb();
+  test_answer_stream();
+  test_maint_wait();
+  test_lost_write_data();
+  test_stale_match();
   test_random();
 endtask
