@@ -97,9 +97,11 @@ module cb_part_queue #(
     return Depth - int'(from.pos) + int'(to.pos);
   endfunction
 
-  positions_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_q.pos <= LastEntry && issue_q.pos <= LastEntry && commit_q.pos <= LastEntry);
+  if (Depth != 2 ** PtrW) begin : g_range_check
+    positions_in_range_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_q.pos <= LastEntry && issue_q.pos <= LastEntry && commit_q.pos <= LastEntry);
+  end
 
   written_within_depth_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) distance(commit_q, write_q) <= Depth);

@@ -8,19 +8,21 @@ module cb_port #(
     parameter type axi_req_t = cb_pkg::cb_up_req_t,
     parameter type axi_rsp_t = cb_pkg::cb_up_rsp_t
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              ready_i,
-    input  axi_req_t          axi_req_i,
-    output axi_rsp_t          axi_rsp_o,
-    output logic              lreq_valid_o,
-    output cb_pkg::cb_lreq_t  lreq_o,
-    output cb_pkg::line_t     lreq_data_o,
-    input  logic              lreq_ready_i,
-    input  logic              rdrsp_valid_i,
-    input  cb_pkg::cb_rdrsp_t rdrsp_i,
-    input  logic              wrack_valid_i,
-    input  cb_pkg::cb_wrack_t wrack_i
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     ready_i,
+    input  axi_req_t                                 axi_req_i,
+    output axi_rsp_t                                 axi_rsp_o,
+    output logic                                     lreq_valid_o,
+    output cb_pkg::cb_lreq_t                         lreq_o,
+    output cb_pkg::slice_id_t                        lreq_slice_o,
+    output logic              [cb_pkg::NumParts-1:0] lreq_part_o,    // one-hot pid
+    output cb_pkg::line_t                            lreq_data_o,
+    input  logic                                     lreq_ready_i,
+    input  logic                                     rdrsp_valid_i,
+    input  cb_pkg::cb_rdrsp_t                        rdrsp_i,
+    input  logic                                     wrack_valid_i,
+    input  cb_pkg::cb_wrack_t                        wrack_i
 );
 
   import cb_pkg::*;
@@ -34,9 +36,13 @@ module cb_port #(
   typedef logic [PageW-1:0] page_off_t;
   typedef logic [BeatsW-1:0] beats_t;
 
+  typedef logic [$clog2(QueueDepth)-1:0] queue_ptr_t;
+
   typedef struct packed {
-    cb_lreq_t req;
-    line_t    data;
+    cb_lreq_t            req;
+    slice_id_t           slice;
+    logic [NumParts-1:0] part;
+    line_t               data;
   } lreq_entry_t;
 
   // BURST ARITHMETIC
@@ -113,6 +119,55 @@ module cb_port #(
       .count_o()
   );
 
+  // NEXT HEAD IDS
+  // The order lists compare the ID of the next allocation a cycle ahead, so
+  // each address queue's IDs are kept again here, where the head of the next
+  // cycle is known.
+  logic       [QueueDepth-1:0][UpIdW-1:0] ar_id_q;
+  logic       [QueueDepth-1:0][UpIdW-1:0] aw_id_q;
+  queue_ptr_t                             ar_write_q;
+  queue_ptr_t                             ar_read_q;
+  queue_ptr_t                             aw_write_q;
+  queue_ptr_t                             aw_read_q;
+  queue_ptr_t                             ar_read_next;
+  queue_ptr_t                             aw_read_next;
+  logic                                   ar_push;
+  logic                                   aw_push;
+  logic       [     UpIdW-1:0]            ar_next_id;
+  logic       [     UpIdW-1:0]            aw_next_id;
+
+  function automatic queue_ptr_t next_ptr(queue_ptr_t ptr);
+    return (ptr == queue_ptr_t'(QueueDepth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign ar_push = axi_req_i.ar_valid && ar_ready;
+  assign aw_push = axi_req_i.aw_valid && aw_ready;
+  assign ar_read_next = ar_pop ? next_ptr(ar_read_q) : ar_read_q;
+  assign aw_read_next = aw_pop ? next_ptr(aw_read_q) : aw_read_q;
+  assign ar_next_id = (ar_push && (ar_write_q == ar_read_next)) ? axi_req_i.ar.id :
+      ar_id_q[ar_read_next];
+  assign aw_next_id = (aw_push && (aw_write_q == aw_read_next)) ? axi_req_i.aw.id :
+      aw_id_q[aw_read_next];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_write_q <= '0;
+      ar_read_q  <= '0;
+      aw_write_q <= '0;
+      aw_read_q  <= '0;
+    end else begin
+      if (ar_push) ar_write_q <= next_ptr(ar_write_q);
+      if (aw_push) aw_write_q <= next_ptr(aw_write_q);
+      ar_read_q <= ar_read_next;
+      aw_read_q <= aw_read_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_push) ar_id_q[ar_write_q] <= axi_req_i.ar.id;
+    if (aw_push) aw_id_q[aw_write_q] <= axi_req_i.aw.id;
+  end
+
   // LINE REQUEST QUEUE
   logic        lreq_full;
   logic        lreq_empty;
@@ -140,6 +195,8 @@ module cb_port #(
 
   assign lreq_valid_o = !lreq_empty;
   assign lreq_o       = lreq_head.req;
+  assign lreq_slice_o = lreq_head.slice;
+  assign lreq_part_o  = lreq_head.part;
   assign lreq_data_o  = lreq_head.data;
 
   // READ SPLIT
@@ -319,6 +376,8 @@ module cb_port #(
     lreq_in.req.mask = wr_push ? merged_mask : '0;
     lreq_in.req.tag = wr_push ? wr_tag : rob_tag;
     lreq_in.data = merged_data;
+    lreq_in.slice = slice_of(lreq_in.req.line);
+    lreq_in.part = NumParts'(1) << lreq_in.req.pid;
   end
 
   // REORDER BUFFER AND WRITE TRACKER
@@ -334,6 +393,7 @@ module cb_port #(
       .rst_ni       (rst_ni),
       .alloc_i      (rd_go),
       .alloc_id_i   (ar_head.id),
+      .next_id_i    (ar_next_id),
       .alloc_beats_i(8'(rd_beats - 1'b1)),
       .alloc_last_i (rd_last_line),
       .alloc_err_i  (rd_bad),
@@ -353,6 +413,7 @@ module cb_port #(
       .rst_ni       (rst_ni),
       .alloc_i      (w_take && !wr_started_q),
       .alloc_id_i   (aw_head.id),
+      .next_id_i    (aw_next_id),
       .alloc_err_i  (wr_bad),
       .alloc_ready_o(wtrack_ready),
       .alloc_tag_o  (wtrack_tag),
@@ -406,6 +467,14 @@ module cb_port #(
   wlast_matches_len_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       w_take |-> axi_req_i.w.last == wr_last_beat);
+
+  ar_shadow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ar_empty |-> ar_id_q[ar_read_q] == ar_head.id);
+
+  aw_shadow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !aw_empty |-> aw_id_q[aw_read_q] == aw_head.id);
 
   // Line requests
   lreq_stable_a :

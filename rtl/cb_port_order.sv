@@ -8,6 +8,7 @@ module cb_port_order #(
     input  logic                             rst_ni,
     input  logic                             alloc_i,
     input  logic [ IdWidth-1:0]              alloc_id_i,
+    input  logic [ IdWidth-1:0]              next_id_i,      // alloc_id_i of the next cycle
     output logic                             free_o,
     output logic [IdxWidth-1:0]              alloc_idx_o,
     input  logic                             release_i,
@@ -32,9 +33,9 @@ module cb_port_order #(
   // FREE ENTRY
   // The lowest free entry is offered from a register, found a cycle ahead. Both
   // outcomes of this cycle's allocation are searched, so it only picks one.
-  logic [ Entries-1:0] free_taken;
-  logic [IdxWidth-1:0] free_idx_q;
-  logic                free_valid_q;
+  logic [ Entries-1:0]               free_taken;
+  logic [IdxWidth-1:0]               free_idx_q;
+  logic                              free_valid_q;
 
   function automatic logic [IdxWidth-1:0] lowest(logic [Entries-1:0] flags);
     lowest = '0;
@@ -61,22 +62,44 @@ module cb_port_order #(
   assign alloc_idx_o = free_idx_q;
   assign free_o      = free_valid_q;
 
+  // SAME ID
+  // Which entries hold the ID of the next allocation is registered a cycle
+  // ahead, so the ID compare is not on the path from the address queue into
+  // the lists.
+  logic [Entries-1:0] same_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      same_id_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (alloc_i && (alloc_idx_o == IdxWidth'(entry))) begin
+          same_id_q[entry] <= (alloc_id_i == next_id_i);
+        end else begin
+          same_id_q[entry] <= (id_q[entry] == next_id_i);
+        end
+      end
+    end
+  end
+
   // TAIL OF THE SAME ID
   // A tail whose release is pending is not linked behind.
   logic [ Entries-1:0] tail_match;
+  logic [ Entries-1:0] release_pending;
   logic [IdxWidth-1:0] tail_idx;
   logic                linked;
 
   always_comb begin
+    release_pending = '0;
+    release_pending[release_idx_q] = release_q;
     tail_idx = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      tail_match[entry] = valid_q[entry] && tail_q[entry] && (id_q[entry] == alloc_id_i) &&
-          alloc_i;
+      tail_match[entry] = valid_q[entry] && tail_q[entry] && same_id_q[entry];
       tail_idx |= tail_match[entry] ? IdxWidth'(entry) : '0;
     end
   end
 
-  assign linked = (|tail_match) && !(release_q && release_idx_q == tail_idx);
+  assign linked = |(tail_match & ~release_pending);
 
   // LISTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -94,11 +117,11 @@ module cb_port_order #(
         tail_q[release_idx_q]  <= 1'b0;
       end
       if (alloc_i) begin
-        valid_q[alloc_idx_o]    <= 1'b1;
-        head_q[alloc_idx_o]     <= !linked;
-        tail_q[alloc_idx_o]     <= 1'b1;
-        prev_q[alloc_idx_o]     <= tail_idx;
-        id_q[alloc_idx_o]       <= alloc_id_i;
+        valid_q[alloc_idx_o] <= 1'b1;
+        head_q[alloc_idx_o]  <= !linked;
+        tail_q[alloc_idx_o]  <= 1'b1;
+        prev_q[alloc_idx_o]  <= tail_idx;
+        id_q[alloc_idx_o]    <= alloc_id_i;
         for (int unsigned entry = 0; entry < Entries; entry++) begin
           if (tail_match[entry]) tail_q[entry] <= 1'b0;
         end
@@ -161,6 +184,18 @@ module cb_port_order #(
 
   one_tail_per_id_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> $onehot0(tail_match));
+
+  logic [Entries-1:0] id_match;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      id_match[entry] = id_q[entry] == alloc_id_i;
+    end
+  end
+
+  early_id_matches_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_i |-> ((same_id_q ^ id_match) & valid_q) == '0);
 
   release_head_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -9,6 +9,7 @@ module cb_port_rob #(
     // allocation, one line of a burst
     input  logic                                  alloc_i,
     input  logic              [cb_pkg::UpIdW-1:0] alloc_id_i,
+    input  logic              [cb_pkg::UpIdW-1:0] next_id_i,
     input  logic              [              7:0] alloc_beats_i,  // beats of the line minus one
     input  logic                                  alloc_last_i,   // last line of its burst
     input  logic                                  alloc_err_i,    // answered SLVERR, never sent
@@ -46,6 +47,7 @@ module cb_port_rob #(
       .rst_ni       (rst_ni),
       .alloc_i      (alloc_i),
       .alloc_id_i   (alloc_id_i),
+      .next_id_i    (next_id_i),
       .free_o       (alloc_ready_o),
       .alloc_idx_o  (alloc_idx),
       .release_i    (release_valid),
@@ -144,8 +146,8 @@ module cb_port_rob #(
   logic [OutCountWidth-1:0] out_count;
   logic                     read_pending_q;
 
-  assign credit        = (32'(out_count) + 32'(read_pending_q)) < OutDepth;
-  assign read_idx      = cur_active_q ? cur_idx_q : grant_idx;
+  assign credit   = (32'(out_count) + 32'(read_pending_q)) < OutDepth;
+  assign read_idx = cur_active_q ? cur_idx_q : grant_idx;
   // The granted entry's fields are picked by the one-hot grant, which spares the index
   // the load of every select.
   logic [7:0] grant_beats;

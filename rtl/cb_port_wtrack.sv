@@ -9,6 +9,7 @@ module cb_port_wtrack #(
     // a burst starts
     input  logic                                  alloc_i,
     input  logic              [cb_pkg::UpIdW-1:0] alloc_id_i,
+    input  logic              [cb_pkg::UpIdW-1:0] next_id_i,
     input  logic                                  alloc_err_i,    // answered SLVERR, never sent
     output logic                                  alloc_ready_o,
     output cb_pkg::rob_tag_t                      alloc_tag_o,
@@ -47,6 +48,7 @@ module cb_port_wtrack #(
       .rst_ni       (rst_ni),
       .alloc_i      (alloc_i),
       .alloc_id_i   (alloc_id_i),
+      .next_id_i    (next_id_i),
       .free_o       (alloc_ready_o),
       .alloc_idx_o  (alloc_idx),
       .release_i    (release_valid),

@@ -65,14 +65,16 @@ module cb_top
   );
 
   // UPSTREAM PORTS
-  logic      [NumPorts-1:0] lreq_valid;
-  cb_lreq_t  [NumPorts-1:0] lreq;
-  line_t     [NumPorts-1:0] lreq_data;
-  logic      [NumPorts-1:0] lreq_ready;
-  logic      [NumPorts-1:0] rdrsp_valid;
-  cb_rdrsp_t [NumPorts-1:0] rdrsp;
-  logic      [NumPorts-1:0] wrack_valid;
-  cb_wrack_t [NumPorts-1:0] wrack;
+  logic      [NumPorts-1:0]               lreq_valid;
+  cb_lreq_t  [NumPorts-1:0]               lreq;
+  slice_id_t [NumPorts-1:0]               lreq_slice;
+  logic      [NumPorts-1:0][NumParts-1:0] lreq_part;
+  line_t     [NumPorts-1:0]               lreq_data;
+  logic      [NumPorts-1:0]               lreq_ready;
+  logic      [NumPorts-1:0]               rdrsp_valid;
+  cb_rdrsp_t [NumPorts-1:0]               rdrsp;
+  logic      [NumPorts-1:0]               wrack_valid;
+  cb_wrack_t [NumPorts-1:0]               wrack;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     cb_port #(
@@ -88,6 +90,8 @@ module cb_top
         .axi_rsp_o    (up_rsp_o[port]),
         .lreq_valid_o (lreq_valid[port]),
         .lreq_o       (lreq[port]),
+        .lreq_slice_o (lreq_slice[port]),
+        .lreq_part_o  (lreq_part[port]),
         .lreq_data_o  (lreq_data[port]),
         .lreq_ready_i (lreq_ready[port]),
         .rdrsp_valid_i(rdrsp_valid[port]),
@@ -100,7 +104,10 @@ module cb_top
   // CROSSBAR
   logic           [NumSlices-1:0]               issue_valid;
   cb_op_t         [NumSlices-1:0]               issue_op;
-  logic           [NumSlices-1:0]               issue_ready;
+  logic           [NumSlices-1:0]               issue_refill;
+  logic           [NumSlices-1:0]               credit;
+  logic           [NumSlices-1:0]               issue_stop;
+  logic           [NumSlices-1:0]               rekey_mode;
   gen_t           [NumSlices-1:0][NumParts-1:0] part_gen;
   cb_commit_t     [NumSlices-1:0]               commit;
   logic           [NumSlices-1:0][NumParts-1:0] wake;
@@ -130,6 +137,8 @@ module cb_top
       .rst_ni        (rst_n),
       .lreq_valid_i  (lreq_valid),
       .lreq_i        (lreq),
+      .lreq_slice_i  (lreq_slice),
+      .lreq_part_i   (lreq_part),
       .lreq_data_i   (lreq_data),
       .lreq_ready_o  (lreq_ready),
       .rdrsp_valid_o (rdrsp_valid),
@@ -140,7 +149,10 @@ module cb_top
       .rekey_share_i (cfg.rekey_share),
       .issue_valid_o (issue_valid),
       .issue_op_o    (issue_op),
-      .issue_ready_i (issue_ready),
+      .issue_refill_o(issue_refill),
+      .credit_i      (credit),
+      .issue_stop_i  (issue_stop),
+      .rekey_mode_i  (rekey_mode),
       .part_gen_o    (part_gen),
       .commit_i      (commit),
       .wake_i        (wake),
@@ -182,7 +194,10 @@ module cb_top
         .rst_ni        (rst_n),
         .issue_valid_i (issue_valid[slice]),
         .issue_op_i    (issue_op[slice]),
-        .issue_ready_o (issue_ready[slice]),
+        .issue_refill_i(issue_refill[slice]),
+        .credit_o      (credit[slice]),
+        .issue_stop_o  (issue_stop[slice]),
+        .rekey_mode_o  (rekey_mode[slice]),
         .part_gen_i    (part_gen[slice]),
         .commit_o      (commit[slice]),
         .wake_o        (wake[slice]),
@@ -212,14 +227,19 @@ module cb_top
   // Full partition queues and crossbar store errors are seen in the crossbar,
   // not in the slice. A crossbar error in the cycle of a slice's own event of
   // the same kind counts once, because each counter takes one event per
-  // slice, and the slice's own report is logged first.
+  // slice, and the slice's own report is logged first. A lost queue entry is
+  // the exception and is logged ahead of it, because its interrupt comes only
+  // from the log.
   always_comb begin
     evt = slice_evt;
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
       evt[slice].stall_full = stall_full[slice];
       evt[slice].ecc_corr   = slice_evt[slice].ecc_corr || queue_ecc_corr[slice];
       evt[slice].ecc_uncorr = slice_evt[slice].ecc_uncorr || queue_ecc_uncorr[slice];
-      if (!slice_evt[slice].err.valid) evt[slice].err = xbar_err[slice];
+      if (!slice_evt[slice].err.valid || (xbar_err[slice].valid && xbar_err[slice].kind == ErrLost))
+      begin
+        evt[slice].err = xbar_err[slice];
+      end
     end
   end
 

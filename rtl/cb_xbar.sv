@@ -4,60 +4,65 @@ module cb_xbar
 #(
     parameter cb_cfg_t Cfg = CbCfgFull
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // ports
-    input  logic           [ NumPorts-1:0]               lreq_valid_i,
-    input  cb_lreq_t       [ NumPorts-1:0]               lreq_i,
-    input  line_t          [ NumPorts-1:0]               lreq_data_i,
-    output logic           [ NumPorts-1:0]               lreq_ready_o,
-    output logic           [ NumPorts-1:0]               rdrsp_valid_o,
-    output cb_rdrsp_t      [ NumPorts-1:0]               rdrsp_o,
-    output logic           [ NumPorts-1:0]               wrack_valid_o,
-    output cb_wrack_t      [ NumPorts-1:0]               wrack_o,
+    input logic [NumPorts-1:0] lreq_valid_i,
+    input cb_lreq_t [NumPorts-1:0] lreq_i,
+    input slice_id_t [NumPorts-1:0] lreq_slice_i,  // slice_of(line), from a flop
+    input logic [NumPorts-1:0][NumParts-1:0] lreq_part_i,  // one-hot pid, from a flop
+    input line_t [NumPorts-1:0] lreq_data_i,
+    output logic [NumPorts-1:0] lreq_ready_o,
+    output logic [NumPorts-1:0] rdrsp_valid_o,
+    output cb_rdrsp_t [NumPorts-1:0] rdrsp_o,
+    output logic [NumPorts-1:0] wrack_valid_o,
+    output cb_wrack_t [NumPorts-1:0] wrack_o,
     // configuration
-    input  cb_part_cfg_t   [ NumParts-1:0]               part_cfg_i,
-    input  logic           [   ShareW-1:0]               rekey_share_i,
+    input cb_part_cfg_t [NumParts-1:0] part_cfg_i,
+    input logic [ShareW-1:0] rekey_share_i,
     // slices
-    output logic           [NumSlices-1:0]               issue_valid_o,
-    output cb_op_t         [NumSlices-1:0]               issue_op_o,
-    input  logic           [NumSlices-1:0]               issue_ready_i,
-    output gen_t           [NumSlices-1:0][NumParts-1:0] part_gen_o,
-    input  cb_commit_t     [NumSlices-1:0]               commit_i,
-    input  logic           [NumSlices-1:0][NumParts-1:0] wake_i,
-    input  cb_inst_offer_t [NumSlices-1:0][NumParts-1:0] inst_offer_i,
-    output logic           [NumSlices-1:0][NumParts-1:0] inst_take_o,
-    input  logic           [NumSlices-1:0]               svc_valid_i,
-    input  cb_op_t         [NumSlices-1:0]               svc_op_i,
-    output logic           [NumSlices-1:0]               svc_take_o,
-    input  cb_wd_rd_t      [NumSlices-1:0]               wd_rd_i,
-    output line_t          [NumSlices-1:0]               wd_rd_data_o,
-    output logic           [NumSlices-1:0]               wd_rd_uncorr_o,
-    input  logic           [NumSlices-1:0]               rsp_rd_valid_i,
-    input  cb_slc_rdrsp_t  [NumSlices-1:0]               rsp_rd_i,
-    output logic           [NumSlices-1:0]               rsp_rd_ready_o,
-    input  logic           [NumSlices-1:0]               rsp_wr_valid_i,
-    input  cb_slc_wrack_t  [NumSlices-1:0]               rsp_wr_i,
-    output logic           [NumSlices-1:0]               rsp_wr_ready_o,
-    output logic           [NumSlices-1:0][NumParts-1:0] stall_full_o,
-    output logic           [NumSlices-1:0]               ecc_corr_o,
-    output logic           [NumSlices-1:0]               ecc_uncorr_o,
-    output cb_err_evt_t    [NumSlices-1:0]               err_o
+    output logic [NumSlices-1:0] issue_valid_o,
+    output cb_op_t [NumSlices-1:0] issue_op_o,
+    output logic [NumSlices-1:0] issue_refill_o,
+    input logic [NumSlices-1:0] credit_i,
+    input logic [NumSlices-1:0] issue_stop_i,
+    input logic [NumSlices-1:0] rekey_mode_i,
+    output gen_t [NumSlices-1:0][NumParts-1:0] part_gen_o,
+    input cb_commit_t [NumSlices-1:0] commit_i,
+    input logic [NumSlices-1:0][NumParts-1:0] wake_i,
+    input cb_inst_offer_t [NumSlices-1:0][NumParts-1:0] inst_offer_i,
+    output logic [NumSlices-1:0][NumParts-1:0] inst_take_o,
+    input logic [NumSlices-1:0] svc_valid_i,
+    input cb_op_t [NumSlices-1:0] svc_op_i,
+    output logic [NumSlices-1:0] svc_take_o,
+    input cb_wd_rd_t [NumSlices-1:0] wd_rd_i,
+    output line_t [NumSlices-1:0] wd_rd_data_o,
+    output logic [NumSlices-1:0] wd_rd_uncorr_o,
+    input logic [NumSlices-1:0] rsp_rd_valid_i,
+    input cb_slc_rdrsp_t [NumSlices-1:0] rsp_rd_i,
+    output logic [NumSlices-1:0] rsp_rd_ready_o,
+    input logic [NumSlices-1:0] rsp_wr_valid_i,
+    input cb_slc_wrack_t [NumSlices-1:0] rsp_wr_i,
+    output logic [NumSlices-1:0] rsp_wr_ready_o,
+    output logic [NumSlices-1:0][NumParts-1:0] stall_full_o,
+    output logic [NumSlices-1:0] ecc_corr_o,
+    output logic [NumSlices-1:0] ecc_uncorr_o,
+    output cb_err_evt_t [NumSlices-1:0] err_o
 );
 
   // ROUTING
-  slice_id_t [ NumPorts-1:0]               target;
-  logic      [NumSlices-1:0][NumPorts-1:0] slice_valid;
-  logic      [NumSlices-1:0][NumPorts-1:0] slice_ready;
+  // The port computes the slice hash before its own register, so the hash
+  // is not on the path into the enqueue arbiter.
+  logic [NumSlices-1:0][NumPorts-1:0] slice_valid;
+  logic [NumSlices-1:0][NumPorts-1:0] slice_ready;
 
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      target[port] = slice_of(lreq_i[port].line);
       for (int unsigned slice = 0; slice < NumSlices; slice++) begin
-        slice_valid[slice][port] = lreq_valid_i[port] && (target[port] == slice_id_t'(slice));
+        slice_valid[slice][port] = lreq_valid_i[port] && (lreq_slice_i[port] == slice_id_t'(slice));
       end
       // Ready waits for valid, so an idle port's undriven fields never reach it.
-      lreq_ready_o[port] = lreq_valid_i[port] && slice_ready[target[port]][port];
+      lreq_ready_o[port] = lreq_valid_i[port] && slice_ready[lreq_slice_i[port]][port];
     end
   end
 
@@ -92,13 +97,17 @@ module cb_xbar
         .rst_ni        (rst_ni),
         .lreq_valid_i  (slice_valid[slice]),
         .lreq_i        (lreq_i),
+        .lreq_part_i   (lreq_part_i),
         .lreq_data_i   (write_data),
         .lreq_ready_o  (slice_ready[slice]),
         .part_cfg_i    (part_cfg_i),
         .rekey_share_i (rekey_share_i),
         .issue_valid_o (issue_valid_o[slice]),
         .issue_op_o    (issue_op_o[slice]),
-        .issue_ready_i (issue_ready_i[slice]),
+        .issue_refill_o(issue_refill_o[slice]),
+        .credit_i      (credit_i[slice]),
+        .issue_stop_i  (issue_stop_i[slice]),
+        .rekey_mode_i  (rekey_mode_i[slice]),
         .part_gen_o    (part_gen_o[slice]),
         .commit_i      (commit_i[slice]),
         .wake_i        (wake_i[slice]),
@@ -164,6 +173,12 @@ module cb_xbar
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         request_waits[port] && lreq_i[port].write |=> $stable(
         lreq_data_i[port]
+    ));
+
+    slice_matches_hash_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lreq_valid_i[port] |-> lreq_slice_i[port] == slice_of(
+        lreq_i[port].line
     ));
   end
 

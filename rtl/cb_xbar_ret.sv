@@ -90,23 +90,35 @@ module cb_xbar_ret
     count_t   [NumPorts-1:0] count_q;
     port_id_t                push_port;
 
-    // Ready comes from registered state alone, because the slice holds its
-    // pipeline on it and picks the response it presents by whether the
-    // pipeline moves. A full queue for any port therefore stalls the slice.
-    assign rsp_rd_ready_o[slice] = out_of_reset_q && !(|rd_full[slice]);
-    assign rsp_wr_ready_o[slice] = out_of_reset_q && !(|wr_full[slice]);
+    // Ready says that every queue of the slice has room at the start of the
+    // next cycle. The slice registers it and presents a response only after a
+    // ready cycle, so a response is always taken and a full queue for any port
+    // stalls the slice. This cycle's push is counted into every queue whether
+    // it comes or not, because it is formed from the slice's hold, which must
+    // not reach the ready in the same cycle.
+    logic     [NumPorts-1:0] rd_room_next;
+    logic     [NumPorts-1:0] wr_room_next;
+
+    assign rsp_rd_ready_o[slice] = out_of_reset_q && (&rd_room_next);
+    assign rsp_wr_ready_o[slice] = out_of_reset_q && (&wr_room_next);
 
     assign wr_in[slice].tag = rsp_wr_i[slice].tag;
     assign wr_in[slice].resp = rsp_wr_i[slice].resp;
     assign push_port = rsp_rd_i[slice].port;
 
     for (genvar port = 0; port < NumPorts; port++) begin : g_port
-      assign rd_push[slice][port] = rsp_rd_valid_i[slice] && rsp_rd_ready_o[slice] &&
+      count_t wr_count;
+
+      assign rd_push[slice][port] = rsp_rd_valid_i[slice] &&
           (rsp_rd_i[slice].port == port_id_t'(port));
-      assign wr_push[slice][port] = rsp_wr_valid_i[slice] && rsp_wr_ready_o[slice] &&
+      assign wr_push[slice][port] = rsp_wr_valid_i[slice] &&
           (rsp_wr_i[slice].port == port_id_t'(port));
       assign rd_full[slice][port] = (count_q[port] == count_t'(RetDepth));
       assign rd_empty[slice][port] = (count_q[port] == '0);
+      assign rd_room_next[port] = ({1'b0, count_q[port]} + 1'b1 -
+          (CountW + 1)'(rd_pop[slice][port])) < (CountW + 1)'(RetDepth);
+      assign wr_room_next[port] = ({1'b0, wr_count} + 1'b1 -
+          (CountW + 1)'(wr_pop[slice][port])) < (CountW + 1)'(RetDepth);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -137,10 +149,7 @@ module cb_xbar_ret
           .pop_i  (wr_pop[slice][port]),
           .data_o (wr_head[slice][port]),
           .empty_o(wr_empty[slice][port]),
-          // verilator lint_off PINCONNECTEMPTY
-          // The fill level is not needed, full and empty suffice.
-          .count_o()
-          // verilator lint_on PINCONNECTEMPTY
+          .count_o(wr_count)
       );
     end
 
@@ -351,6 +360,19 @@ module cb_xbar_ret
 
     rd_push_room_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_push[slice] & rd_full[slice]) == '0);
+
+    wr_push_room_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_push[slice] & wr_full[slice]) == '0);
+
+    rd_push_after_ready_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_rd_valid_i[slice] |-> $past(
+        rsp_rd_ready_o[slice]
+    ));
+
+    wr_push_after_ready_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_wr_valid_i[slice] |-> $past(
+        rsp_wr_ready_o[slice]
+    ));
   end
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port_check

@@ -77,7 +77,8 @@
 #define CB_IRQ_MAINT_DONE          0x00000004u
 #define CB_IRQ_UNCORR              0x00000008u
 #define CB_IRQ_MEM_ERR             0x00000010u
-#define CB_IRQ_ALL                 0x0000001Fu
+#define CB_IRQ_LOST                0x00000020u
+#define CB_IRQ_ALL                 0x0000003Fu
 
 /* REKEY_SHARE */
 #define CB_REKEY_SHARE_SHIFT       0u
@@ -135,7 +136,7 @@
 #define CB_ERR_INFO_OVERFLOW_SHIFT 1u
 #define CB_ERR_INFO_OVERFLOW_MASK  0x00000002u
 #define CB_ERR_INFO_KIND_SHIFT     4u
-#define CB_ERR_INFO_KIND_MASK      0x00000070u
+#define CB_ERR_INFO_KIND_MASK      0x000000F0u
 #define CB_ERR_INFO_SLICE_SHIFT    8u
 #define CB_ERR_INFO_SLICE_MASK     0x00000300u
 
@@ -146,6 +147,7 @@
 #define CB_ERR_KIND_MEM_WRITE      5u
 #define CB_ERR_KIND_POISON_WB      6u
 #define CB_ERR_KIND_XBAR           7u
+#define CB_ERR_KIND_LOST           8u
 
 /* ERR_WHERE for kind TAG */
 #define CB_ERR_WHERE_WAY_SHIFT     0u
@@ -155,7 +157,7 @@
 #define CB_ERR_WHERE_SKEW_SHIFT    16u
 #define CB_ERR_WHERE_SKEW_MASK     0x00010000u
 
-/* ERR_WHERE for kind XBAR */
+/* ERR_WHERE for kinds XBAR and LOST */
 #define CB_ERR_WHERE_XBAR_POS_SHIFT   0u
 #define CB_ERR_WHERE_XBAR_POS_MASK    0x0000001Fu
 #define CB_ERR_WHERE_XBAR_PART_SHIFT  8u

@@ -7,6 +7,10 @@ rtl/common/cb_secded_dec.sv
 rtl/cb_part_queue.sv
 rtl/cb_issue_arb.sv
 rtl/cb_xbar_wbuf.sv
+rtl/cb_xbar_fifo.sv
+rtl/cb_xbar_ingress.sv
+rtl/cb_xbar_wdata.sv
+rtl/cb_xbar_issue.sv
 rtl/cb_xbar_slice.sv
 rtl/cb_xbar_ret.sv
 rtl/cb_xbar.sv

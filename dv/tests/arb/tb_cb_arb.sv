@@ -8,7 +8,7 @@ module tb_cb_arb;
   localparam cb_cfg_t Cfg = CbCfgFull;
 `endif
   localparam int unsigned DefaultWritePct = 30;
-  localparam int unsigned Latency = 17;  // issue to commit
+  localparam int unsigned Latency = 17;  // front buffer to commit
   localparam int unsigned WatchdogCycles = 1_200_000;
   localparam int unsigned StallLimit = 20_000;  // cycles without progress
   localparam int unsigned Slack = 4;  // enqueue and issue-register delay, in ops
@@ -34,7 +34,12 @@ module tb_cb_arb;
   logic           [   ShareW-1:0]               rekey_share;
   logic           [NumSlices-1:0]               issue_valid;
   cb_op_t         [NumSlices-1:0]               issue_op;
-  logic           [NumSlices-1:0]               issue_ready;
+  logic           [NumSlices-1:0]               issue_refill;
+  logic           [NumSlices-1:0]               credit;
+  logic           [NumSlices-1:0]               issue_stop;
+  logic           [NumSlices-1:0]               rekey_mode;
+  slice_id_t      [ NumPorts-1:0]               lreq_slice;
+  logic           [ NumPorts-1:0][NumParts-1:0] lreq_part;
   gen_t           [NumSlices-1:0][NumParts-1:0] part_gen;
   cb_commit_t     [NumSlices-1:0]               commit;
   logic           [NumSlices-1:0][NumParts-1:0] wake;
@@ -64,6 +69,8 @@ module tb_cb_arb;
       .rst_ni        (rst_n),
       .lreq_valid_i  (lreq_valid),
       .lreq_i        (lreq),
+      .lreq_slice_i  (lreq_slice),
+      .lreq_part_i   (lreq_part),
       .lreq_data_i   (lreq_data),
       .lreq_ready_o  (lreq_ready),
       .rdrsp_valid_o (rdrsp_valid),
@@ -74,7 +81,10 @@ module tb_cb_arb;
       .rekey_share_i (rekey_share),
       .issue_valid_o (issue_valid),
       .issue_op_o    (issue_op),
-      .issue_ready_i (issue_ready),
+      .issue_refill_o(issue_refill),
+      .credit_i      (credit),
+      .issue_stop_i  (issue_stop),
+      .rekey_mode_i  (rekey_mode),
       .part_gen_o    (part_gen),
       .commit_i      (commit),
       .wake_i        (wake),
@@ -98,6 +108,14 @@ module tb_cb_arb;
       .err_o         (err)
   );
 
+  // The port hands over the slice and the one-hot partition with the request.
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      lreq_slice[port] = slice_id_t'(hash_slice(lreq[port].line));
+      lreq_part[port]  = NumParts'(1) << lreq[port].pid;
+    end
+  end
+
   // QUEUE RAM ERRORS
   // One bit of every row of each slice's queue RAM is flipped at once, so each
   // live entry carries exactly one error until its row is written again.
@@ -119,6 +137,7 @@ module tb_cb_arb;
   // Error log reports, as slice and ERR_WHERE
   int          err_slices[$];
   logic [31:0] err_wheres[$];
+  err_kind_e   err_kinds [$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -126,9 +145,10 @@ module tb_cb_arb;
       ecc_uncorr_count += $countones(ecc_uncorr);
       for (int slice = 0; slice < NumSlices; slice++) begin
         if (err[slice].valid) begin
-          if (err[slice].kind != ErrXbar) begin
+          if (err[slice].kind != ErrXbar && err[slice].kind != ErrLost) begin
             fail($sformatf("slice %0d reported error kind %0d", slice, err[slice].kind));
           end
+          err_kinds.push_back(err[slice].kind);
           err_slices.push_back(slice);
           err_wheres.push_back(err[slice].where);
         end
@@ -172,7 +192,9 @@ module tb_cb_arb;
   int port_parts                     [ NumPorts]                       [       $];
   int port_rate                      [ NumPorts];  // percent of cycles
   int port_write_pct;
-  int ready_pct;
+  int ready_pct;  // chance that the slice moves an op out of its front buffer
+  bit stop_on;
+  int stop_pct;
   int retry_pct;
   int wake_min;
   int wake_max;
@@ -217,7 +239,15 @@ module tb_cb_arb;
   longint blocked_until[NumSlices][NumParts];  // edge after which issue is legal
   bit blocked[NumSlices][NumParts];
   longint wake_at[NumSlices][NumParts];
+  inflight_t front[NumSlices][$];  // issued, waiting in the slice's front buffer
   inflight_t pipe[NumSlices][$];
+  // issue_stop driven one and two edges ago. An op read at this edge was
+  // granted in the cycle that the older one covered.
+  bit stop_recent[NumSlices];
+  bit stop_older[NumSlices];
+  longint refill_cycles[NumSlices];
+  bit mode_last[NumSlices];  // rekey_mode in the cycle before the one that ended
+  longint mode_cycles[NumSlices];
   cb_op_t expect_take[NumSlices][$];
   bit offer_on[NumSlices][NumParts];
   int wd_check_serial[NumSlices][$];
@@ -313,6 +343,11 @@ module tb_cb_arb;
     next_serial = 1;
     for (int port = 0; port < NumPorts; port++) source_busy[port] = 1'b0;
     for (int slice = 0; slice < NumSlices; slice++) begin
+      front[slice].delete();
+      stop_recent[slice] = 1'b0;
+      stop_older[slice] = 1'b0;
+      refill_cycles[slice] = 0;
+      mode_cycles[slice] = 0;
       pipe[slice].delete();
       expect_take[slice].delete();
       wd_check_serial[slice].delete();
@@ -370,6 +405,9 @@ module tb_cb_arb;
     end
     if (!$value$plusargs("write_pct=%d", port_write_pct)) port_write_pct = DefaultWritePct;
     ready_pct           = 100;
+    stop_on             = 1'b0;
+    stop_pct            = 0;
+    rekey_mode          = '0;
     retry_pct           = 0;
     wake_min            = 1;
     wake_max            = 1;
@@ -431,7 +469,7 @@ module tb_cb_arb;
     drive_wakes();
     drive_offers();
     drive_sources();
-    drive_ready();
+    drive_front();
     return_path();
 
     if (cycle - last_progress > StallLimit) begin
@@ -529,8 +567,26 @@ module tb_cb_arb;
   // ISSUE
   task automatic accept_issues();
     for (int slice = 0; slice < NumSlices; slice++) begin
-      if (issue_ready[slice]) ready_cycles[slice]++;
-      if (issue_valid[slice] && issue_ready[slice]) begin
+      // The refill flag read here belongs to the grant cycle before.
+      if (mode_last[slice]) begin
+        mode_cycles[slice]++;
+        if (issue_refill[slice]) refill_cycles[slice]++;
+      end else if (issue_refill[slice]) begin
+        fail($sformatf("slice %0d marked a refill cycle outside rekey mode", slice));
+      end
+      if (issue_valid[slice] && stop_older[slice]) begin
+        fail($sformatf("slice %0d issued after a cycle with issue_stop", slice));
+      end
+      if (issue_valid[slice] && issue_refill[slice] && !(issue_op[slice].kind inside
+          {OpWalk, OpReloc, OpMaintLine, OpInstall})) begin
+        fail($sformatf("slice %0d issued kind %0d in a refill cycle", slice, issue_op[slice].kind));
+      end
+      if (issue_valid[slice] && !issue_refill[slice] && mode_last[slice] &&
+          (issue_op[slice].kind inside {OpWalk, OpReloc})) begin
+        fail($sformatf("slice %0d issued a rekey op outside the refill cycles", slice));
+      end
+      mode_last[slice] = rekey_mode[slice];
+      if (issue_valid[slice]) begin
         cb_op_t    op;
         inflight_t entry;
         int        owner;
@@ -580,7 +636,11 @@ module tb_cb_arb;
             if (part == owner && is_queued(op.kind) && !entry.stale) offer_own[slice][part]++;
           end
         end
-        pipe[slice].push_back(entry);
+        front[slice].push_back(entry);
+        if (front[slice].size() > int'(Cfg.FrontBufDepth)) begin
+          fail($sformatf("slice %0d issued %0d ops beyond its credits", slice,
+                         front[slice].size() - int'(Cfg.FrontBufDepth)));
+        end
       end
     end
   endtask
@@ -777,7 +837,11 @@ module tb_cb_arb;
         if ($urandom_range(99) < svc_pct[slice]) begin
           cb_op_t op;
           op       = '0;
-          op.kind  = ($urandom_range(1) != 0) ? OpWalk : OpMaintLine;
+          case ($urandom_range(2))
+            0:       op.kind = OpWalk;
+            1:       op.kind = OpMaintLine;
+            default: op.kind = OpMaintAddr;
+          endcase
           op.line  = make_line(next_serial++, slice, 1'b1);
           op.dline = line_idx_t'($urandom);
           svc_valid[slice] <= 1'b1;
@@ -916,9 +980,25 @@ module tb_cb_arb;
     end
   endtask
 
-  task automatic drive_ready();
+  // The slice's front buffer passes ops on at the chosen rate, and returns a
+  // credit for each from a register.
+  task automatic drive_front();
     for (int slice = 0; slice < NumSlices; slice++) begin
-      issue_ready[slice] <= ($urandom_range(99) < ready_pct);
+      bit stop;
+      if (front[slice].size() > 0 && $urandom_range(99) < ready_pct) begin
+        inflight_t entry;
+        entry     = front[slice].pop_front();
+        entry.due = cycle + Latency;
+        pipe[slice].push_back(entry);
+        ready_cycles[slice]++;
+        credit[slice] <= 1'b1;
+      end else begin
+        credit[slice] <= 1'b0;
+      end
+      stop = stop_on || ($urandom_range(99) < stop_pct);
+      stop_older[slice]  = stop_recent[slice];
+      stop_recent[slice] = stop;
+      issue_stop[slice] <= stop;
     end
   endtask
 
@@ -931,7 +1011,9 @@ module tb_cb_arb;
     end
 
     for (int slice = 0; slice < NumSlices; slice++) begin
-      if (rsp_rd_valid[slice] && rsp_rd_ready[slice]) begin
+      // A response is taken whenever it is presented, and is presented only in
+      // a cycle after one with ready.
+      if (rsp_rd_valid[slice]) begin
         rsp_expect_t expect_entry;
         expect_entry.tag  = rsp_rd[slice].tag;
         expect_entry.resp = rsp_rd[slice].resp;
@@ -939,7 +1021,7 @@ module tb_cb_arb;
         expect_entry.lost = 1'b0;
         rd_expect[slice][rsp_rd[slice].port].push_back(expect_entry);
       end
-      if (rsp_wr_valid[slice] && rsp_wr_ready[slice]) begin
+      if (rsp_wr_valid[slice]) begin
         rsp_expect_t expect_entry;
         expect_entry.tag  = rsp_wr[slice].tag;
         expect_entry.resp = rsp_wr[slice].resp;
@@ -948,8 +1030,8 @@ module tb_cb_arb;
         wr_expect[slice][rsp_wr[slice].port].push_back(expect_entry);
       end
 
-      if (!rsp_rd_valid[slice] || rsp_rd_ready[slice]) begin
-        if (rsp_on && ($urandom_range(99) < 70 || rsp_to_port0)) begin
+      begin
+        if (rsp_rd_ready[slice] && rsp_on && ($urandom_range(99) < 70 || rsp_to_port0)) begin
           cb_slc_rdrsp_t response;
           response.port = port_id_t'($urandom_range((rsp_skew_port() || rsp_to_port0) ? 0 :
                                                     NumPorts - 1));
@@ -962,8 +1044,8 @@ module tb_cb_arb;
           rsp_rd_valid[slice] <= 1'b0;
         end
       end
-      if (!rsp_wr_valid[slice] || rsp_wr_ready[slice]) begin
-        if (rsp_on && $urandom_range(99) < 70) begin
+      begin
+        if (rsp_wr_ready[slice] && rsp_on && $urandom_range(99) < 70) begin
           cb_slc_wrack_t response;
           response.port = port_id_t'($urandom_range(rsp_skew_port() ? 0 : NumPorts - 1));
           response.tag  = rob_tag_t'({2'(slice), 4'(wr_count[slice])});
@@ -1016,7 +1098,9 @@ module tb_cb_arb;
     lreq_valid   <= '0;
     lreq         <= '0;
     lreq_data    <= '0;
-    issue_ready  <= '0;
+    credit       <= '0;
+    issue_stop   <= '0;
+    rekey_mode   <= '0;
     commit       <= '0;
     wake         <= '0;
     inst_offer   <= '0;
@@ -1067,7 +1151,7 @@ module tb_cb_arb;
     int count;
     count = requests.size();
     for (int slice = 0; slice < NumSlices; slice++) begin
-      count += pipe[slice].size() + expect_take[slice].size();
+      count += front[slice].size() + pipe[slice].size() + expect_take[slice].size();
       for (int port = 0; port < NumPorts; port++) begin
         count += rd_expect[slice][port].size() + wr_expect[slice][port].size();
       end
@@ -1293,12 +1377,15 @@ module tb_cb_arb;
 
   // STORE ERRORS
   // Word layouts from the specification: a queue word holds the request code
-  // word in bits 114:0 and the routing code word in bits 134:115, a release
-  // word is 12 bits, and a line of eight 72-bit code words is 576 bits.
+  // word in bits 114:0 and the two copies of the routing code word in bits
+  // 134:115 and 154:135, a release word holds two 12-bit copies, and a line of
+  // eight 72-bit code words is 576 bits.
   localparam int unsigned TestSlice = 2;
-  localparam int unsigned QueueWordW = 135;
+  localparam int unsigned QueueWordW = 155;
   localparam int unsigned RouteLsb = 115;
-  localparam int unsigned ReleaseWordW = 12;
+  localparam int unsigned RouteCopyLsb = 135;
+  localparam int unsigned ReleaseCodeW = 12;
+  localparam int unsigned ReleaseWordW = 2 * ReleaseCodeW;
   localparam int unsigned LineCodeW = 576;
   localparam int unsigned QueuePosW = $clog2(Cfg.PartQueueDepth);
 
@@ -1355,10 +1442,11 @@ module tb_cb_arb;
     return mask;
   endfunction
 
-  // A read of partition 0 takes the issue register while the slice holds
-  // ready low, so the request under test, partition 1's first, waits in row
-  // 32 of the queue RAM, and a write there holds slot 0 of port 1.
-  task automatic queue_store_case(store_e store, bit two_bits, op_kind_e kind);
+  // Issue is stopped while the requests arrive, so the request under test,
+  // partition 1's first, waits in row 32 of the queue RAM, and a write there
+  // holds slot 0 of port 1. With both set, both copies of the routing part or
+  // of the release word are damaged.
+  task automatic queue_store_case(store_e store, bit two_bits, op_kind_e kind, bit both = 1'b0);
     int                    dummy;
     int                    serial;
     int                    row;
@@ -1367,10 +1455,13 @@ module tb_cb_arb;
     bit                    slot_busy;
     string                 name;
 
-    name = $sformatf("store %0d, %0d bits, kind %0d", store, two_bits ? 2 : 1, kind);
+    bit lost;
+    name = $sformatf("store %0d, %0d bits, kind %0d%s", store, two_bits ? 2 : 1, kind,
+                     both ? ", both copies" : "");
+    lost = two_bits && both;
     default_settings();
     reset_dut(5);
-    ready_pct = 0;
+    stop_on = 1'b1;
     run(2);
     send_request(0, TestSlice, 0, OpRead, dummy);
     send_request(1, TestSlice, 1, kind, serial);
@@ -1381,7 +1472,7 @@ module tb_cb_arb;
     if (two_bits && store == StoreQueueRequest) damaged_serial = serial;
     if (two_bits && store == StoreQueueRoute) begin
       damaged_serial = serial;
-      damaged_drop   = 1'b1;
+      damaged_drop   = lost;
     end
     if (two_bits && store == StoreWriteData) wd_lost_serial = serial;
     wd_lost_reads    = 0;
@@ -1389,6 +1480,7 @@ module tb_cb_arb;
     ecc_uncorr_count = 0;
     err_slices.delete();
     err_wheres.delete();
+    err_kinds.delete();
 
     queue_mask = '0;
     if (store == StoreQueueRequest) begin
@@ -1396,16 +1488,25 @@ module tb_cb_arb;
       if (two_bits) queue_mask[110] = 1'b1;
     end else begin
       queue_mask[RouteLsb+3] = 1'b1;
-      if (two_bits) queue_mask[QueueWordW-2] = 1'b1;
+      if (two_bits) queue_mask[RouteLsb+18] = 1'b1;
+      if (both) begin
+        queue_mask[RouteCopyLsb+5] = 1'b1;
+        if (two_bits) queue_mask[QueueWordW-2] = 1'b1;
+      end
     end
     // Two flipped check bits leave the slot readable, so only the check
     // keeps it from being released.
     release_mask = '0;
     if (two_bits) begin
-      release_mask[ReleaseWordW-1] = 1'b1;
-      release_mask[ReleaseWordW-4] = 1'b1;
+      release_mask[ReleaseCodeW-1] = 1'b1;
+      release_mask[ReleaseCodeW-4] = 1'b1;
+      if (both) begin
+        release_mask[ReleaseWordW-1] = 1'b1;
+        release_mask[ReleaseWordW-4] = 1'b1;
+      end
     end else begin
       release_mask[1] = 1'b1;
+      if (both) release_mask[ReleaseCodeW+2] = 1'b1;
     end
 
     @(negedge clk);
@@ -1418,7 +1519,7 @@ module tb_cb_arb;
       u_dut.g_slice[TestSlice].u_slice.g_port[1].u_wbuf.u_ram.g_model.inject_error(
           0, line_mask(two_bits));
     endcase
-    ready_pct = 100;
+    stop_on = 1'b0;
     drain();
     run(5);
 
@@ -1433,6 +1534,8 @@ module tb_cb_arb;
                    expected_where(store, 1, 0, 0) : expected_where(store, 0, 1, 0))) begin
         fail($sformatf("store ecc: %s logged at slice %0d where 0x%08x", name, err_slices[0],
                        err_wheres[0]));
+      end else if (err_kinds[0] != (lost ? ErrLost : ErrXbar)) begin
+        fail($sformatf("store ecc: %s logged as kind %0d", name, err_kinds[0]));
       end
     end else if (ecc_corr_count != 1 || ecc_uncorr_count != 0 || err_slices.size() != 0) begin
       fail($sformatf("store ecc: %s counted or logged wrongly", name));
@@ -1444,7 +1547,7 @@ module tb_cb_arb;
     if (store == StoreWriteData && wd_lost_reads != (two_bits ? 1 : 0)) begin
       fail($sformatf("store ecc: %s flagged %0d write-data reads", name, wd_lost_reads));
     end
-    if (kind != OpRead && slot_busy != (store == StoreRelease && two_bits)) begin
+    if (kind != OpRead && slot_busy != (store == StoreRelease && lost)) begin
       fail($sformatf("store ecc: %s left the write slot %s", name, slot_busy ? "busy" : "free"));
     end
   endtask
@@ -1525,6 +1628,54 @@ module tb_cb_arb;
     end
   endtask
 
+  // Every write slot of one port at one slice holds a write whose release
+  // word lost its first copy. Each slot must come free from the second copy,
+  // and the port must then take a full window of writes there again.
+  task automatic release_many_case();
+    int                      serial;
+    logic [ReleaseWordW-1:0] release_mask;
+    default_settings();
+    reset_dut(5);
+    stop_on = 1'b1;
+    run(2);
+    for (int part = 0; part < int'(Cfg.WdataSlots); part++) begin
+      send_request(1, TestSlice, part % NumParts, OpWrite, serial);
+    end
+    run(3);
+    ecc_corr_count   = 0;
+    ecc_uncorr_count = 0;
+    err_slices.delete();
+    err_wheres.delete();
+    err_kinds.delete();
+    release_mask = '0;
+    release_mask[ReleaseCodeW-1] = 1'b1;
+    release_mask[ReleaseCodeW-4] = 1'b1;
+    // The model takes one injection per edge.
+    for (int part = 0; part < int'(Cfg.WdataSlots); part++) begin
+      @(negedge clk);
+      u_dut.g_slice[TestSlice].u_slice.u_release_ram.g_model.inject_error(
+          (part % NumParts) << QueuePosW, release_mask);
+    end
+    stop_on = 1'b0;
+    drain();
+    run(5);
+    $display("store ecc: %0d release words with one lost copy: %0d uncorrectable, %0d logged",
+             Cfg.WdataSlots, ecc_uncorr_count, err_slices.size());
+    if (ecc_uncorr_count != int'(Cfg.WdataSlots) || err_slices.size() != int'(Cfg.WdataSlots)) begin
+      fail("store ecc: lost release copies counted or logged wrongly");
+    end
+    foreach (err_kinds[index]) begin
+      if (err_kinds[index] != ErrXbar) fail("store ecc: a lost release copy logged as LOST");
+    end
+    if (u_dut.g_slice[TestSlice].u_slice.g_port[1].u_wbuf.busy_q != '0) begin
+      fail("store ecc: a write slot stayed busy after a lost release copy");
+    end
+    for (int part = 0; part < int'(Cfg.WdataSlots); part++) begin
+      send_request(1, TestSlice, part % NumParts, OpWrite, serial);
+    end
+    drain();
+  endtask
+
   task automatic phase_store_ecc();
     for (int two_bits = 0; two_bits < 2; two_bits++) begin
       queue_store_case(StoreQueueRequest, two_bits != 0, OpWrite);
@@ -1532,11 +1683,15 @@ module tb_cb_arb;
       queue_store_case(StoreQueueRequest, two_bits != 0, OpStash);
       queue_store_case(StoreQueueRoute, two_bits != 0, OpWrite);
       queue_store_case(StoreQueueRoute, two_bits != 0, OpRead);
+      queue_store_case(StoreQueueRoute, two_bits != 0, OpWrite, 1'b1);
+      queue_store_case(StoreQueueRoute, two_bits != 0, OpRead, 1'b1);
       queue_store_case(StoreRelease, two_bits != 0, OpWrite);
+      queue_store_case(StoreRelease, two_bits != 0, OpWrite, 1'b1);
       queue_store_case(StoreWriteData, two_bits != 0, OpWrite);
       queue_store_case(StoreWriteData, two_bits != 0, OpStash);
       response_store_case(two_bits != 0);
     end
+    release_many_case();
   endtask
 
   // A blocked partition and heavy neighbours must not hold back installs.
@@ -1628,6 +1783,49 @@ module tb_cb_arb;
     drain();
   endtask
 
+  // During a rekey the refill cycles keep their share of every 16 cycles
+  // whatever the load, and take only ops that leave the cipher's first
+  // datapath free. Issue stops are sprinkled in.
+  task automatic phase_refill();
+    longint counts[NumParts];
+    int     parts [       $];
+    default_settings();
+    part_cfg[0].weight = 8;
+    part_cfg[1].weight = 4;
+    part_cfg[2].weight = 2;
+    part_cfg[3].weight = 2;
+    rekey_share        = ShareW'(4);
+    reset_dut(5);
+    rekey_mode <= '1;
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int part = 0; part < 4; part++) port_parts[port].push_back(part);
+      port_rate[port] = 100;
+    end
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      svc_pct[slice] = 60;
+      for (int part = 0; part < NumParts; part++) offer_pct[slice][part] = 2;
+    end
+    ready_pct  = 90;
+    stop_pct   = 3;
+    retry_pct  = 2;
+    sources_on = 1'b1;
+    rsp_on     = 1'b1;
+    run(20_000);
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      $display("refill: slice %0d %0d refill cycles of %0d, share 4 of 16", slice,
+               refill_cycles[slice], mode_cycles[slice]);
+      if (refill_cycles[slice] * 16 < (mode_cycles[slice] - 16) * 4 ||
+          refill_cycles[slice] * 16 > (mode_cycles[slice] + 16) * 4) begin
+        fail($sformatf("refill: slice %0d refill cycles off their share", slice));
+      end
+      if (svc_grants[slice] == 0) fail($sformatf("refill: slice %0d issued no service op", slice));
+    end
+    stop_pct = 0;
+    drain();
+    rekey_mode <= '0;
+    run(2);
+  endtask
+
   // MAIN
   string selected;
   string test_name;
@@ -1648,6 +1846,7 @@ module tb_cb_arb;
     if (selected == "all" || selected == "store_ecc") phase_store_ecc();
     if (selected == "all" || selected == "installs") phase_installs();
     if (selected == "all" || selected == "service") phase_service();
+    if (selected == "all" || selected == "refill") phase_refill();
     if (selected == "all" || selected == "shares") phase_shares();
 
     if (errors == 0) begin

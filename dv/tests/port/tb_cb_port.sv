@@ -62,16 +62,18 @@ module tb_cb_port;
   always #5 clk = !clk;
 
   // DUT
-  cb_up_req_t axi_req;
-  cb_up_rsp_t axi_rsp;
-  logic       lreq_valid;
-  cb_lreq_t   lreq;
-  line_t      lreq_data;
-  logic       lreq_ready;
-  logic       rdrsp_valid;
-  cb_rdrsp_t  rdrsp;
-  logic       wrack_valid;
-  cb_wrack_t  wrack;
+  cb_up_req_t                axi_req;
+  cb_up_rsp_t                axi_rsp;
+  logic                      lreq_valid;
+  cb_lreq_t                  lreq;
+  slice_id_t                 lreq_slice;
+  logic       [NumParts-1:0] lreq_part;
+  line_t                     lreq_data;
+  logic                      lreq_ready;
+  logic                      rdrsp_valid;
+  cb_rdrsp_t                 rdrsp;
+  logic                      wrack_valid;
+  cb_wrack_t                 wrack;
 
   cb_port #(
       .Cfg   (Cfg),
@@ -84,6 +86,8 @@ module tb_cb_port;
       .axi_rsp_o    (axi_rsp),
       .lreq_valid_o (lreq_valid),
       .lreq_o       (lreq),
+      .lreq_slice_o (lreq_slice),
+      .lreq_part_o  (lreq_part),
       .lreq_data_o  (lreq_data),
       .lreq_ready_i (lreq_ready),
       .rdrsp_valid_i(rdrsp_valid),
@@ -597,6 +601,16 @@ module tb_cb_port;
       r_beats++;
     end
     if (rst_n && lreq_valid && lreq_ready) begin
+      // The slice and one-hot partition are written from the specification's
+      // hash, not taken from the package.
+      logic [1:0] hash;
+      hash = '0;
+      for (int bit_index = 0; bit_index < LineAddrW; bit_index += 2) begin
+        hash = hash ^ lreq.line[bit_index+:2];
+      end
+      if (lreq_slice != slice_id_t'(hash) || lreq_part != (NumParts'(1) << lreq.pid)) begin
+        fail("line request with wrong slice or partition");
+      end
       if (lreq_count == 0) first_lreq_cycle = cycle;
       last_lreq_cycle = cycle;
       lreq_count++;

@@ -554,6 +554,27 @@ module tb_regs;
     rd(ErrWhere, 32'h0001_0ABC, 1'b0);
     wr(ErrInfo, 32'h1, 1'b0);
 
+    // A lost crossbar entry logs kind 8 in KIND[7:4] and sets LOST (bit 5)
+    // besides UNCORR.
+    wr(IrqStatus, 32'h3F, 1'b0);
+    @(negedge clk);
+    evt[1].err = '{valid: 1'b1, kind: ErrLost, where: 32'h0002_0105};
+    evt[1].ecc_uncorr = 1'b1;
+    @(negedge clk);
+    evt = '0;
+    idle(2);
+    rd(ErrInfo, {22'd0, 2'd1, 4'd8, 2'b0, 2'b01}, 1'b0);
+    rd(ErrWhere, 32'h0002_0105, 1'b0);
+    rd(IrqStatus, 32'h28, 1'b0);
+    wr(IrqEnable, 32'h20, 1'b0);
+    idle(2);
+    if (!irq) fail("irq low with LOST set and enabled");
+    wr(IrqStatus, 32'h20, 1'b0);
+    idle(2);
+    if (irq) fail("irq high after LOST cleared");
+    rd(IrqStatus, 32'h08, 1'b0);
+    wr(ErrInfo, 32'h1, 1'b0);
+
     // Interrupt output follows only enabled causes
     wr(IrqEnable, 32'h0, 1'b0);
     idle(2);
