@@ -315,13 +315,6 @@ package cb_aes_pkg;
     return result;
   endfunction
 
-  // One full round, or the last round without MixColumns
-  function automatic state_t round(state_t state, state_t round_key, logic last);
-    state_t shifted;
-    shifted = sub_shift(state);
-    return (last ? shifted : mix_columns(shifted)) ^ round_key;
-  endfunction
-
   // Next round key from the previous one
   function automatic state_t next_round_key(state_t key, logic [7:0] rcon);
     logic [31:0] w0, w1, w2, w3, temp;

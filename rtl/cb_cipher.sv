@@ -1,4 +1,4 @@
-// Two AES-128 pipelines: set indices for every op and counter-mode randomness.
+// Two free-running AES-128 datapaths: set indices for every op and counter-mode randomness.
 module cb_cipher
   import cb_pkg::*;
   import cb_aes_pkg::state_t;
@@ -6,29 +6,32 @@ module cb_cipher
     parameter cb_cfg_t     Cfg     = CbCfgFull,
     parameter int unsigned SliceId = 0
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          hold_front_i,
-    input  logic                          issue_valid_i,
-    input  cb_op_t                        issue_op_i,
-    output cb_pipe_t                      c11_o,
-    input  logic                          key_load_i,
-    input  key_t                          key_i,
-    input  logic                          next_load_i,
-    input  key_t                          next_key_i,
-    input  logic                          rekey_mode_i,
-    input  logic                          rand_key_load_i,
-    input  key_t                          rand_key_i,
-    input  logic         [  NumParts-1:0] stream_en_i,
-    input  cb_rand_pop_t                  rand_pop_i,
-    output logic         [NumStreams-1:0] rand_avail_o,
-    output rand_t        [NumStreams-1:0] rand_head_o,
-    input  logic                          rand_slot_i,
-    output logic                          empty_o,
-    output logic                          key_busy_o
+    input  logic                                                        clk_i,
+    input  logic                                                        rst_ni,
+    input  logic                                                        issue_valid_i,
+    input  cb_op_t                                                      issue_op_i,
+    input  logic                                                        refill_slot_i,
+    output cb_pipe_t                                                    c11_o,
+    input  logic                                                        key_load_i,
+    input  key_t                                                        key_i,
+    input  logic                                                        next_load_i,
+    input  key_t                                                        next_key_i,
+    input  logic                                                        rekey_mode_i,
+    input  logic                                                        rand_key_load_i,
+    input  key_t                                                        rand_key_i,
+    input  logic         [                                  NumParts-1:0] stream_en_i,
+    input  cb_rand_pop_t                                                rand_pop_i,
+    output logic         [                                NumStreams-1:0] rand_avail_o,
+    output rand_t        [                                NumStreams-1:0] rand_head_o,
+    output logic         [$clog2(BlockW / RandW * Cfg.RandFifoBlocks + 1)-1:0] sys_draws_o,
+    output logic                                                        key_loaded_o,
+    output logic                                                        rand_switch_o,
+    output logic                                                        empty_o,
+    output logic                                                        key_busy_o
 );
 
   localparam int unsigned Stages = CipherStages;
+  localparam int unsigned Rounds = Stages - 1;
   localparam int unsigned NumPaths = 2;
   localparam int unsigned PathA = 0;
   localparam int unsigned PathB = 1;
@@ -45,6 +48,7 @@ module cb_cipher
   localparam int unsigned BlockPadW = BlockW - StreamFieldW - SliceFieldW - CounterW;
   localparam int unsigned DrawsPerBlock = BlockW / RandW;
   localparam int unsigned WordW = $clog2(DrawsPerBlock);
+  localparam int unsigned SysDrawsW = $clog2(DrawsPerBlock * FifoDepth + 1);
   localparam logic [SetW-1:0] SetMask = SetW'(Cfg.TagSets - 1);
 
   typedef enum logic [1:0] {
@@ -53,26 +57,27 @@ module cb_cipher
     KeyRand    = 2'd2
   } key_sel_e;
 
+  // What travels beside the state of each datapath stage
   typedef struct packed {
     logic               valid;
     logic               random;    // counter block for a stream
     logic [StreamW-1:0] stream;
-    logic               rand_gen;
+    logic               rand_gen;  // key generation of a counter block
     key_sel_e           key_sel;
-    state_t             state;
-  } stage_t;
+  } stage_info_t;
 
   // KEY SCHEDULES
-  state_t [10:0] keys_current;
-  state_t [10:0] keys_next;
-  state_t [10:0] keys_rand;
+  state_t [Rounds:0] keys_current;
+  state_t [Rounds:0] keys_next;
+  state_t [1:0][Rounds:0] keys_rand;  // one schedule per key generation
   logic current_busy;
   logic next_busy;
-  logic rand_busy;
+  logic [1:0] rand_busy;
+  logic [1:0] rand_load;
 
   cb_aes_keyexp u_keys_current (
-      .clk_i,
-      .rst_ni,
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .load_i      (key_load_i),
       .key_i       (key_i),
       .round_keys_o(keys_current),
@@ -80,30 +85,68 @@ module cb_cipher
   );
 
   cb_aes_keyexp u_keys_next (
-      .clk_i,
-      .rst_ni,
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .load_i      (next_load_i),
       .key_i       (next_key_i),
       .round_keys_o(keys_next),
       .busy_o      (next_busy)
   );
 
-  cb_aes_keyexp u_keys_rand (
-      .clk_i,
-      .rst_ni,
-      .load_i      (rand_key_load_i),
-      .key_i       (rand_key_i),
-      .round_keys_o(keys_rand),
-      .busy_o      (rand_busy)
-  );
+  for (genvar gen = 0; gen < 2; gen++) begin : gen_rand_keys
+    cb_aes_keyexp u_keys_rand (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .load_i      (rand_load[gen]),
+        .key_i       (rand_key_i),
+        .round_keys_o(keys_rand[gen]),
+        .busy_o      (rand_busy[gen])
+    );
+  end
 
-  function automatic state_t round_key(key_sel_e key_sel, int unsigned index);
-    unique case (key_sel)
-      KeyNext: return keys_next[index];
-      KeyRand: return keys_rand[index];
-      default: return keys_current[index];
-    endcase
-  endfunction
+  // RANDOM KEY SWITCH
+  // A written key is expanded into the schedule of the other generation. The
+  // old generation's blocks are dropped at the end of the cycle of switch_q,
+  // and rand_switch_o follows in the next cycle, when no block is held.
+  logic rand_gen_q;  // generation of the key in effect
+  logic shadow_gen;
+  logic shadow_pending_q;
+  logic switch_d;
+  logic switch_q;
+  logic switched_q;
+  logic key_loaded_q;
+
+  // In the switch cycle the old schedule is the next shadow
+  assign shadow_gen = switch_q ? rand_gen_q : !rand_gen_q;
+
+  always_comb begin
+    rand_load = '0;
+    rand_load[shadow_gen] = rand_key_load_i;
+  end
+
+  // A write in the cycle the expansion ends restarts it, so the last write wins
+  assign switch_d = shadow_pending_q && !rand_busy[shadow_gen] && !rand_key_load_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rand_gen_q <= 1'b0;
+      shadow_pending_q <= 1'b0;
+      switch_q <= 1'b0;
+      switched_q <= 1'b0;
+      key_loaded_q <= 1'b0;
+    end else begin
+      shadow_pending_q <= rand_key_load_i || (shadow_pending_q && !switch_d);
+      switch_q <= switch_d;
+      switched_q <= switch_q;
+      if (switch_q) begin
+        rand_gen_q   <= !rand_gen_q;
+        key_loaded_q <= 1'b1;
+      end
+    end
+  end
+
+  assign rand_switch_o = switched_q;
+  assign key_loaded_o  = key_loaded_q;
 
   // STREAM ROTATION
   logic [NumStreams-1:0] stream_enable;
@@ -112,7 +155,9 @@ module cb_cipher
   logic [StreamW-1:0] slot_stream;  // chosen a cycle ahead
   logic [StreamW-1:0] slot_next;
   logic slot_has_room;
-  logic rand_gen_q;
+  logic refill_cycle;
+  logic rotation_move;
+  logic rand_issue;
   logic [NumStreams-1:0][CounterW-1:0] counter_q;
   logic [NumStreams-1:0][1:0] carry_q;  // a counter segment wrapped, the next one counts
   logic [NumStreams-1:0][FifoCountW-1:0] stored_q;
@@ -120,41 +165,23 @@ module cb_cipher
 
   assign stream_enable = {1'b1, stream_en_i};
 
-  // A slot whose stream has no room stays idle, so refill timing never depends on demand
+  // Outside a rekey datapath B refills in every cycle. During one, datapath A
+  // refills in the crossbar's refill cycles. Neither depends on issue or stalls.
+  assign refill_cycle = rekey_mode_i ? refill_slot_i : 1'b1;
+  assign rotation_move = key_loaded_q && !switch_q && refill_cycle;
+
+  // A slot whose stream has no room stays idle, so refill times never depend on demand
   assign slot_has_room = (32'(stored_q[slot_stream]) + 32'(inflight_q[slot_stream])) < FifoDepth &&
       carry_q[slot_stream] == '0;
-
-  // DATAPATH INPUTS
-  stage_t [NumPaths-1:0][Stages:1] stage_q;
-  cb_pipe_t [Stages:1] pipe_q;
-  logic [NumPaths-1:0] advance;
-  logic rand_slot;
-  logic rand_issue;
-  logic [NumPaths-1:0] rand_issue_path;
-  stage_t [NumPaths-1:0] stage_in;
-  state_t rand_block;
-
-  assign advance[PathA] = !hold_front_i;
-  assign advance[PathB] = rekey_mode_i ? !hold_front_i : 1'b1;
-
-  // Outside a rekey datapath B carries a block every cycle; during one, only
-  // the walker's slots leave datapath A free for randomness.
-  assign rand_slot = rekey_mode_i ? (rand_slot_i && advance[PathA]) : 1'b1;
-  assign rand_issue = rand_slot && slot_has_room && !rand_busy;
-  assign rand_issue_path[PathA] = rekey_mode_i && rand_issue;
-  assign rand_issue_path[PathB] = !rekey_mode_i && rand_issue;
+  assign rand_issue = rotation_move && slot_has_room;
 
   // The next slot's stream is the first enabled stream at or after the pointer
-  // that the rotation will hold. It is searched a cycle ahead and registered to
-  // keep the cluster map and the search off the counters, so a stream joins or
-  // leaves the rotation a cycle after its clusters change. The system stream is
-  // always enabled and comes last, so the search never has to wrap.
-  // Both pointers are searched, because during a rekey the slot follows the
-  // front stall, which arrives late in the cycle and only selects.
+  // that the rotation will hold, searched a cycle ahead and registered, so a
+  // stream joins or leaves the rotation a cycle after its clusters change. The
+  // system stream is always enabled and comes last, so the search never wraps.
   logic [StreamW-1:0] rotation_moved;
   logic [StreamW-1:0] slot_kept;
   logic [StreamW-1:0] slot_moved;
-  logic               rotation_move;
 
   function automatic logic [StreamW-1:0] first_enabled(logic [StreamW-1:0] from,
                                                        logic [NumStreams-1:0] enable);
@@ -170,123 +197,170 @@ module cb_cipher
   endfunction
 
   assign rotation_moved = (32'(slot_stream) == NumStreams - 1) ? '0 : slot_stream + 1'b1;
-  assign slot_kept = first_enabled(rotation_q, stream_enable);
+  assign slot_kept = first_enabled(switch_q ? '0 : rotation_q, stream_enable);
   assign slot_moved = first_enabled(rotation_moved, stream_enable);
-  assign rotation_move = !rand_key_load_i && rand_slot && !rand_busy;
-  assign rotation_next = rotation_move ? rotation_moved : rotation_q;
+  assign rotation_next = switch_q ? '0 : (rotation_move ? rotation_moved : rotation_q);
   assign slot_next = rotation_move ? slot_moved : slot_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_stream <= SysStream[StreamW-1:0];
+      rotation_q  <= '0;
+      slot_stream <= '0;
     end else begin
+      rotation_q  <= rotation_next;
       slot_stream <= slot_next;
     end
   end
 
+  // DATAPATH INPUTS
+  stage_info_t [NumPaths-1:0][Stages:1] info_q;
+  state_t [NumPaths-1:0] state_q;  // C1, after the first key addition
+  state_t [NumPaths-1:0][Rounds:1] round_out;
+  cb_pipe_t [Stages:1] pipe_q;
+  logic [Stages:1] pipe_valid_q;
+  logic [NumPaths-1:0] rand_issue_path;
+  stage_info_t [NumPaths-1:0] info_in;
+  state_t [NumPaths-1:0] state_in;
+  state_t rand_block;
+  state_t rand_key_active;
+  stage_info_t rand_info;
+
+  assign rand_issue_path[PathA] = rekey_mode_i && rand_issue;
+  assign rand_issue_path[PathB] = !rekey_mode_i && rand_issue;
+
   assign rand_block = {
     StreamFieldW'(slot_stream), SliceFieldW'(SliceId), BlockPadW'(0), counter_q[slot_stream]
   };
+  assign rand_key_active = keys_rand[rand_gen_q][0];
+
+  assign rand_info = '{
+          valid: 1'b1,
+          random: 1'b1,
+          stream: slot_stream,
+          rand_gen: rand_gen_q,
+          key_sel: KeyRand
+      };
 
   function automatic state_t line_block(line_addr_t line);
     return state_t'({{(BlockW - LineAddrW) {1'b0}}, line});
   endfunction
 
-  stage_t rand_stage;
-
   always_comb begin
-    rand_stage = '0;
-    rand_stage.valid = 1'b1;
-    rand_stage.random = 1'b1;
-    rand_stage.stream = slot_stream;
-    rand_stage.rand_gen = rand_gen_q;
-    rand_stage.key_sel = KeyRand;
-    rand_stage.state = rand_block ^ keys_rand[0];
-  end
+    info_in  = '0;
+    state_in = '0;
 
-  always_comb begin
-    stage_in = '0;
-
-    // Datapath A: the op under the current key, or a walker-slot random block
+    // Datapath A: the op under the current key, or a refill block during a rekey
     if (rand_issue_path[PathA]) begin
-      stage_in[PathA] = rand_stage;
+      info_in[PathA]  = rand_info;
+      state_in[PathA] = rand_block ^ rand_key_active;
     end else if (issue_valid_i) begin
-      stage_in[PathA].valid   = 1'b1;
-      stage_in[PathA].key_sel = KeyCurrent;
-      stage_in[PathA].state   = line_block(issue_op_i.line) ^ keys_current[0];
+      info_in[PathA].valid   = 1'b1;
+      info_in[PathA].key_sel = KeyCurrent;
+      state_in[PathA]        = line_block(issue_op_i.line) ^ keys_current[0];
     end
 
-    // Datapath B: next-key index during a rekey, randomness otherwise
+    // Datapath B: the next-key index during a rekey, refill blocks otherwise
     if (rand_issue_path[PathB]) begin
-      stage_in[PathB] = rand_stage;
+      info_in[PathB]  = rand_info;
+      state_in[PathB] = rand_block ^ rand_key_active;
     end else if (rekey_mode_i && issue_valid_i) begin
-      stage_in[PathB].valid   = 1'b1;
-      stage_in[PathB].key_sel = KeyNext;
-      stage_in[PathB].state   = line_block(issue_op_i.line) ^ keys_next[0];
+      info_in[PathB].valid   = 1'b1;
+      info_in[PathB].key_sel = KeyNext;
+      state_in[PathB]        = line_block(issue_op_i.line) ^ keys_next[0];
     end
   end
 
-  // ROUND STAGES
-  // Valid bits are reset; payloads are not, because a bubble's payload is never used.
-  logic [NumPaths-1:0][Stages:1] stage_valid_q;
-  logic [Stages:1] pipe_valid_q;
+  // STAGE INFO AND OP PIPE
+  // Valid bits are reset, payloads are not, because a bubble's payload is never used.
+  logic [NumPaths-1:0][Stages:1] info_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= '0;
-      pipe_valid_q  <= '0;
+      info_valid_q <= '0;
+      pipe_valid_q <= '0;
     end else begin
       for (int unsigned path = 0; path < NumPaths; path++) begin
-        if (advance[path]) begin
-          stage_valid_q[path] <= {stage_valid_q[path][Stages-1:1], stage_in[path].valid};
-        end
+        info_valid_q[path] <= {info_valid_q[path][Stages-1:1], info_in[path].valid};
       end
-      if (advance[PathA]) pipe_valid_q <= {pipe_valid_q[Stages-1:1], issue_valid_i};
+      pipe_valid_q <= {pipe_valid_q[Stages-1:1], issue_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned path = 0; path < NumPaths; path++) begin
-      if (advance[path]) begin
-        stage_q[path][1] <= stage_in[path];
-        for (int unsigned s = 2; s <= Stages; s++) begin
-          stage_q[path][s] <= stage_q[path][s-1];
-          stage_q[path][s].state <= cb_aes_pkg::round(
-              stage_q[path][s-1].state, round_key(stage_q[path][s-1].key_sel, s - 1), s == Stages
-          );
-        end
+      info_q[path][1] <= info_in[path];
+      state_q[path]   <= state_in[path];
+      for (int unsigned s = 2; s <= Stages; s++) begin
+        info_q[path][s] <= info_q[path][s-1];
       end
     end
-    if (advance[PathA]) begin
-      pipe_q[1] <= '0;
-      pipe_q[1].op <= issue_op_i;
-      for (int unsigned s = 2; s <= Stages; s++) begin
-        pipe_q[s] <= pipe_q[s-1];
+    pipe_q[1] <= '0;
+    pipe_q[1].op <= issue_op_i;
+    for (int unsigned s = 2; s <= Stages; s++) begin
+      pipe_q[s] <= pipe_q[s-1];
+    end
+  end
+
+  // ROUNDS
+  // Round r holds its state at stage r + 1 and adds its round key after that
+  // register. The key is selected a stage ahead and registered, so the key
+  // select does not lengthen the path from one round unit into the next.
+  function automatic state_t round_key(key_sel_e key_sel, logic rand_gen, int unsigned index);
+    unique case (key_sel)
+      KeyNext: return keys_next[index];
+      KeyRand: return keys_rand[rand_gen][index];
+      default: return keys_current[index];
+    endcase
+  endfunction
+
+  state_t [NumPaths-1:0][Rounds:1] round_key_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned path = 0; path < NumPaths; path++) begin
+      for (int unsigned r = 1; r <= Rounds; r++) begin
+        round_key_q[path][r] <= round_key(info_q[path][r].key_sel, info_q[path][r].rand_gen, r);
       end
+    end
+  end
+
+  for (genvar path = 0; path < NumPaths; path++) begin : gen_path
+    for (genvar r = 1; r <= Rounds; r++) begin : gen_round
+      cb_aes_round #(
+          .Last(r == Rounds)
+      ) u_round (
+          .clk_i      (clk_i),
+          .state_i    ((r == 1) ? state_q[path] : round_out[path][r-1]),
+          .round_key_i(round_key_q[path][r]),
+          .state_o    (round_out[path][r])
+      );
     end
   end
 
   // INDEX OUTPUT
   state_t cipher_current;
   state_t cipher_next;
+  logic   current_is_block;  // datapath A carried a refill block beside this op
 
-  assign cipher_current = stage_q[PathA][Stages].state;
-  assign cipher_next = stage_q[PathB][Stages].state;
+  assign cipher_current = round_out[PathA][Rounds];
+  assign cipher_next = round_out[PathB][Rounds];
+  assign current_is_block = info_valid_q[PathA][Stages] && info_q[PathA][Stages].random;
 
-  // A relocation breaks a tie between its new sets with a spare bit of its next-key block
+  // An op of a refill cycle has its next-key sets only, which key_sel marks.
+  // A relocation breaks a tie between its new sets with a spare bit of its next-key block.
   always_comb begin
     c11_o = pipe_q[Stages];
     c11_o.valid = pipe_valid_q[Stages];
+    c11_o.key_sel = current_is_block;
     if (pipe_q[Stages].op.kind == OpReloc) begin
       c11_o.op.tie = cipher_next[NumSkews*SetW];
     end
     for (int unsigned skew = 0; skew < NumSkews; skew++) begin
-      c11_o.idx[skew]  = cipher_current[SetW*skew+:SetW] & SetMask;
+      c11_o.idx[skew]  = current_is_block ? '0 : (cipher_current[SetW*skew+:SetW] & SetMask);
       c11_o.nidx[skew] = rekey_mode_i ? (cipher_next[SetW*skew+:SetW] & SetMask) : '0;
     end
   end
 
-  // RANDOM FIFOS
+  // STREAM FIFOS
   logic [NumPaths-1:0] path_push;
   logic push_valid;
   logic [StreamW-1:0] push_stream;
@@ -296,18 +370,18 @@ module cb_cipher
   logic [NumStreams-1:0][FifoPtrW-1:0] read_ptr_q;
   logic [NumStreams-1:0][FifoPtrW-1:0] write_ptr_q;
   logic [NumStreams-1:0][WordW-1:0] word_q;
+  logic [SysDrawsW-1:0] sys_draws_q;
 
+  // Only blocks of the key in effect are stored
   for (genvar path = 0; path < NumPaths; path++) begin : gen_push
-    assign path_push[path] = advance[path] && stage_valid_q[path][Stages] &&
-        stage_q[path][Stages].random && (stage_q[path][Stages].rand_gen == rand_gen_q) &&
-        !rand_key_load_i;
+    assign path_push[path] = info_valid_q[path][Stages] && info_q[path][Stages].random &&
+        (info_q[path][Stages].rand_gen == rand_gen_q) && !switch_q;
   end
 
   assign push_valid = |path_push;
-  assign push_stream = path_push[PathA] ? stage_q[PathA][Stages].stream :
-      stage_q[PathB][Stages].stream;
-  assign push_block = path_push[PathA] ? stage_q[PathA][Stages].state :
-      stage_q[PathB][Stages].state;
+  assign push_stream = path_push[PathA] ? info_q[PathA][Stages].stream :
+      info_q[PathB][Stages].stream;
+  assign push_block = path_push[PathA] ? round_out[PathA][Rounds] : round_out[PathB][Rounds];
 
   always_comb begin
     pop = '0;
@@ -319,10 +393,9 @@ module cb_cipher
     return (32'(ptr) == FifoDepth - 1) ? '0 : ptr + 1'b1;
   endfunction
 
+  // At the switch every stream restarts at counter zero and drops what it holds
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rotation_q <= '0;
-      rand_gen_q <= 1'b0;
       counter_q <= '0;
       carry_q <= '0;
       stored_q <= '0;
@@ -331,9 +404,8 @@ module cb_cipher
       read_ptr_q <= '0;
       write_ptr_q <= '0;
       word_q <= '0;
-    end else if (rand_key_load_i) begin
-      // New key: every stream restarts at counter zero and blocks in flight are dropped
-      rand_gen_q <= !rand_gen_q;
+      sys_draws_q <= '0;
+    end else if (switch_q) begin
       counter_q <= '0;
       carry_q <= '0;
       stored_q <= '0;
@@ -341,8 +413,11 @@ module cb_cipher
       read_ptr_q <= '0;
       write_ptr_q <= '0;
       word_q <= '0;
+      sys_draws_q <= '0;
     end else begin
-      rotation_q <= rotation_next;
+      sys_draws_q <= sys_draws_q + SysDrawsW'(
+          (push_valid && push_stream == SysStream[StreamW-1:0]) ? DrawsPerBlock : 0) -
+          SysDrawsW'(pop[SysStream]);
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
         logic issue_here;
         logic push_here;
@@ -386,16 +461,46 @@ module cb_cipher
     assign rand_head_o[stream]  = blocks_q[stream][read_ptr_q[stream]][RandW*word_q[stream]+:RandW];
   end
 
+  assign sys_draws_o = sys_draws_q;
   assign empty_o = pipe_valid_q == '0;
   assign key_busy_o = current_busy || next_busy;
 
   // ASSERTIONS
   NoOpWhileKeyBusy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_valid_i && !hold_front_i |-> !current_busy && !(rekey_mode_i && next_busy));
+    issue_valid_i |-> !current_busy && !(rekey_mode_i && next_busy));
+
+  RefillCycleLeavesPathA :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rekey_mode_i && refill_slot_i && issue_valid_i |->
+        issue_op_i.kind inside {OpWalk, OpReloc, OpInstall, OpMaintLine});
+
+  SlotStreamRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slot_stream) < NumStreams);
+
+  NoRefillBeforeLoad :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !key_loaded_q |-> !rand_issue);
 
   OnePush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(&path_push));
+
+  ActiveScheduleExpanded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    key_loaded_q && !switch_q |-> !rand_busy[rand_gen_q] && !rand_load[rand_gen_q]);
+
+  // The shadow schedule is never reused while blocks of its last key are in flight
+  for (genvar path = 0; path < NumPaths; path++) begin : gen_path_assert
+    for (genvar s = 1; s <= Stages; s++) begin : gen_stage_assert
+      NoStaleBlockAtSwitch :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        switch_q && info_valid_q[path][s] && info_q[path][s].random |->
+            info_q[path][s].rand_gen == rand_gen_q);
+    end
+  end
+
+  SysDrawCount :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(sys_draws_q) == DrawsPerBlock * 32'(stored_q[SysStream]) - 32'(word_q[SysStream]));
 
   for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_fifo_assert
     PopWhenAvailable :
