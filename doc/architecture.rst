@@ -66,7 +66,12 @@ line requests (the beats in one line form one request, with a byte mask for
 writes), decodes partition and stash from the user bits, and returns
 responses in AXI order. A read line request leaves only after it holds one of
 the port's 64 reorder-buffer entries, so every response has a place to land
-and a slow slice never blocks a fast one's responses. The reorder buffer takes
+and a slow slice never blocks a fast one's responses. The reorder buffer and
+the write tracker keep their entries of one ID in a list, and the entries that
+hold the ID of the next allocation are found a cycle ahead, from a copy of the
+address queue's IDs, so the ID compare is not on the path from the address
+queue into the lists. The port computes the slice hash and a one-hot
+partition of each line request before its output register. The reorder buffer takes
 one write and one read per cycle, because each read line is written once and
 read once and a single-port array would cap the port at half a line per
 cycle. A write burst is tracked until every line has been acknowledged, and
@@ -87,7 +92,7 @@ the cycle it is accepted. With ``IngressDepth`` 0 there is no FIFO, and a
 request is accepted only in the cycle it is enqueued, while its port holds it
 until then.
 
-Each partition has a queue of 24 entries per slice with three pointers: write,
+Each partition has a queue of 32 entries per slice with three pointers: write,
 issue and commit. An entry is freed only when its request commits at K, which
 is what makes a retry cheap (the issue pointer rewinds to the commit pointer).
 Write data stays in the crossbar's slot until commit. The slice reads it by
@@ -110,6 +115,8 @@ slice (when it is accepted into the FIFO, or in its first cycle at the port
 without one), and the enqueue takes the granted partition's oldest head. The
 heads of one partition are at most ``NumPorts * (IngressDepth + 1)`` numbers
 apart, so a modular compare of ``clog2`` of that plus one bits orders them.
+Only heads that arrived in an earlier cycle compare numbers, so the numbers
+given in the current cycle are not on the grant path.
 The exception is a request that waited at its port behind another
 partition's head. Its order already depends on that partition, because the
 port is shared, and later requests on other ports can pass it by more than
@@ -127,16 +134,16 @@ Queue storage
    * - RAM (per slice)
      - Shape
    * - Queue RAM
-     - 512 rows (``{pid, position}``) of 135 bits: the request part (stash
-       flag 1, line 42, byte mask 64 and SECDED 8) in bits 114:0 and the
-       routing part (write flag 1, port 2, tag 6, write slot 5 and SECDED 6)
-       in bits 134:115
+     - 512 rows (``{pid, position}``) of 155 bits: the request part (stash
+       flag 1, line 42, byte mask 64 and SECDED 8) in bits 114:0 and two
+       copies of the routing part (write flag 1, port 2, tag 6, write slot 5
+       and SECDED 6) in bits 134:115 and 154:135
    * - Release RAM
-     - 512 rows of 12 bits: write flag 1, port 2, write slot 4 and SECDED 5
+     - 512 rows of 24 bits: two copies of write flag 1, port 2, write slot 4
+       and SECDED 5
 
 A row is the partition and the position side by side, so no adder sits between
-the grant and the RAM address. Positions 24 to 31 of every partition are never
-used.
+the grant and the RAM address.
 
 Both RAMs are written together, once per enqueue, so each is written at most
 once per cycle. The queue RAM is read once per cycle at the issue grant, and the
@@ -150,7 +157,11 @@ bit and the generation, and the DRR state. Every partition forms its RAM rows
 from its pointers beside the arbiter, so the grant only selects a row.
 
 The enqueue reaches both RAMs one cycle late, from a register, so the enqueue
-arbiter does not drive the RAM pins. In that cycle the partition may already
+arbiter does not drive the RAM pins. Every port's head is registered with the
+one-hot port grant, and the granted head is selected after the register, so
+the grant reaches only a few flops in its own cycle. An ingress FIFO stores an
+accepted request before it is known whether the enqueue takes it at once, and
+only its pointers wait for the grant. In that cycle the partition may already
 be granted the new entry. Such a grant takes the staged word in place of the
 RAM's read data, and whether a partition's issue row is the staged row is
 known before the grant, so the bypass adds nothing to the grant path. Apart
@@ -160,21 +171,28 @@ entry's position is not reused before its request commits.
 Commit frees an entry by moving the commit pointer, and a commit without
 retry also reads the committing row of the release RAM. In the next cycle a
 decoded write flag releases the named slot of the named port. A slot is
-therefore busy for one cycle after its commit. An uncorrectable release word
-releases nothing, because the slot is not known, so the slot stays busy until
-reset.
+therefore busy for one cycle after its commit. The release word is stored
+twice, and the slot is released from whichever copy decodes. Only a word whose
+two copies are both uncorrectable releases nothing, because the slot is not
+known, so the slot stays busy until reset.
 
-A queue word is two SECDED code words, so that a request whose own fields are
+A queue word is a request part and two copies of a routing part, each a
+SECDED code word, so that a request whose own fields or one routing copy are
 lost can still be answered. The routing part holds what an answer needs and
-the request part what the lookup needs. Both are decoded between the RAM and
-the issue output, side by side, so a single-bit error in either is corrected
-in flight and counted. The op then goes out as follows:
+the request part what the lookup needs. All three are decoded between the RAM
+and the issue output, side by side, so a single-bit error in any of them is
+corrected in flight and counted. We keep the second routing copy in the same
+row rather than answer from the release word, because the release word is read
+only at commit and an answer made there would need a path of its own into the
+return queues. The op then goes out as follows:
 
-- Request part lost, routing part intact: the op is a read, or a write if the
-  write flag is set, with ``refuse`` set and no byte mask. K answers it as it
+- Request part or first routing copy lost, the other routing copy intact: the
+  op is a read, or a write if the write flag is set, with ``refuse`` set, no
+  byte mask and the requester of the intact copy. K answers it as it
   answers a miss beside an uncorrectable tag (``ActTagErr``), with SLVERR and
   nothing else. It commits normally, so a write's slot is released.
-- Routing part lost: the op is a read with ``drop`` set and no requester. K
+- Both routing copies lost: the op is a read with ``drop`` set and no
+  requester. The event is logged as LOST. K
   commits it with no action, so the partition's queue moves on. The release
   word is a separate copy of the write flag, port and slot, so a write's slot
   is still released. The requester is never answered.
@@ -202,8 +220,20 @@ takes the place of the issue register for those fields,
 and the pid, generation and op source are registered beside it. The issue
 stage keeps its single cycle, and the hit latency does not change. The
 requester, tag, write slot and byte mask of the op come only from the queue
-word, and are zero for installs and service ops. While the slice holds the
-issue op, no read is started and the RAM output stays as it is.
+word, and are zero for installs and service ops. The slice takes every op in
+the cycle it is issued.
+
+The crossbar issues only while it holds an issue credit (see Flow control).
+The count starts at ``FrontBufDepth``, loses one at every issue of any kind,
+gains one at every registered ``credit_i`` pulse in the same cycle, and the
+grant reads it and the slice's registered ``issue_stop_i`` directly. During a
+rekey (``rekey_mode_i``) a counter that runs every cycle marks the first
+``REKEY_SHARE`` cycles of every 16 as refill cycles. A refill cycle takes a
+walk-read, a relocation or a maintenance op by line first and otherwise an
+install, by a round robin of its own, so the DRR pointer does not move. A
+maintenance op by address needs both cipher datapaths and takes the ordinary
+service share. The refill flag leaves with the issue register as
+``issue_refill_o``.
 
 A retry rewinds the partition's issue pointer to its commit row. The entries
 between commit and write pointers are still in the RAM, so the next grant
@@ -265,11 +295,20 @@ change it.
 The crossbar zeroes the bytes outside a write's mask, and each write-data RAM
 has its own encoders, one per 64-bit word. The decoders sit after the 4:1
 select, eight per slice, so a single-bit error is corrected on the way to K.
-An uncorrectable word raises ``wd_rd_uncorr_o`` with the data. The slice
-holds the flag with the data and sets ``refuse`` on a write or stash at K1,
-so the write is answered SLVERR and its line is never written with the lost
-word. The flag reaches the K1 decision in the cycle the data arrives, behind
-the decoders, but it is one of the first conditions of that decision.
+An uncorrectable word raises ``wd_rd_uncorr_o`` with the data. The flag
+arrives behind the decoders, late in the K1 cycle, so the K1 decision does
+not read it. K1 decides a write or stash as if its data were good, and the
+flag travels with the op as ``wd_lost`` from the K register on.
+
+- A write hit with ``wd_lost`` stores nothing at D3 and leaves the dirty bit
+  alone, and its B is SLVERR.
+- ``cb_mshr`` drops the bytes of a merge, a write-around or a stash at D1,
+  so the written mask keeps its old value, and answers the op SLVERR. A
+  write-around left with no byte sends nothing to memory, and a stash that
+  allocated fetches the line from memory and installs it.
+
+Lost write data is therefore never stored as good data, never acknowledged
+OKAY and never written to memory.
 
 A row is written when its write is accepted and read at T3, more than ten
 cycles after the enqueue. Its slot is not reallocated before the release that
@@ -288,6 +327,8 @@ port.
 
 The response RAM is written once per cycle, by the slice's own response, and
 read once per cycle, by the one port that the slice serves in that cycle.
+A slice presents a response only in a cycle after one in which the crossbar
+showed ready, and the crossbar then always takes it.
 Every port takes at most one read response per cycle, so the choice is a
 matching between slices and ports, made in one round each cycle.
 
@@ -314,10 +355,12 @@ port can take one of each per cycle. A port never refuses a response, because
 each read request holds a reorder-buffer entry and each write a write-tracker
 entry before it leaves the port, so the return path never waits for a port.
 
-The slice's ready for either response type comes from registered state alone
-(the count flops of that type, compared in the same cycle, show no full queue
-for any port), because the slice holds its pipeline on it. A full destination queue therefore holds the whole slice
-pipeline (``hold_back``), which is the only way a port can slow a slice. A
+The slice's ready for either response type says that no queue of that type
+will be full at the start of the next cycle. It is formed from the count flops
+and this cycle's pop, with this cycle's push counted into every queue whether
+it comes or not, because the push is formed from the slice's hold. The slice
+registers the ready before it acts on it. A full
+destination queue therefore holds the whole slice pipeline (``hold_back``), which is the only way a port can slow a slice. A
 response is written at the tail and read at the head, and a queue is written
 only while it is not full, so a row is never read and written in the same
 cycle.
@@ -373,59 +416,128 @@ The op kinds are read, write, stash, install, walk-read and relocation (rekey),
 and maintenance by address or by data line.
 
 The front of the pipeline (issue and the cipher) never stops, and the back
-(T1 to D3) stops only on registered holds, as described next.
+(T1 to D3) stops only on registered holds, as described next. Between them
+the front buffer of ``cb_tag`` takes the ops that T1 cannot take yet.
 
 Flow control
 ~~~~~~~~~~~~
 
 No hold crosses a unit border in the cycle it is formed, and no logic in
-another unit is computed from a hold in that cycle. The pipeline is split at
-T1 into a front that never stops and a back that stops only on registered
-holds.
+another unit is computed from a hold in that cycle. The pipeline is split in
+front of T1 into a front that never stops and a back that stops only on
+registered holds.
 
 **Front.** The crossbar's issue stage and the cipher stages C1 to C11 never
 hold, and neither does the random-stream refill. An op leaving C11 enters the
-front buffer (``cb_front_buf``) in front of T1, a FIFO of
-``FrontBufDepth`` ops (16 in both configurations). When the buffer is empty
-and T1 takes an op, the op passes straight from C11 to T1, so the hit latency
-does not grow.
+front buffer (``cb_front_buf``), a FIFO of ``FrontBufDepth`` ops (14 in both
+configurations) in front of T1. When the buffer is empty and T1 takes an op,
+the op passes straight from C11 to T1, so a hit pays no cycle for the buffer.
+The buffer is a unit inside ``cb_tag``, because the tag-stage conflict that
+stops its pop is formed there in the same cycle.
 
-**Issue credits.** The crossbar keeps one credit per place of the front
-buffer. It issues an op (queued request, install or service op) only while it
-holds a credit, and takes one at issue. The slice returns a credit through a
-register (``credit_o``) in the cycle after an op leaves the buffer or passes
-it, and for every op dropped between issue and the buffer. An issued op
-therefore always has a place. The credit loop is issue (1 cycle), C1 to C11
-(11), the buffer's pop or bypass into T1 (1), the credit register (1) and the
-crossbar's count (1), about 15 cycles, so 16 places let one partition alone
-issue every cycle while T1 does not stall. The count never exceeds
-``FrontBufDepth`` and never goes below zero, and the buffer never overflows,
-each checked by an assertion.
+**Issue credits.** The crossbar holds one credit per place of the buffer. It
+issues an op (queued request, install or service op) only while it holds a
+credit, and gives one up at the grant. The slice returns a credit through a
+register (``credit_o``) in the cycle after an op enters T1 from the buffer or
+by the bypass. No op leaves the front before T1 (a stale op is dropped at K,
+as everywhere else), so every credit comes back through ``credit_o``. The
+loop is 14 cycles.
 
-**Tag-stage conflicts.** A read of a declared tag set, a tag bank conflict
-(including an old and a new set of one skew in one bank during a rekey, which
-needs two reads), the init walk, and an install whose system draw is not yet
-reserved (see below) stop only the buffer's pop. T1 then takes a bubble. The
-conflict is formed in ``cb_tag`` and reaches only the buffer in the same
-cycle. It never reaches the crossbar or the cipher, which learn of it only
-through the credits that do not come back.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Event
+   * - g
+     - The crossbar grants and its count falls by one.
+   * - g + 1
+     - The issue register presents the op (``issue_valid_i``).
+   * - g + 12
+     - The op leaves C11 and enters T1 if the buffer is empty.
+   * - g + 13
+     - ``credit_o`` is high and the crossbar adds it to its count.
+   * - g + 14
+     - The credit can be granted again.
+
+With exactly 14 credits one partition alone issues every cycle while T1 does
+not stall. An op left standing in the buffer after a pop stop holds a credit,
+so issue skips one cycle and the buffer drains. With more credits than the
+loop, ops would stand in the buffer for good and every later hit would take
+longer (*Cutbank-SLC design review*, Flow-control review, finding F10). The
+credit count stays in 0 to ``FrontBufDepth`` and the buffer never overflows,
+each checked by an assertion, and an assertion in ``cb_front_buf`` pins the
+11-cycle cipher latency that the loop assumes.
+
+**Tag-stage conflicts.** The conflict stops only the buffer's pop, and T1
+then takes a bubble. It is raised for the op at the head of the buffer (or
+in C11 when the buffer is empty) in these cases:
+
+- a read of a tag set that an older op has declared,
+- a tag bank taken by an invalidation read or a posted write,
+- an old and a new set of one skew in one bank during a rekey, which needs
+  two reads (the old sets are read in the stop cycle and their codes are
+  kept through any ``hold_back``),
+- the init walk and a nearly full tag write buffer,
+- an install whose system draw is not reserved (see System draws).
+
+The conflict reaches only the buffer. The crossbar and the cipher learn of it
+only through the credits that do not come back.
 
 **Back.** T1 to D3 stop together on ``hold_back``, the OR of the response
 hold of ``cb_mshr`` (the return queue cannot take the responses that may
 reach it) and the bank hold of ``cb_data`` (a data-bank write that needs a
-cycle). Both are registers. While ``hold_back`` is set the buffer is not
-popped and T1 to D3 keep their ops, and an op held in place repeats none of
-its side effects. A unit that acts on ``hold_back`` or on a conflict formed in
-another unit (tag invalidation, the walker, maintenance, the SAE watchers)
-registers what it derives from it, so no combinational path runs from one
-unit's hold through another unit's logic.
+cycle). Both are flops. While ``hold_back`` is set the buffer is not popped
+and T1 to D3 keep their ops, and an op held in place repeats none of its side
+effects. C1 to C11 and the crossbar never see it. A unit that acts on
+``hold_back`` registers what it derives from it, so no combinational path runs
+from one unit's hold through another unit's logic.
 
-**Return queue.** The pipeline puts at most one read response per cycle into
-the return queue, at D3. A read that merges into an MSHR whose fill has
-arrived is answered by the MSHR's answer logic, which waits for a free cycle
-of the same output. The registered response hold is raised while the free
-places of the destination queues could not take every response already
-between K and D3, so a response that reaches D3 always has a place.
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Derived from a hold
+     - Unit
+     - Registered as
+   * - Tag invalidation request (``tinv_req``)
+     - ``cb_data``
+     - A flop output, read by the tag bank selects in the next cycle
+   * - SAE, tag error and correction events
+     - ``cb_tag``
+     - Flops in ``cb_tag_evt``, one cycle after the op leaves T3 or K
+   * - Walk answer
+     - ``cb_tag``
+     - A flop in ``cb_tag_pick``, one cycle after the walk-read leaves T2
+   * - Walker progress (op left K)
+     - ``cb_slice_ctl``
+     - A flop, one cycle after the op leaves the K register
+   * - Maintenance D3 progress
+     - ``cb_maint``
+     - Registers only, the service op does not depend on ``hold_back``
+
+**Return queue.** The pipeline puts at most one read response and one write
+acknowledge per cycle into the return queues, at D3. A read that merges into
+an MSHR whose fill has arrived is answered by the MSHR's answer logic, which
+takes only cycles in which D3 sends nothing on the same output. The crossbar's
+ready for each response type says whether every queue of that type in the
+slice has a place in the next cycle, counting the pop of the current cycle
+and a push whether one comes or not, so the ready does not depend on the
+slice's outputs. ``cb_mshr`` keeps its own copies of the response flags of D1 to
+D3, advanced with ``hold_back``, and registers the response hold for the next
+cycle from them:
+
+- The hold is raised when D3 will hold a response in the next cycle and the
+  ready of its type is low. Only that response can reach the queue before
+  the hold acts, so a response that reaches D3 always has a place, and the
+  hold falls as soon as a place frees.
+- An answer is pushed only in a cycle that the registered ready of the cycle
+  before allows, and D3 pushes nothing in that cycle. The ready of that cycle,
+  which forms the next hold, already counts a push.
+- When an answer has waited behind a response from D3, the hold is raised
+  for one cycle while D3 holds a response, and the answer takes that cycle.
+  Answers and hits to one output therefore alternate, and streaming hits of
+  other partitions cannot starve an answer.
 
 **Retry and squash.** A retry still rewinds the partition and bumps its
 generation one cycle after K1, and K drops every op of a stale generation.
@@ -436,38 +548,117 @@ except at reset.
 **Refill.** Outside a rekey, datapath B makes one counter block in every
 cycle, for the stream that the fixed rotation names, unless that stream's FIFO
 is full. During a rekey, refill cycles come from a free-running counter in
-the crossbar: ``REKEY_SHARE`` of every 16 cycles are refill cycles, whatever
-is issued and whatever stalls. In a refill cycle only ops that leave datapath
-A free may issue (walk-reads, relocations and installs, which during a rekey
-index with datapath B alone), and datapath A makes the block. During a rekey
-the service slots of the walker and maintenance are these refill cycles, and
-a refill cycle that they leave goes to installs. Outside a rekey the service
-share is taken as before. The rotation
-therefore advances in cycles that no partition's traffic or stall can move,
-and a partition's draws are the same whatever its neighbours do.
+the crossbar. ``REKEY_SHARE`` of every 16 cycles are refill cycles, whatever
+is issued and whatever stalls, and ``REKEY_SHARE`` 0 is refused. The crossbar
+flags each refill cycle with the op it presents (``issue_refill``, aligned
+with ``issue_valid``), and datapath A makes a block in that slot. The block
+enters C1 at the edge that ends the flagged cycle, beside the op of that
+cycle, and leaves C11 eleven cycles later. The crossbar applies the refill
+rule from the registered ``rekey_mode_o`` of the slice. In a refill
+cycle only ops that leave datapath A free may issue: walk-reads, relocations,
+maintenance by data line and installs, which during a rekey index with
+datapath B alone. Service ops go first and installs take what they leave.
+Maintenance by address needs both datapaths, so during a rekey it takes the
+ordinary service share outside refill cycles. The rotation therefore advances
+in cycles that no partition's traffic or stall can move, and a partition's
+draws are the same whatever its neighbours do.
 
 **Random key.** A write of ``RAND_KEY[3]`` expands the new key into a shadow
-schedule, and the key takes effect at an explicit load once the expansion is
-done. Each block carries the key generation it was made under, and at the
-switch the FIFOs and the blocks in flight of the old generation are dropped.
-No refill runs before the first load after reset, because blocks under the
-all-zero reset key could be computed by anyone. Until that load no partition
-allocates in the slice, and its misses are served from memory as for a
-partition that owns no cluster there.
+schedule, and the key takes effect 13 cycles later, when the expansion is
+done. A second write during the expansion restarts it, and the last write
+wins. Each block carries a one-bit key generation, and at the switch the
+FIFOs, the counters and the blocks in flight of the old generation are
+dropped. ``cb_cipher`` marks the switch with a registered pulse, on which the
+tag stage drops the system draws it holds except those owed to installs in T1
+and T2. No refill runs before the first load after reset, because blocks under
+the all-zero reset key could be computed by anyone. Until that load no
+partition allocates in the slice, and its misses are served from memory as
+for a partition that owns no cluster there. The slice applies this by giving
+``cb_evict`` an empty cluster map until ``cb_cipher`` raises its registered
+``key_loaded``, so every miss gets the no-cluster answer and takes no draw.
 
-**System draws.** An SAE at T3 takes one draw of the system stream, and the
-op has left the buffer by then. An install therefore leaves the buffer only
-when the system stream holds a draw for it and for every install between T1
-and T3 (a registered count of reserved draws). An SAE at T3 always finds its
-draw. A rekey started by an SAE takes its key from unreserved draws only.
+A switch cuts every stream at one moment, and how far a partition had drawn
+by then depends on the stalls its neighbours caused. The switch is therefore
+a shared event. Noninterference holds between two ``RAND_KEY`` loads and is
+not claimed across one.
 
-**Rekey drain.** To enter or leave rekey mode the slice stops issue through a
-registered ``issue_stop_o`` to the crossbar, waits until C1 to C11, the
-buffer and T1 to T3 are empty, and then switches keys. The cipher never holds,
-so ops issued before the stop reached the crossbar drain by themselves.
+**System draws.** An SAE takes one draw of the system stream as its install
+leaves T2, and the install has left the buffer by then. ``cb_tag`` keeps its
+own store of four system draws, filled from the cipher while it has room. An
+install leaves the buffer only while the store holds more draws than there
+are installs in T1 and T2, and both counts are flops. An SAE therefore always
+finds its draw, also across a ``RAND_KEY`` switch. A rekey started by an SAE
+takes its key words from the system stream only in cycles in which the store
+does not pop, so it never takes a reserved draw. It collects them after the
+SAE and before its drain. The cipher's system FIFO holds two blocks (eight
+draws) in both configurations.
 
-**Reset.** The buffer and the credit count are control state and are reset.
-The crossbar starts with ``FrontBufDepth`` credits.
+**Rekey drain.** To enter or leave rekey mode the slice raises the registered
+``issue_stop_o``. The crossbar uses it in its grant without a further
+register, so the last op granted before the stop shows at issue in the first
+stop cycle. The slice counts the front as empty once the stop has been seen
+for a cycle and no op remains from issue through C11, the buffer and T1 to
+T3. It then loads the key and waits for its schedule. ``rekey_mode_o`` is
+registered beside the stop and changes only while the stop is high or in the
+cycle the stop falls. The drain lasts 1 + 11 + b + 3 cycles with b ops in the
+buffer (at most 14), plus 11 for the key schedule at entry, 26 to 40 cycles.
+
+**Reset.** The buffer, the credit register (``credit_o`` low) and the
+crossbar's count (``FrontBufDepth``) are control state and are reset.
+``issue_stop_o`` resets high and stays high through the tag init walk.
+``commit_o`` and ``wake_o`` reset low.
+
+Slice interface of the front
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every signal below leaves its source from a flop, except the issue op, which
+leaves the crossbar's issue register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 8 56
+
+   * - Signal
+     - From, to
+     - Width
+     - Meaning
+   * - ``issue_valid``, ``issue_op``
+     - crossbar, slice
+     - 1, op
+     - An issued op, taken by C1 at the end of the cycle. There is no ready.
+   * - ``issue_refill``
+     - crossbar, slice
+     - 1
+     - This cycle is a refill cycle of a rekey. Passed to the cipher as its
+       refill slot.
+   * - ``credit``
+     - slice, crossbar
+     - 1
+     - One credit back, in the cycle after an op enters T1.
+   * - ``issue_stop``
+     - slice, crossbar
+     - 1
+     - No grant in this cycle. Reset value 1.
+   * - ``rekey_mode``
+     - slice, crossbar
+     - 1
+     - Refill cycles and their issue rule apply.
+   * - ``key_loaded``
+     - cipher, slice
+     - 1
+     - The first ``RAND_KEY`` load after reset has taken effect.
+   * - ``rand_switch``
+     - cipher, tag
+     - 1
+     - Pulse in the cycle after a ``RAND_KEY`` switch.
+   * - ``sys_draws``
+     - cipher, slice
+     - 4
+     - System draws held in the cipher's FIFO.
+   * - ``hold_back``
+     - ``cb_mshr`` and ``cb_data``, T1 to D3
+     - 1
+     - OR of the registered response hold and bank hold.
 
 Hazards
 ~~~~~~~
@@ -478,22 +669,34 @@ consistent.
 
 - An op declares every tag set it will write (install placement, relocation
   source and target) when it reads the tag array. A younger op that reads a
-  declared set holds at T1 until the write is done.
+  declared set waits at the head of the front buffer until the write is
+  done.
 - An op that will evict, invalidate or move a data line declares the line as
   soon as it knows it. A capacity victim is known at K (the line is chosen
   there), a maintenance op by line and a relocation know it at issue, a
   write hit or a maintenance op by address know it at T3, and a hit whose
   reverse pointer fails its check knows it at D3. A younger lookup
   whose hit lands on a declared line retries, and a younger relocation is
-  dropped, because the tag it read is stale.
+  dropped, because the tag it read is stale. A line known at T3 is declared
+  from K on, and only by an op that K keeps, so an op that retries or is
+  dropped as stale at K declares nothing.
 - An op reads a line's reverse pointer and data at D1, after every older write
   to that line, dirty bit included. D1 takes the line from the D2 and D3
   writes of older ops before the bank's pending entry and the bank itself. The
   victim's tag location and dirty bit therefore come from the D1 read, and
-  the victim's tag is invalidated at D3.
+  the victim's tag is invalidated from D3. The request leaves ``cb_data``
+  from a register in the cycle after the op left D3, so the tag is read one
+  cycle later than the D3 decision.
 - A declared line stays declared until every younger op that read the tags
-  before the declaring op's D3 write has passed K, because such an op can
-  still hold the stale tag.
+  before the declaring op's tag invalidation has passed K, because such an op
+  can still hold the stale tag. After the answer the line stays declared for
+  7 cycles in which the slice advances, one more than the longest case needs
+  (an SAE install that took the tag at T3 as the request left), to cover the
+  registered request.
+- An SAE install that takes over a victim's tag before the invalidation reads
+  it is found by address while it is between K and the stage after D3, and
+  the victim takes its address from it. The stage after D3 is watched because
+  the request leaves a cycle after the victim left D3.
 - A write hit to a line whose CLEAN writeback sits in the writeback buffer
   retries until that entry's B. The entry may not have sent its AW yet, so
   waiting only for writes already in flight would let the older data land
@@ -501,8 +704,8 @@ consistent.
 
 Tag writes are posted to a 24-entry in-order buffer and retire one per cycle.
 Each tag bank serves, in priority order, the init walk, a tag-invalidation read,
-a posted write and a lookup read, and a lookup that loses its bank holds the
-front of the pipeline for a cycle. Data and reverse-pointer banks are
+a posted write and a lookup read, and a lookup that loses its bank stays at the
+head of the front buffer for a cycle. Data and reverse-pointer banks are
 single-port with no write mask. Each keeps a one-entry pending write that retires in
 the bank's next idle cycle and forwards to D1 reads, and a full-line write skips
 the data read.
@@ -536,18 +739,21 @@ Registered stall and commit
 
 The K1 decision is the deepest logic of the slice, and it must not reach the
 pipeline holds or the crossbar in the cycle it is made. In the composed block of
-``make synth`` the decision ran through ``hold_back`` into every stage, through
-``tinv_req`` and the front stall into the crossbar's install take, and through
-``commit_o`` into the partition queues, about 4.1 ns in all. We cut it at
+``make synth`` the decision ran through ``hold_back`` into every stage,
+through ``tinv_req`` and the old front stall into the crossbar's install take,
+and through ``commit_o`` into the partition queues, about 4.1 ns in all. We cut it at
 three points.
 
 - The back stall is formed from registers. Every hit is answered at D3, so
-  the response hold of ``cb_mshr`` depends on D3 and the return queue only,
-  never on the K1 decision. ``cb_data`` keeps the clusters of D3
-  one-hot beside the one-hot bank reads of D1, so its bank conflict is an
-  AND-OR of flops with no cluster select. Everything that ``hold_back``
-  stops (``tinv_req``, the front stall, the cipher, the walker, maintenance)
-  therefore starts from flops.
+  the response hold of ``cb_mshr`` depends on its own copies of the D1 to D3
+  response flags and the crossbar's ready only, never on the K1 decision. The bank hold of ``cb_data`` is
+  a flop, loaded from the state that the D stages, the banks' pending entries
+  and the victim tracker will have in the next cycle. The clusters of D3 are
+  kept one-hot beside the one-hot bank reads of D1, so the bank conflict is
+  an AND-OR with no cluster select. ``hold_back`` stops only T1 to D3
+  and the front buffer's pop, and what other units derive from it
+  (``tinv_req``, the walker, maintenance, the SAE events) is registered
+  there (see Flow control).
 - The commit message ``commit_o`` and the wake vector ``wake_o`` leave
   ``cb_mshr`` from registers. ``commit_o`` is valid for exactly the cycle
   after a queued request leaves K1 (K1 valid and ``hold_back`` low), and is
@@ -556,7 +762,7 @@ three points.
   does then. It moves its commit pointer, reads the release RAM, rewinds the
   issue pointer, bumps the generation and blocks the partition one cycle
   after K1. The hit and miss events of the statistics leave with it.
-- The crossbar issues on credits (see Flow control), so the front stall
+- The crossbar issues on credits (see Flow control), so the tag-stage conflict
   never reaches the crossbar's grant and install take.
 
 None of these registers adds to the hit latency, which stays at 27 cycles
@@ -581,14 +787,13 @@ stated:
   committed write is released two cycles after K1. A full queue or a port
   without a free slot therefore waits one cycle more. The issue-to-commit
   latency is now about 18 cycles, still below the queue depth of 24.
-- The op in the skid and the commit register each keep one more issued op
-  in its partition queue, so a partition at full rate has about four
-  unissued entries of its 24, fewer than the DRR quantum of 8 that the
-  heaviest weight of ``m_drr_weights`` needs. That partition then runs dry
-  within its quantum and loses the rest, and ``m_drr_weights_reduced``
-  measures shares of 0.40, 0.30, 0.15 and 0.15 for weights 8:4:2:2, outside
-  its 3 percent. The queue depth, or an entry freed at K1 rather than at
-  the registered commit, has to cover it (see the known issues).
+- The commit register keeps one more issued op in its partition queue, and
+  every op standing in the front buffer keeps one more. With b ops in the
+  buffer the issue-to-commit latency is 18 + b cycles, up to 32. The
+  partition queue holds 32 entries (``PartQueueDepth``), so a partition
+  alone keeps 32 - 18 - b unissued entries and still issues every cycle
+  while the buffer is empty. The DRR quantum of 8 that the heaviest weight of
+  ``m_drr_weights`` needs is covered while b stays below 7.
 
 Claims, the draw pop, the line choice and the quota stay in the K1 cycle.
 The free-line claim moves the partition's candidate in ``cb_data`` in the
@@ -648,8 +853,8 @@ claim, and never of how closely its misses follow each other:
   spreads a small working set over the banks.
 - Otherwise it takes a uniform victim over all its usable lines. The draw's
   21-bit cluster field is scaled by multiply-shift to an index k (the formula
-  is in the interface specification, Allocation and eviction), a prefix-count
-  tree finds the k-th usable cluster, and 10 line bits select the line. With
+  is in the interface specification, Allocation and eviction), a registered
+  rank table finds the k-th usable cluster, and 10 line bits select the line. With
   21 bits each cluster's probability is within 2^-21 of 1/n for n usable
   clusters.
 
@@ -660,7 +865,13 @@ Lines leave the free set only through claims of the queue head, so the queue
 always holds the lowest free lines of its cluster. Each partition registers
 two things every cycle from the bitmaps after that cycle's claims: whether it
 has a free line at all, and which cluster the rule above selects. Both
-depend only on the partition's own claims. When the selected cluster's queue
+depend only on the partition's own claims and victims. A victim taken at K
+reaches them a cycle later, because the take comes late from the K1
+decision, and its cluster offers no candidate meanwhile because the take
+flushes the cluster's queue. The first usable cluster after
+the last claim is found one-hot by a prefix OR of log depth, and its queue
+head is taken by an AND-OR, so the search from the registered usable clusters
+has no priority chain. When the selected cluster's queue
 has no head yet (its finder is a cycle behind after back-to-back claims in
 one cluster), the miss retries at once and asks again. It never falls back to
 another cluster, because that choice would depend on issue timing, which
@@ -674,8 +885,8 @@ victim drawn in the cycle of a release can land on the released line, which
 the victim then takes. The partition's order alone decides the choice as
 long as no such release touches its clusters.
 
-The line is reserved for the fill at once. The victim's tag is invalidated at
-D3 of the same op, and a dirty victim's data moves into the MSHR's victim
+The line is reserved for the fill at once. The victim's tag is invalidated
+from D3 of the same op, and a dirty victim's data moves into the MSHR's victim
 buffer and is written back by that MSHR, which retires only after both its
 install and the victim's B. Capacity writebacks therefore count against the
 partition's own MSHRs and tokens. Choosing at K, and not when the fill
@@ -712,6 +923,19 @@ answered SLVERR as well, and frees nothing.
 ``cb_evict`` keeps each partition's occupancy from install and eviction events
 and does the victim arithmetic. A partition that owns no usable cluster in a
 slice does not allocate there: its misses read through or write around.
+
+The victim draw at K must not select a cluster mask by partition and count
+through it, because the partition and the draw arrive late from K1.
+``cb_evict`` therefore registers the map twice. The second stage keeps, for
+every cluster, its owner and its rank among the owner's usable clusters, and
+the usable count of every partition. Clusters have one owner each, so one
+table serves every partition. In every cycle the draw at the head of each
+partition's stream, which its next allocating miss will take, is scaled by
+that partition's count, and the cluster whose rank equals the result and
+whose owner is the partition is that partition's victim cluster. The
+partition at K only selects one of them. A change of
+the map or of the draining mask reaches the draw two cycles after it reaches
+the slice, well within the eight cycles that a reassignment waits for.
 
 MSHRs, writebacks and memory
 ----------------------------
@@ -836,7 +1060,28 @@ poison pattern. Where the line leaves the buffers, a damaged word answers the
 read with SLVERR, reaches ``cb_data`` as a poison flag of the install in
 ``poison``, or goes to memory as it is with POISON_WB logged, as the
 specification rules under Errors. The events are counted once per line that
-leaves, in the slice's ECC counts.
+leaves, in the slice's ECC counts. A write whose bytes land in part of a word
+that keeps the poison pattern has its target marked lost, and it is answered
+SLVERR, as a partial write into an uncorrectable word of a data line. The
+error event of ``cb_mshr`` leaves through a register, one cycle after the
+line or the memory answer that caused it.
+
+Write data that the crossbar finds uncorrectable (``wd_lost``) does not enter
+the K1 decision. The op commits as if its data were good, and the flag goes
+with it into the K register. When the op leaves D1 into an MSHR, its bytes are
+not written and its target is marked lost:
+
+- the bytes it added leave the written mask, so the fill supplies them and an
+  install of the line is not made dirty by them
+- a write-around keeps no byte, so it is never sent to memory, and its only
+  target is answered SLVERR at once
+- a full-line stash, which skipped the memory read, reads the line from memory
+  as a read miss does. An entry is not offered for install while its
+  allocating op is in D1, so no install leaves before this is known.
+
+K1 reads the masks with the bytes of a lost op in D1 already removed, so an
+install or a merge right behind it sees the final mask. A lost target is
+answered SLVERR whatever the entry's own answer code.
 
 The 16-entry writeback buffer takes the writebacks that belong to no miss: SAE
 victims, maintenance and CLEAN. A memory read or write of a line that already
@@ -877,25 +1122,100 @@ regulated.
 Cipher and randomness
 ---------------------
 
-``cb_cipher`` has two AES-128 datapaths of 11 stages that advance with the
-pipeline. Datapath A indexes every op under the current key. Datapath B
-indexes under the next key during a rekey, and otherwise encrypts counter
-blocks ``{stream, slice, counter}`` under ``RAND_KEY`` for the 16 partition
-streams and the system stream. The counter is 64 bits, and the slice number
-keeps the four slices' streams apart. Round keys for every key in use are expanded when the
-key is loaded and held in registers, and a key select travels with each op.
+``cb_cipher`` has two AES-128 datapaths of 11 stages. C1 holds the block after
+the first key addition, and each of the ten rounds is a ``cb_aes_round`` unit
+(the last one without MixColumns), instantiated per round and per datapath.
+Every stage advances in every cycle. Nothing holds the cipher, so an op
+issued in cycle c leaves C11 in cycle c + 11 and enters the front buffer (see
+Flow control).
+
+Datapath A indexes every op under the current key. Datapath B indexes under
+the next key during a rekey, and otherwise encrypts counter blocks
+``{stream, slice, counter}`` under ``RAND_KEY`` for the 16 partition streams
+and the system stream. The counter is 64 bits, and the slice number keeps the
+four slices' streams apart. One 128-bit block serves four allocating misses
+of 32 bits each.
+
+A round unit registers its state after SubBytes and ShiftRows, and adds its
+round key after that register. A path from one round unit into the next is
+then about half a round on each side of the border. The round keys of every
+key in use are expanded by ``cb_aes_keyexp`` and held in registers. Each
+stage carries a key select (current, next or random, with the random key's
+generation), and ``cb_cipher`` registers the selected round key one stage
+ahead, so the select is not on the path between round units.
+
+Refill
+~~~~~~
 
 Refill follows a fixed rotation over the streams of partitions that own a
-cluster in the slice, plus the system stream. A slot whose stream FIFO is full
-is not given to another stream, so refill times never depend on demand. The
-stream of each slot is chosen a cycle ahead. Each block counter counts in
-segments of 8, 24 and 32 bits with a registered carry between them, and a
-stream's slot stays idle while its carry is on its way.
-During a rekey every lookup and install needs datapath B, so randomness is
-made by datapath A in the refill cycles of the crossbar's free-running
-counter (see Flow control), in which only walk-reads, relocations and
-installs issue. That keeps a floor under the supply that no tenant's load
-can remove. One 128-bit block serves four allocating misses of 32 bits each.
+cluster in the slice, plus the system stream. The stream of each slot is
+chosen a cycle ahead. A slot whose stream FIFO is full, counting the blocks
+in flight, stays idle and is not given to another stream.
+
+- Outside a rekey datapath B makes a block in every cycle, and the rotation
+  moves one slot per cycle.
+- During a rekey datapath A makes the block in each refill cycle of the
+  crossbar's free-running counter. The crossbar flags that cycle with the
+  issued op (``refill_slot_i``), and the block enters C1 with it. Only
+  walk-reads, relocations, installs and maintenance by data line issue in a
+  refill cycle. When a block is made beside such an op, the op leaves C11
+  with its next-key sets only (``key_sel`` set, ``idx`` zero). The rotation
+  moves only in refill cycles.
+
+Refill times therefore depend on the cluster map, the key switch and the
+crossbar's counter, and never on issue, stalls or another stream's draws.
+Each block counter counts in segments of 8, 24 and 32 bits with a registered
+carry between them, and a stream's slot stays idle while its carry is on its
+way. Every stream FIFO holds ``RandFifoBlocks`` blocks (2 in both
+configurations).
+
+Random key
+~~~~~~~~~~
+
+The random key has two schedules, one per key generation. A write of
+``RAND_KEY[3]`` expands the new key into the schedule that is not in use. When
+the expansion is done the cipher switches generations, and in that edge it
+drops every FIFO and every block in flight of the old generation, restarts
+every block counter at zero and starts the rotation again at stream 0. Every
+block carries its generation, and a block of the old generation is never
+stored. The following rules hold.
+
+- The switch is signalled in the next cycle (``rand_switch_o``), 13 cycles
+  after the write pulse reaches the cipher, and no stream holds a block in
+  that cycle. A draw popped
+  before that cycle is of the old key.
+- A write during the expansion restarts it with the new key, so the last
+  write wins and no key in between takes effect. A write in the cycle before
+  the switch expands into the schedule that the switch retires.
+- No block is made before the first switch after reset, because blocks under
+  the all-zero reset key could be computed by anyone. ``key_loaded_o`` is set
+  from then on.
+- One generation bit is enough because a block lives 11 cycles and two
+  switches are at least 13 cycles apart.
+
+No output of the cipher depends on its inputs in the same cycle, except
+that ``c11_o`` carries its next-key sets only while ``rekey_mode_i`` is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Output
+     - Meaning
+   * - ``c11_o``
+     - The op issued 11 cycles earlier, with its sets
+   * - ``rand_avail_o``, ``rand_head_o``
+     - Per stream, a draw is held and its value
+   * - ``sys_draws_o``
+     - Draws of the system stream held (4 per block less those taken)
+   * - ``key_loaded_o``
+     - The first ``RAND_KEY`` write after reset has taken effect
+   * - ``rand_switch_o``
+     - One cycle after the old generation was dropped
+   * - ``empty_o``
+     - No op in C1 to C11 (refill blocks do not count)
+   * - ``key_busy_o``
+     - The current or next index key is being expanded
 
 Rekey
 -----
@@ -911,14 +1231,18 @@ reverse pointer. Data never moves.
 Entering and leaving rekey mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The slice holds issue until nothing is left between C1 and T3, loads the next
-key into datapath B, waits the 11 cycles of its key schedule and then enters
-rekey mode. Every op from C1 to T3 therefore carries both indices or neither,
-and the mode never changes under an op that has not read its tags. The end
+The slice raises ``issue_stop_o`` and waits until nothing is left between
+issue and T3 (see Rekey drain under Flow control), loads the next key into
+datapath B, waits the 11 cycles of its key schedule and then enters rekey
+mode. Every op from C1 to T3 therefore carries both indices or neither,
+and the mode never changes under an op that has not read its tags. The tag
+stages read the mode and the epoch from registers of their own, which is
+exact because both change only while the front is empty. The end
 of the rekey uses the same drain. The epoch flips, the next key is loaded into
 datapath A and the slice leaves rekey mode while the front is empty, then
 ``REKEY_DONE`` is raised and ``REKEY_COUNT`` counts one. Each drain costs
-about 20 cycles of issue.
+26 to 40 cycles of issue, and at the end of a rekey an install at the buffer
+head that waits for a system draw can stretch it by one system refill slot.
 
 Lookups and installs
 ~~~~~~~~~~~~~~~~~~~~
@@ -931,9 +1255,11 @@ role against its own epoch. When an old and a new set coincide, one read
 serves both and the tag cannot match twice.
 
 An old and a new set of one skew in the same bank but different rows need two
-reads of a single-port bank. C11 holds one cycle while the old sets are read,
-their codes are kept, and the op enters T1 with the new sets. With 16 banks
-this happens to about one lookup in eight.
+reads of a single-port bank. The front buffer is not popped for one cycle
+while the old sets of the op at its head (or in C11, which then enters the
+buffer) are read. Their codes are kept through any ``hold_back``, and the op
+enters T1 with the new sets. With 16 banks this happens to about one lookup in
+eight.
 
 Skipping the old-epoch probe for a set the walker has passed is not safe,
 because a tag's relocation can still be waiting for a slot after the walker
@@ -946,9 +1272,11 @@ The walker has two set buffers. It issues a walk-read whenever a buffer will
 be free for the answer and no walk-read is outstanding, and otherwise a
 relocation from the oldest buffer, so the next set's tags arrive while the
 current set is still being moved. A walk-read reads one old set and hands its
-old-epoch tags to the walker as it leaves T2. Walk-reads and relocations do
-not use datapath A, so each of them carries a random block there
-(*Cutbank-SLC design review*, finding 6).
+old-epoch tags to the walker a cycle after it leaves T2, from a register.
+Walk-reads and relocations do not use datapath A, so they issue in the
+crossbar's refill cycles, in which datapath A makes a random block whatever
+op rides with it (*Cutbank-SLC design review*, Review of the flow-control
+change, finding 16).
 
 A pass ends when every set has been read and every op the walker issued has
 left the K register. We end the rekey after the first pass whose walk-reads
@@ -1012,7 +1340,9 @@ old epoch, unless an older op in flight holds its data line. The next pass
 then finds that tag again. The rekey ends after at most four passes, plus one
 for each maintenance CLEAN that meets a relocation in this way.
 
-An SAE during a rekey is counted and queues one more rekey. The walker counts
+An SAE during a rekey is counted and queues one more rekey. This holds from
+the SAE that starts a rekey until the walker is idle again, so an SAE during
+the key collection or a drain also queues one. The walker counts
 up to seven queued rekeys, and each takes its key from the system stream
 when it starts. The register block refuses ``CTRL.REKEY`` while any rekey is
 running or queued.
@@ -1045,9 +1375,21 @@ Each op follows the hazard rules of a line it evicts.
   address), so a younger hit that lands on it retries.
 - At K an op by data line always proceeds. It reads the reverse pointer and
   data at D1 after every older write, so a line that an older op evicts or
-  installs is seen in its final state. An op by address that missed, or whose
-  line has an MSHR or writeback entry in flight, leaves K as a retry, and the
-  engine sends it again when it leaves D3.
+  installs is seen in its final state. An op by address whose line has an
+  MSHR or writeback entry in flight, or whose hit lands on a declared line,
+  leaves K as a retry, and the engine sends it again when it leaves D3. An op
+  by address that misses with nothing in flight ends there with no effect
+  and gives back its writeback entry.
+- Once an op by address has retried, ``cb_mshr`` keeps its line in a
+  register, and every read, write or stash that misses on that line retries
+  (``RetryHazard``) until the op leaves K without a retry. The op right behind
+  the retrying op is caught by its registered line compare. No new MSHR of the
+  line is therefore allocated while the op waits, so it waits only for the
+  entries of the line that were in flight when it first retried, and for one
+  writeback of the line if it is resident or that MSHR installs it, and it is
+  then evicted.
+  The bound that this gives is stated in the interface specification under
+  Maintenance.
 - CLEAN and CLEAN_INVAL reserve a writeback entry when the op is issued, as an
   install does. At D3 a dirty line goes to that entry through the victim
   tracker with the owner's partition, and a clean or absent line frees it.
@@ -1075,11 +1417,12 @@ is always empty.
 Registers, statistics and interrupts
 ------------------------------------
 
-``cb_regs`` is the APB4 completer. It holds the configuration and keys, checks
-every write against the refusal rules, and drives ``cb_cfg_regs_t`` and
-``cb_maint_cmd_t`` to the slices. It registers the four slices' per-cycle
-event structs once and adds them into 32-bit counters (up to four events per
-counter per cycle). Occupancy is summed from the slices' levels when it is
+``cb_regs`` is the APB4 completer and connects three units. ``cb_regs_apb``
+decodes, forms the read data and checks every write against the refusal
+rules. ``cb_regs_ctrl`` holds the configuration, keys and commands and drives
+``cb_cfg_regs_t`` and ``cb_maint_cmd_t`` to the slices. ``cb_regs_stat``
+registers the four slices' per-cycle event structs once and adds them into
+32-bit counters (up to four events per counter per cycle). Occupancy is summed from the slices' levels when it is
 read. Read data is formed in the setup phase and registered, so the access
 phase drives ``PRDATA`` from a flop. ``PREADY`` is held low until the cycle
 after every slice has finished its init walk.
@@ -1103,14 +1446,14 @@ with a poison check pattern, so later reads still fail. A writeback of a
 poisoned line is logged with an interrupt, since the memory port cannot carry
 poison.
 
-The crossbar's stores carry SECDED too: the partition-queue words in two
-parts, the release words, the write data and the read responses. Each slice's
+The crossbar's stores carry SECDED too: the partition-queue words in a request
+part and two routing copies, the release words in two copies, the write data
+and the read responses. Each slice's
 crossbar stores report through that slice, as kind XBAR, and the slice's own
-report wins a cycle they share. A lost request part or lost write data is
-refused at K as above. We refuse a write whose data is lost rather than store
-it poisoned, because the line then keeps valid data for every other reader,
-and a full-line write, which is acknowledged at K, would otherwise need its
-answer held back.
+report wins a cycle they share. A lost request part is refused at K as
+above. A write whose data is lost is answered SLVERR and stores none of its
+bytes (see Write data). We drop its bytes rather than store them poisoned,
+because the line or the MSHR then keeps valid data for every other reader.
 
 After reset each slice clears its tag valid bits, reverse pointers and free
 bitmaps with a hardware walk (about 1,024 cycles at full size). No upstream or
@@ -1220,7 +1563,14 @@ Budgets
        The queue RAM's read register replaces the issue register, so queue
        storage in RAM adds no cycle.
    * - Issue rate
-     - One op per cycle per slice
+     - One op per cycle per slice, with 14 credits over the 14-cycle credit
+       loop
+   * - Issue to commit
+     - 18 cycles, plus one per op standing in the front buffer (at most 14),
+       against a partition queue of 32
+   * - Rekey drain
+     - 1 + 11 + b + 3 cycles with b ops in the buffer, plus 11 for the key
+       schedule at entry, 26 to 40 cycles
    * - Lookups per cycle, four-port all-hit random stream
      - Target 0.9. One tag read per skew per op, no tag writes
    * - Lookups per cycle during a rekey
@@ -1232,7 +1582,8 @@ Budgets
        walk-reads and up to 65,536 relocations)
    * - Randomness
      - Four allocating misses per block. One block per cycle outside a rekey,
-       one per walker slot during a rekey, shared by the configured streams
+       one per refill cycle (``REKEY_SHARE`` of 16) during a rekey, shared by
+       the configured streams
    * - Reorder buffer
      - One write and one read per cycle per port
    * - Tag RAM

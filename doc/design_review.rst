@@ -688,3 +688,231 @@ resident tag.
        cycle and ``m_hit_latency.alt`` 27 cycles.
      - ``s4_rptr_mismatch_full_write`` in both simulators, ``cb_mshr`` unit
        test
+
+Review of the flow-control change
+---------------------------------
+
+The first build froze every stage from issue to D3 with one hold, and logic
+in other units was computed from it in the same cycle, so the composed block
+missed its clock. The cipher and the refill now run free behind an
+issue-credited buffer in front of T1, and only registered holds act on T1 to
+D3 (*Cutbank-SLC architecture*, Flow control). The review of that plan found
+these five faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - Every op from issue to C11 holds a credit, and a credit comes back
+       about 13 cycles after its issue. A buffer of 8 places therefore
+       caps issue near 0.62 ops per cycle.
+     - Medium
+     - 14 credits for a loop of exactly 14 cycles (grant to next grant), and
+       a buffer of 14 places. Every op returns its credit as it enters T1,
+       because none leaves the front before T1.
+     - ``m_all_hit_reduced`` and ``r12_write_hit_throughput_reduced``. On
+       the combined tree they measure 0.610 and 0.742 lookups per cycle per
+       slice, against 0.727 and 0.748 before the change, so the all-hit rate
+       fell (see *Cutbank-SLC known issues*). The full-size runs are in the
+       full list and were not run for this change.
+   * - 15
+     - A hit at D2 and a merge into an MSHR whose fill has arrived both want
+       the read-response output in one cycle, and the registered hold was
+       formed a cycle earlier and cannot react.
+     - High
+     - The pipeline emits at most one read response per cycle. The filled
+       MSHR answers through its own logic, which waits for a free cycle, and
+       the hold leaves room for every response between K and D3.
+     - ``f_merge_return``, and ``cb_mshr`` case ``answer_stream``
+   * - 16
+     - Refill during a rekey followed the walker's slots, which depend on
+       credits. An install waiting for the system stream held the credits,
+       so no walker issue and no block could follow, and the slice
+       deadlocked.
+     - High
+     - During a rekey the crossbar's free-running counter makes
+       ``REKEY_SHARE`` of every 16 cycles refill cycles, datapath A makes a
+       block in each, and only walk-reads, relocations, maintenance by data
+       line and installs issue in them.
+     - ``f_sae_empty_stream`` (five SAEs at ``RSV_WAYS`` 0 with the system
+       stream emptied by a ``RAND_KEY`` load before each, every rekey waited
+       for) and ``tb_cipher`` (every op kind allowed in a refill cycle). The
+       install rate of a partition during a rekey beside an idle and a
+       saturating neighbour is not measured.
+   * - 17
+     - A refill that runs from reset fills the system FIFO under the
+       all-zero reset key, which anyone can compute, and a key written
+       while blocks are in flight mixes two keys.
+     - High
+     - No refill before the first load. The key is expanded into a shadow
+       schedule and switched 13 cycles after the write, every block carries
+       a one-bit generation, and the old generation's FIFOs and blocks are
+       dropped at the switch. Until the first load no partition allocates.
+     - ``f_rand_key`` (read-throughs before the first load, six loads and a
+       rekey under traffic with every block against OpenSSL, the first draws
+       after reset deciding an SAE victim) and ``tb_cipher``
+   * - 18
+     - An SAE at T3 can find the system stream empty, and stopping the pop
+       is too late because the install has left the buffer.
+     - High
+     - ``cb_tag`` keeps a store of four system draws. An install leaves the
+       buffer only while the store holds more draws than there are installs
+       in T1 and T2, and the rekey key takes draws only in cycles the store
+       does not pop.
+     - ``f_sae_empty_stream`` (every victim against the model's system
+       draw), ``cb_tag`` (an install waits at the head for a draw in 94
+       cycles, and every SAE victim is checked against the draw it took),
+       ``cb_tag_sae.forced.alt`` (17,353 SAEs over 20,000 installs at 0
+       reserve ways). The assertions ``sae_has_draw_a`` and
+       ``reserved_install_advances_a`` of ``cb_tag_victim`` held in both.
+
+Flow-control review
+-------------------
+
+A second reviewer worked cases through the flow-control design from the
+requirements and *Cutbank-SLC architecture* alone, without simulation. Its
+open rules are settled in the architecture's Flow control section. The
+top-level tests named ``f_`` were written for this change. The results quoted
+in both tables are from a model of the combined tree built before the last
+edits of cb_tag (the tag stages' registered copy of the rekey mode and
+epoch), which the unit tests alone cover.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - Five stages lie between K0 and D3 but a return queue has 4 places
+       (2 reduced). Once five hits to one port sit in K0 to D3 the hold is
+       raised and can never fall, and the slice hangs.
+     - High
+     - The registered hold counts only the response that D3 will hold in
+       the next cycle, from ``cb_mshr``'s own D1 to D3 flags, against the
+       crossbar's ready, which says whether every queue of the type has a
+       place in the next cycle. A held D3 does not write, and write
+       acknowledges follow the same rule with their own ready.
+     - ``cb_mshr`` case ``answer_stream`` (return queues of depth 2 at or
+       near full while hits stream, and its model fails any push into a full
+       queue). ``f_return_hold`` (3, then 5 hits in a row from one port into
+       one slice) is being written.
+   * - F2
+     - A filled MSHR's answer is written in a cycle in which D3 is free, but
+       the hold formed a cycle earlier did not count it. A hit reaching D3
+       in the next cycle writes into a full queue.
+     - High
+     - An answer is pushed only in a cycle that the registered ready of the
+       cycle before allows and in which D3 sends nothing, and its push is
+       counted in the ready that forms the next hold.
+     - ``cb_mshr`` case ``answer_stream`` and ``f_merge_return``
+   * - F3
+     - A retry decided at K1 on a stale match or a stale quota waits for an
+       event that has already happened, so its wake is never sent and the
+       partition stays blocked.
+     - High
+     - K1 masks its captured MSHR match with the entries' valid and active
+       bits of its own cycle, and the writeback match with the current busy
+       bits, in every held cycle too, so a request whose match retired
+       during a K1 hold allocates or merges instead. A retry on a live entry
+       is woken by a level, formed in every cycle while the partition is
+       blocked, and ``wake_o`` is registered like ``commit_o``.
+     - ``cb_mshr`` cases ``stale_match`` (a captured write-around retires
+       during a forced K1 hold) and ``wake_race`` (``MSHR_MAX`` 1)
+   * - F4
+     - An allocating miss that finds its stream FIFO empty (after a
+       ``RAND_KEY`` load, or during a rekey) retries with no wake defined,
+       and an idle partition stays blocked.
+     - High
+     - A retry for an empty stream waits for that stream's draw to become
+       available, by the same level rule. Before the first ``RAND_KEY`` load
+       no miss takes a draw, because every miss is a read-through.
+     - ``f_rand_key`` (misses in flight at a load all answered) and
+       ``cb_mshr`` case ``rand``. A partition missing at full rate during a
+       rekey is not tested.
+   * - F5
+     - A ``RAND_KEY`` switch drops the system FIFO while an install in T1 to
+       T3 holds a reserved draw, so its SAE finds none.
+     - Medium
+     - The reserved draws sit in ``cb_tag``'s own store, not in the cipher's
+       FIFO. At the switch pulse the store keeps the draws owed to installs
+       in T1 and T2 (at most two) and drops the rest, including a draw
+       popped in the cycle before the pulse.
+     - ``tb_cipher`` checks that no old block survives the switch. The SAE
+       during a switch is not covered by a test.
+   * - F6
+     - Two sections still held C11, for the two-read case of a rekey and in
+       the list of what ``hold_back`` stops. An implementer following either
+       loses an op that a credit let in.
+     - Medium
+     - Both texts now describe a pop stop of the buffer. The cipher has no
+       hold input, and ``cipher_latency_a`` in ``cb_front_buf`` checks that
+       every op issued reaches C11 exactly 11 cycles later.
+     - ``cb_tag`` (1,278 split reads under random ``hold_back``, checked
+       against its model), the assertion in every top-level run
+   * - F7
+     - Maintenance never issues during a rekey, because its slots are refill
+       cycles, in which datapath A makes blocks, and maintenance by address
+       needs datapath A.
+     - Medium
+     - In a refill cycle the crossbar takes a walk-read, relocation or
+       maintenance by data line first, then an install. Maintenance by
+       address takes the ordinary service share outside refill cycles.
+     - ``f_maint_in_rekey`` (every maintenance scope started during a rekey
+       under traffic) and ``tb_cipher``
+   * - F8
+     - A filled MSHR's answer waits for a cycle in which D3 is free, and a
+       neighbour's stream of hits can keep D3 busy without bound.
+     - Medium
+     - When an answer has waited
+       behind a D3 response, the registered response hold is raised for one
+       cycle while D3 holds a response, and the answer takes that cycle, so
+       answers and hits alternate.
+     - ``cb_mshr`` case ``answer_stream``
+   * - F9
+     - A maintenance op by address that misses a line with nothing in flight
+       retries for ever, and ``MAINT_BUSY`` never falls.
+     - Medium
+     - The RTL already ended such an op at K with no action and released
+       its writeback entry. The maintenance text of the architecture now
+       says so.
+     - ``f_maint_addr_stream`` (CLEAN ADDR of an address never accessed,
+       then ops by address under a stream of read-throughs of the line,
+       against a bound) and ``cb_mshr`` case ``maint_wait``
+   * - F10
+     - With 16 credits and a 13 to 15 cycle loop, a single pop stop at full
+       rate leaves ops standing in the buffer for good, and every later hit
+       takes one or two cycles longer.
+     - Low
+     - ``FrontBufDepth`` is 14, exactly the credit loop, so an op standing in
+       the buffer costs one issue bubble and the buffer drains.
+     - ``m_hit_latency_reduced`` measures 27 cycles on the combined tree.
+       The latency after a pop stop under full-rate issue is not measured.
+   * - F11
+     - The rekey drain (26 to 42 cycles) and the issue-to-commit latency
+       (18 + b with b ops in the buffer) were stated without the buffer, and
+       a partition queue of 24 runs dry at full rate.
+     - Low
+     - Both figures are restated with b in Flow control and Budgets, and the
+       partition queue holds 32 entries.
+     - ``m_drr_weights_reduced`` and ``m_rekey_lookups_reduced``. The drain
+       length is not logged by a test.
+   * - F12
+     - A ``RAND_KEY`` switch cuts every stream at one moment, and how far a
+       partition had drawn by then depends on its neighbours' stalls, so two
+       copies differing only in neighbour traffic diverge.
+     - Low
+     - The switch is a shared event. *Cutbank-SLC interface specification*
+       (KEY_NEXT and RAND_KEY, Residual shared channels) states that the
+       isolation guarantees hold between two loads only.
+     - Text only. ``s3_noninterference`` makes no ``RAND_KEY`` load in
+       mid-run.

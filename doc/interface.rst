@@ -72,8 +72,8 @@ upper bits.
      - 32
      - Reorder-buffer line entries per upstream port
    * - ``PartQueueDepth``
-     - 24
-     - 24
+     - 32
+     - 32
      - Queue entries per partition per slice
    * - ``IngressDepth``
      - 4
@@ -91,6 +91,10 @@ upper bits.
      - 2
      - 2
      - Random blocks held per stream
+   * - ``FrontBufDepth``
+     - 14
+     - 14
+     - Issue credits per slice, and places of its front buffer
 
 At full size a slice holds 65,536 lines (4 MiB) and 114,688 tags. Fixed widths
 that do not change with ``Cfg`` are: 16 partitions, 4 ports, 4 slices, 48-bit
@@ -217,6 +221,19 @@ byte lanes are defined.
   over OKAY).
 - The R beats of a read line request carry that request's response.
 
+A master that stops taking responses (``r_ready`` or ``b_ready`` held low)
+slows only its own port. The cache never waits for a port to take a response,
+because every read line request holds one of its port's ``RobEntries``
+reorder-buffer entries, and every write burst one of its ``RobEntries``
+write-tracker entries, before it reaches a slice. Once the reorder buffer or
+the write tracker is full, the stalled port accepts no further AR, or no
+further AW and W, and sends no further line request of that kind. The requests
+it has already sent complete in the cache as usual. From the cycle in which the
+stalled port's last line request has been answered, every other port is served
+as if the stalled port were idle. Its rate of completed line requests must stay
+within 3 percent of the rate it reaches in the same traffic with the stalled
+port idle.
+
 Memory AXI4 ports
 ~~~~~~~~~~~~~~~~~
 
@@ -321,7 +338,14 @@ does not wrap in the life of the part.
 A slice makes blocks for the streams of partitions that own a cluster in it
 and for the system stream, in a fixed rotation that does not depend on demand.
 A block is consumed only by draws, so the sequence a partition sees depends on
-nothing but its own draws.
+nothing but its own draws. During a rekey the rotation advances in
+``REKEY_SHARE`` of every 16 cycles, counted by a free-running counter.
+
+No block is made before the first load of ``RAND_KEY`` after reset, because
+blocks under the all-zero reset key could be computed by anyone. Until that
+load takes effect no partition allocates in any slice. A miss is then served
+from memory as for a partition that owns no cluster in the slice (a read
+passes through, a stash write goes around), and nothing is cached.
 
 A draw of a partition stream is used by one allocating miss (see Allocation
 and eviction) as follows.
@@ -848,6 +872,11 @@ follows a change of either by one cycle. ``IRQ_ENABLE`` resets to 0.
    * - 4
      - ``MEM_ERR``
      - An error response (SLVERR or DECERR) on any memory port
+   * - 5
+     - ``LOST``
+     - A crossbar queue entry that lost both copies of its routing part
+       (its request is never answered) or of its release word (its write
+       slot stays busy until reset)
 
 REKEY_SHARE (0x010)
 ~~~~~~~~~~~~~~~~~~~
@@ -945,13 +974,20 @@ the first key byte in the byte order of FIPS-197, so the key whose bytes are
 
 - ``KEY_NEXT`` is sampled by every slice when ``CTRL.REKEY`` is written. Writes
   while a rekey runs are accepted and do not affect it.
-- A write to ``RAND_KEY[3]`` loads the assembled four words into every slice as
-  the randomness key, discards the blocks held in every stream FIFO and restarts
-  every stream counter at zero. The system-stream draws that the tag stage
-  holds ahead are discarded as well, except those already owed to installs
-  past the cipher (at most two, see Where requests meet). Writes to words 0
-  to 2 only stage a word. The randomness key after reset is all zeros, with
-  counters at zero.
+- A write to ``RAND_KEY[3]`` sends the assembled four words to every slice as
+  the next randomness key. Each slice expands it and switches to it 13 cycles
+  after the write. A second write within those cycles restarts the expansion,
+  and the last key written wins. At the switch the slice discards the blocks
+  held in every stream FIFO and the blocks in flight, and restarts every
+  stream counter at zero. The system-stream draws that the tag stage holds
+  ahead are discarded as well, except those already owed to installs in the
+  tag stages (at most two, see Where requests meet). Writes to words 0 to 2
+  only stage a word. The randomness key after reset is all zeros, with
+  counters at zero, and no block is made until the first switch.
+- A switch cuts every stream at one moment, and how many draws a partition
+  had taken by then depends on its neighbours' stalls. A ``RAND_KEY`` load is
+  therefore a shared event. The isolation guarantees hold between two loads
+  and are not given across one.
 
 MAINT_CMD (0x040), MAINT_ADDR_LO (0x044), MAINT_ADDR_HI (0x048)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1027,10 +1063,11 @@ cycle is then logged.
      - ``OVERFLOW``
      - RO
      - At least one more error came after the logged one
-   * - 6:4
+   * - 7:4
      - ``KIND``
      - RO
-     - 1 TAG, 2 RPTR, 3 DATA, 4 MEM_READ, 5 MEM_WRITE, 6 POISON_WB, 7 XBAR
+     - 1 TAG, 2 RPTR, 3 DATA, 4 MEM_READ, 5 MEM_WRITE, 6 POISON_WB, 7 XBAR,
+       8 LOST
    * - 9:8
      - ``SLICE``
      - RO
@@ -1050,7 +1087,7 @@ cycle is then logged.
      - bits 15:0 data line index (cluster in 15:10, line in 9:0)
    * - MEM_READ, MEM_WRITE, POISON_WB
      - bits 31:0 line address bits 31:0 (byte address bits 37:6)
-   * - XBAR
+   * - XBAR, LOST
      - bits 18:16 store (0 queue request part, 1 queue routing part, 2
        release word, 3 write data, 4 read response), bits 13:12 port (write
        data and read response), bits 11:8 partition (queue and release
@@ -1179,6 +1216,8 @@ A hypervisor brings the cache up as follows. The first APB access completes
 once the initialization walk is over.
 
 1. Write ``RAND_KEY[0..3]`` with a key from the chip's TRNG (word 3 last).
+   Until this load takes effect every miss is served from memory and nothing
+   is allocated.
 2. If ``HW_FEATURES.REKEY_ENGINE`` is set, write ``KEY_NEXT[0..3]`` and set
    ``CTRL.REKEY``, then poll ``STATUS.REKEY_BUSY`` until it clears. The cache
    is still empty, so this only loads the index key. Otherwise the index key
@@ -1267,7 +1306,12 @@ Rekey
 A rekey replaces the index key of a slice without moving data. Firmware
 writes ``KEY_NEXT[0..3]`` and sets ``CTRL.REKEY``, which starts a rekey in every
 slice under that key. An SAE starts a rekey of its own slice under a key made
-of the next four draws of the system stream, the first draw in key bits 31:0.
+of four draws of the system stream, the first draw in key bits 31:0. The tag
+stage holds up to four system draws ahead for the victims of SAEs and takes
+every draw it has room for first, so the key takes the next four draws beyond
+those four. When the store is empty after the SAE's own draw n, the key is
+draws n + 5 to n + 8, and an SAE during the collection moves the key one draw
+further for each draw it takes.
 
 - While a slice rekeys, every lookup probes both the old and the new key's sets,
   and every install goes to the new key's sets.
@@ -1301,7 +1345,7 @@ occupancy released, and if dirty the line is written back through the
 writeback buffer, unregulated and not counted in ``WRITEBACKS``. The SAE is
 counted in ``SAE_COUNT``, sets ``IRQ_STATUS.SAE`` and queues one rekey of the
 slice. When the running rekey has finished, the queued one starts under a key
-of the next four draws of the system stream.
+of four draws of the system stream, taken by the same rule.
 
 A relocation whose data line an older op in flight evicts, moves or maintains
 is dropped, takes no SAE and is not counted. Its tag is then either gone or
@@ -1348,7 +1392,23 @@ written during the command may or may not be covered, and the order against
 concurrent traffic is free. A write whose B was received before the
 ``MAINT_CMD`` write completed is in memory when ``MAINT_BUSY`` falls after a
 CLEAN or CLEAN_INVAL, unless a later write to the line was made. A line with an
-MSHR or writeback in flight is handled after that entry retires.
+MSHR or writeback in flight is handled after that entry retires, and scope
+ADDR on a line that is neither resident nor in flight ends with no effect.
+
+Scope ADDR waits for a bounded time however the line is used. From the first
+time the slice finds the line in flight until the command ends, every read,
+write or stash that misses on that line in the slice retries, and hits are
+served as usual. The slice therefore sends no memory read or write of the
+line other than those of the entries already in flight at that point, and of
+one writeback of the line if it is resident or one of those entries installs
+it, and it is then evicted. When the line is not resident (for example, its
+partition owns no cluster in the slice), ``MAINT_BUSY`` falls at most L + 192
+cycles after the ``MAINT_CMD`` write is accepted, where L is the longest time
+from a memory read or write of the slice to its R or B. This holds while the line's
+partitions hold memory tokens, the ports take their responses and
+``REKEY_SHARE`` is not 0. The 192 cycles cover three passes of the op through
+the slice (each a wait for a service slot and the pipeline with a full front
+buffer) and the answer of the entry that it waits for.
 
 REASSIGN moves cluster ``CLUSTER`` in every slice to ``NEW_PID``, or to no owner
 when ``NEW_NONE`` is set:
@@ -1445,8 +1505,9 @@ Where requests meet
    * - ``RAND_KEY`` load under traffic
      - Draws are exact only if the key is loaded while no miss is in flight.
        Under traffic the boundary between old and new blocks is free. Up to
-       two SAEs of installs that had passed the cipher when the key was
-       loaded may use draws made under the old key.
+       two SAEs of installs that were in the tag stages when the key was
+       switched may use draws made under the old key. The load is a shared
+       event (see KEY_NEXT and RAND_KEY).
 
 Errors
 ------
@@ -1454,10 +1515,11 @@ Errors
 Tags, reverse pointers and data words (64 bits each) carry SECDED, and so
 does every 64-bit word of the line buffers of the MSHRs (fill, write and
 victim) and of the writeback buffer. In the crossbar, a partition-queue word
-holds two SECDED codewords. The routing part covers what an answer needs
-(write flag, port, ID tag and write slot), and the request part covers the
-stash flag, line address and byte mask. The release word of every queue
-position, every 64-bit word of a write-data slot and every 64-bit word of a
+holds a request part and two copies of a routing part, each a SECDED codeword.
+The routing part covers what an answer needs (write flag, port, ID tag and
+write slot), and the request part covers the stash flag, line address and byte
+mask. The release word of every queue position holds two copies of one SECDED
+codeword. Every 64-bit word of a write-data slot and every 64-bit word of a
 read response waiting in a return queue carry SECDED too. The ID tag and
 response code of a waiting read response are held in registers beside the
 return-queue RAM. A correctable error is corrected for the op that reads it
@@ -1465,7 +1527,10 @@ and counted in
 ``ECC_CORR_COUNT``. The RAM is not scrubbed, so every later op that reads the
 word counts it again. Every uncorrectable error is reported to the request that
 meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
-``IRQ_STATUS.UNCORR``.
+``IRQ_STATUS.UNCORR``. Only a crossbar queue entry whose two copies of the
+routing part, or of the release word, are both lost leaves a request
+unanswered or a write slot busy. It also sets ``IRQ_STATUS.LOST`` and is
+logged as LOST.
 
 .. list-table::
    :header-rows: 1
@@ -1513,34 +1578,50 @@ meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
        undefined and are logged as POISON_WB. The B of the writes among them
        carries SLVERR unless memory answered worse. A write
        that merges into the MSHR over such a word keeps it poisoned unless it
-       writes every byte that the MSHR held in it.
-   * - Uncorrectable request part of a partition-queue word, with a correct
-       or corrected routing part
+       writes every byte that the MSHR held in it. A write that leaves it
+       poisoned gets SLVERR, as a partial write into an uncorrectable word,
+       and one that writes every held byte is acknowledged OKAY.
+   * - Uncorrectable request part of a partition-queue word, or uncorrectable
+       first copy of its routing part, with the other routing copy correct
+       or corrected
      - The request is issued as a read, or as a write if its write flag is
-       set, and is refused at K as beside an uncorrectable tag. It is
-       answered SLVERR (R beats with zero data, or B), allocates no MSHR,
-       merges into none, writes no byte, changes no other state and counts
-       as a miss. A write's slot is released when the request commits.
-       Logged as XBAR.
-   * - Uncorrectable routing part of a partition-queue word
+       set, with the port, ID tag and write slot of a readable routing copy,
+       and is refused at K as beside an uncorrectable tag. It is answered
+       SLVERR (R beats with zero data, or B) in its ID's order, reads no
+       memory, allocates no MSHR, merges into none, writes no byte, changes
+       no other state and counts as a miss. A write's slot is released when
+       the request commits. Logged as XBAR (store 0 for the request part, 1
+       for the routing part).
+   * - Uncorrectable second copy of the routing part only
+     - The request is served normally. Logged as XBAR (store 1).
+   * - Both copies of the routing part uncorrectable
      - The request cannot be answered, because its port and ID are not
        known. It is issued, and dropped at K with no answer and no other
        effect, and the partition queue moves on past it. The master's
        transaction is never answered. Its reorder-buffer or write-tracker
        entry at the port stays held until reset, and the responses that the
        port must return after it (same ID) wait with it. A write's slot is
-       released from the release word. Logged as XBAR. The block must be
-       reset to end the wait.
-   * - Uncorrectable release word
+       released from the release word. Logged as LOST (store 1), which sets
+       ``IRQ_STATUS.LOST``. The block must be reset to end the wait.
+   * - Uncorrectable copy of a release word, with the other copy correct or
+       corrected
+     - The slot is released from the other copy. Logged as XBAR (store 2).
+   * - Both copies of a release word uncorrectable
      - No write slot is released, because the slot is not known. The slot
        stays busy until reset, so the port has one slot fewer at that slice.
-       The request has already been answered. Logged as XBAR.
+       The request has already been answered. Logged as LOST (store 2), which
+       sets ``IRQ_STATUS.LOST``.
    * - Uncorrectable word in a write-data slot
-     - The write or stash is refused at K as for an uncorrectable request
-       part: SLVERR on B, no byte written, no other state changed, counted
-       as a miss. Its slot is released when it commits. The line keeps its
-       old contents. A write that is rewound before K reads its slot again
-       when it is issued again, and every read is counted. Logged as XBAR.
+     - The write or stash is answered SLVERR on B, and none of its bytes is
+       stored or sent to memory. A write hit leaves the line and its dirty
+       bit as they were. A write or stash that merges into an MSHR leaves the
+       MSHR's bytes as they were. A write-around that is left with no byte
+       sends no memory write. A stash that allocates installs the line that
+       memory returns. Apart from the bytes, the request is handled as K
+       decided it (it may allocate an MSHR and a data line) and counts as the
+       hit or miss found there. Its slot is released when it commits. A
+       write that is rewound before K reads its slot again when it is issued
+       again, and every read is counted. Logged as XBAR.
    * - Uncorrectable word in a read response in a return queue
      - The line's R beats carry SLVERR, or DECERR if the slice answered
        DECERR, and the word is undefined. Logged as XBAR.
@@ -1567,7 +1648,7 @@ meets it, counted in ``ECC_UNCORR_COUNT``, logged if the log is free, and sets
 Every memory error response adds one to ``MEM_ERR_COUNT``. A slice reports
 at most one error to the log, and one uncorrectable event to
 ``ECC_UNCORR_COUNT``, per cycle. When two of its units report in the same cycle,
-one report is lost.
+one report is lost, but never a LOST report.
 
 Error injection in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1604,10 +1685,12 @@ such task. Paths are below the ``cb_top`` instance, for slice s.
    * - Partition queue
      - ``u_xbar.g_slice[s].u_slice.u_queue_ram.g_model``
      - Address: partition times 32 plus queue position. The request
-       codeword is in bits 114:0 and the routing codeword in bits 134:115
+       codeword is in bits 114:0, the first routing codeword in bits 134:115
+       and the second in bits 154:135
    * - Release word
      - ``u_xbar.g_slice[s].u_slice.u_release_ram.g_model``
-     - Address as for the partition queue. One 12-bit codeword
+     - Address as for the partition queue. Two copies of one 12-bit
+       codeword, the first in bits 11:0 and the second in bits 23:12
    * - Write-data slot
      - ``u_xbar.g_slice[s].u_slice.g_port[p].u_wbuf.u_ram.g_model``
      - Address: write slot of port p. The words are laid out as in a data
@@ -1669,18 +1752,22 @@ of its own hit and miss outcomes.
   partition's own requests are enqueued in their order of arrival at the
   slice, so the wait changes only their timing.
 - The return path: the per-port return queues, the matching of slices to
-  ports, and the stall of a whole slice pipeline when a destination return
-  queue is full.
+  ports, and the stall of a slice's tag and data stages when a destination
+  return queue is full.
+- The issue credits of each slice's front buffer. A stall of the tag and
+  data stages holds credits, so issue to the slice pauses for every
+  partition.
 - The work-conserving issue arbiter. Slots a partition does not use go to
   others, so a partition's latency reflects how busy the others are, within
   the weight bound.
 - MSHRs above the partitions' minimums.
-- Tag and data bank conflicts in the slice pipeline, and the pipeline stalls
-  they cause.
+- Tag and data bank conflicts in the slice pipeline, and the stalls of the
+  front buffer and of the tag and data stages they cause.
 - The memory ports and the memory behind them. Token buckets cap a
   partition's rate but do not reserve bandwidth for it.
 - The writeback buffer, which is not regulated.
 - The issue slots taken by the rekey walker and maintenance.
+- ``RAND_KEY`` loads, which cut every stream at one moment.
 - Lines shared by address between partitions.
 - Tag sets, through SAEs, which are counted and interrupt.
 - The error log, the interrupt and the global counters.
