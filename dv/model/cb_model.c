@@ -450,6 +450,7 @@ enum { CntHits = 0, CntMisses = 1, CntOcc = 2, CntWritebacks = 3 };
 static table_t resident;
 static int resident_ready;
 static int owns[NUM_PARTS];
+static int rand_key_loaded;  /* no allocation before the first RAND_KEY load */
 static uint32_t counts[NUM_PARTS][4];
 
 static void resident_setup(void) {
@@ -469,7 +470,7 @@ int cbm_cnt_lookup(int pid, long long line, int kind, int fill_ok) {
     return 1;
   }
   counts[pid][CntMisses]++;
-  if (owns[pid] && fill_ok && (kind == KindRead || kind == KindStash)) {
+  if (owns[pid] && rand_key_loaded && fill_ok && (kind == KindRead || kind == KindStash)) {
     table_put(&resident, (uint64_t)line, (void *)(intptr_t)(pid + 1));
     counts[pid][CntOcc]++;
   }
@@ -497,6 +498,7 @@ void cbm_cnt_reset(void) {
   table_init(&resident, 1 << 12);
   memset(counts, 0, sizeof(counts));
   memset(owns, 0, sizeof(owns));
+  rand_key_loaded = 0;
 }
 
 /* AES-128
@@ -591,6 +593,8 @@ static uint64_t alloc_owned[NUM_PARTS];
 static uint8_t alloc_key[16];
 static uint64_t alloc_draws[NUM_SLICES][NUM_PARTS];
 static int alloc_last[NUM_SLICES][NUM_PARTS];
+static unsigned int last_draw;
+static long long last_victim = -1;
 
 void cbm_alloc_reset(void) {
   for (int s = 0; s < NUM_SLICES; s++) {
@@ -602,6 +606,7 @@ void cbm_alloc_reset(void) {
   }
   memset(alloc_owned, 0, sizeof(alloc_owned));
   memset(alloc_key, 0, sizeof(alloc_key));
+  rand_key_loaded = 0;
 }
 
 void cbm_alloc_config(int clusters, int lines_per_cluster) {
@@ -618,7 +623,10 @@ void cbm_alloc_config(int clusters, int lines_per_cluster) {
 void cbm_alloc_key(const svBitVecVal *key) {
   vec_to_block(key, alloc_key);
   memset(alloc_draws, 0, sizeof(alloc_draws));
+  rand_key_loaded = 1;
 }
+
+int cbm_alloc_key_loaded(void) { return rand_key_loaded; }
 
 void cbm_alloc_owns(int pid, long long clusters) { alloc_owned[pid & 15] = (uint64_t)clusters; }
 
@@ -644,12 +652,16 @@ unsigned int cbm_alloc_draw(int slice, int stream, long long n) {
 static int usable(int pid, int cluster) { return (alloc_owned[pid] >> cluster) & 1; }
 
 /* One committing miss of p that will install. Returns the data line it
- * chose (cluster * lines + line), or -1 when p owns no cluster. */
+ * chose (cluster * lines + line), or -1 when p owns no cluster or no
+ * RAND_KEY has been loaded since reset. */
 int cbm_alloc_commit(int slice, int pid, long long line) {
   data_line_t *map = alloc_map[slice & 3];
   int count = 0;
   pid &= 15;
+  if (!rand_key_loaded) return -1;
   unsigned int draw = cbm_alloc_draw(slice, pid, (long long)alloc_draws[slice][pid]++);
+  last_draw = draw;
+  last_victim = -1;
 
   for (int step = 1; step <= alloc_clusters; step++) {
     int cluster = (alloc_last[slice][pid] + step + alloc_clusters) % alloc_clusters;
@@ -677,10 +689,15 @@ int cbm_alloc_commit(int slice, int pid, long long line) {
     }
   }
   int index = cluster * alloc_lines + (int)((draw >> 1) & (unsigned int)(alloc_lines - 1));
+  if (map[index].state != LineFree) last_victim = (long long)map[index].addr;
   map[index].addr = (uint64_t)line;
   map[index].state = LineChosen;
   return index;
 }
+
+/* Draw of the last commit, and the address it evicted or -1 */
+unsigned int cbm_alloc_last_draw(void) { return last_draw; }
+long long cbm_alloc_last_victim(void) { return last_victim; }
 
 /* Every chosen line has been installed */
 void cbm_alloc_settle(void) {

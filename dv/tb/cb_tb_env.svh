@@ -179,17 +179,20 @@ class cb_env;
     if (base == RegRandKey) cbm_alloc_key(key);
   endtask
 
-  // Stage the next index key and load a randomness key, as firmware does
-  // before it assigns clusters
+  // Load a randomness key and stage the next index key, as firmware does
+  // before it assigns clusters. No partition allocates before the load.
   task firmware_keys(bit [127:0] next_key, bit [127:0] rand_key);
-    write_key(RegKeyNext, next_key);
     write_key(RegRandKey, rand_key);
+    write_key(RegKeyNext, next_key);
   endtask
+
+  function bit [127:0] random_key();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
 
   task bring_up();
     wait_init();
-    firmware_keys({$urandom(), $urandom(), $urandom(), $urandom()},
-                  {$urandom(), $urandom(), $urandom(), $urandom()});
+    firmware_keys(random_key(), random_key());
   endtask
 
   // Lines of one partition in the whole cache

@@ -646,6 +646,7 @@ class cb_service_tests extends cb_random_tests;
     if (value[StatusMaintBusy]) fail("STATUS.MAINT_BUSY set after a reset");
     env.reg_read(RegDrainLo, value);
     if (value != 0) fail($sformatf("DRAIN_LO 0x%08h after a reset", value));
+    env.write_key(RegRandKey, env.random_key());
     env.program_part(1, clusters(0, 2));
     fill(lines, 1);
     dirty_every(lines, 1, 2);
