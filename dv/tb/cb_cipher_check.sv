@@ -8,7 +8,6 @@ module cb_cipher_check
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
-    input logic                         hold_front_i,
     input cb_pipe_t                     c11_o,
     input logic                         key_load_i,
     input key_t                         key_i,
@@ -29,9 +28,10 @@ module cb_cipher_check
   key_t        previous_key;
   key_t        next_key;
   key_t        rand_key;
+  key_t        staged_key;
+  bit          staged;
   int unsigned since_key_load;
   longint      draws         [NumStreams];
-  bit          fresh_rand_key;
   bit [127:0]  block_cache   [NumStreams];
   longint      block_counter [NumStreams];
   key_t        block_key     [NumStreams];
@@ -55,29 +55,25 @@ module cb_cipher_check
   endfunction
 
   // One block serves four draws, so the last block of each stream is kept
-  function automatic rand_t expected_draw(int stream, longint draw);
+  function automatic rand_t expected_draw(key_t key, int stream, longint draw);
     bit [127:0] cipher;
-    if (block_counter[stream] != draw / 4 || block_key[stream] != rand_key) begin
-      cbm_aes128(rand_key, {8'(stream), 8'(SliceId), 48'd0, 64'(draw / 4)}, cipher);
+    if (block_counter[stream] != draw / 4 || block_key[stream] != key) begin
+      cbm_aes128(key, {8'(stream), 8'(SliceId), 48'd0, 64'(draw / 4)}, cipher);
       block_cache[stream] = cipher;
       block_counter[stream] = draw / 4;
-      block_key[stream] = rand_key;
+      block_key[stream] = key;
     end
     return block_cache[stream][32*(draw%4)+:32];
   endfunction
 
-  // KEYS AND STREAM POSITIONS
+  // INDEX KEYS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       current_key <= '0;
       previous_key <= '0;
       next_key <= '0;
-      rand_key <= '0;
       since_key_load <= KeyGraceCycles;
-      fresh_rand_key <= 1'b1;
-      for (int s = 0; s < NumStreams; s++) draws[s] <= 0;
     end else begin
-      fresh_rand_key <= rand_key_load_i;
       if (key_load_i) begin
         previous_key <= current_key;
         current_key <= key_i;
@@ -86,19 +82,15 @@ module cb_cipher_check
         since_key_load <= since_key_load + 1;
       end
       if (next_load_i) next_key <= next_key_i;
-      if (rand_key_load_i) begin
-        rand_key <= rand_key_i;
-        for (int s = 0; s < NumStreams; s++) draws[s] <= 0;
-      end else begin
-        if (rand_pop_i.part_pop) draws[rand_pop_i.part_pid] <= draws[rand_pop_i.part_pid] + 1;
-        if (rand_pop_i.sys_pop) draws[SysStream] <= draws[SysStream] + 1;
-      end
     end
   end
 
   // INDEX BLOCKS
+  // An op held at C11 is checked again in every cycle it stays, which costs
+  // time only. The check takes no hold input, so it binds to a cipher with or
+  // without one.
   always @(posedge clk_i) begin
-    if (rst_ni && !hold_front_i && c11_o.valid && has_line(c11_o.op.kind) && !c11_o.key_sel) begin
+    if (rst_ni && c11_o.valid && has_line(c11_o.op.kind) && !c11_o.key_sel) begin
       aes_blocks_checked++;
       if (!index_matches(current_key, c11_o.op.line, c11_o.idx) &&
           !(since_key_load < KeyGraceCycles &&
@@ -116,24 +108,65 @@ module cb_cipher_check
   end
 
   // RANDOM DRAWS
-  always @(posedge clk_i) begin
-    if (rst_ni && !fresh_rand_key && !rand_key_load_i) begin
+  // A RAND_KEY write stages its key, and the streams switch to it in that
+  // cycle or some cycles later. The checker finds the switch in the heads:
+  // while a key is staged, a head that is not the next draw under the old key
+  // must be draw 0 of its stream under the staged key, and from then on every
+  // stream counts from 0 under that key. A pop before the switch is of the
+  // old key.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rand_key <= '0;
+      staged_key <= '0;
+      staged <= 1'b0;
+      for (int s = 0; s < NumStreams; s++) draws[s] <= 0;
+    end else begin
+      automatic longint count[NumStreams];
+      automatic key_t   key = rand_key;
+      automatic bit     switched = 1'b0;
+      for (int s = 0; s < NumStreams; s++) count[s] = draws[s];
+
+      if (staged) begin
+        for (int s = 0; s < NumStreams; s++) begin
+          if (rand_avail_o[s] && rand_head_o[s] != expected_draw(key, s, count[s]) &&
+              rand_head_o[s] == expected_draw(staged_key, s, 0)) begin
+            switched = 1'b1;
+          end
+        end
+        if (switched) begin
+          key = staged_key;
+          for (int s = 0; s < NumStreams; s++) count[s] = 0;
+        end
+      end
+
       for (int s = 0; s < NumStreams; s++) begin
         if (rand_avail_o[s]) begin
-          rand_t expected;
-          expected = expected_draw(s, draws[s]);
+          rand_t expected = expected_draw(key, s, count[s]);
           aes_draws_checked++;
           if (rand_head_o[s] != expected) begin
             aes_mismatches++;
             $display("ERROR: %m: stream %0d draw %0d is 0x%08h, AES-CTR gives 0x%08h", s,
-                     draws[s], rand_head_o[s], expected);
+                     count[s], rand_head_o[s], expected);
           end
         end
       end
-      if (rand_pop_i.part_pop && !rand_avail_o[rand_pop_i.part_pid]) begin
-        aes_mismatches++;
-        $display("ERROR: %m: pop of empty stream %0d", rand_pop_i.part_pid);
+      if (rand_pop_i.part_pop) begin
+        if (!rand_avail_o[rand_pop_i.part_pid]) begin
+          aes_mismatches++;
+          $display("ERROR: %m: pop of empty stream %0d", rand_pop_i.part_pid);
+        end
+        count[rand_pop_i.part_pid]++;
       end
+      if (rand_pop_i.sys_pop) count[SysStream]++;
+
+      if (rand_key_load_i) begin
+        staged_key <= rand_key_i;
+        staged <= 1'b1;
+      end else if (switched) begin
+        staged <= 1'b0;
+      end
+      rand_key <= key;
+      for (int s = 0; s < NumStreams; s++) draws[s] <= count[s];
     end
   end
 
