@@ -71,6 +71,7 @@ package cb_tb_pkg;
   );
   import "DPI-C" function void cbm_alloc_reset();
   import "DPI-C" function void cbm_alloc_key(input bit [127:0] key);
+  import "DPI-C" function int cbm_alloc_key_loaded();
   import "DPI-C" function void cbm_alloc_owns(
     input int pid,
     input longint clusters
@@ -85,6 +86,8 @@ package cb_tb_pkg;
     input int pid,
     input longint line
   );
+  import "DPI-C" function int unsigned cbm_alloc_last_draw();
+  import "DPI-C" function longint cbm_alloc_last_victim();
   import "DPI-C" function void cbm_alloc_settle();
   import "DPI-C" function void cbm_alloc_inval(input int pid);
   import "DPI-C" function int cbm_alloc_holds(
@@ -1018,5 +1021,6 @@ package cb_tb_pkg;
   `include "cb_tb_stores.svh"
   `include "cb_tb_random.svh"
   `include "cb_tb_service.svh"
+  `include "cb_tb_flow.svh"
 
 endpackage
