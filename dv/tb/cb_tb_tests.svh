@@ -1327,10 +1327,13 @@ class cb_tests;
   // Victim positions within a partition at capacity, learned by probing with
   // full-line writes: a write hit is acknowledged at once, a miss goes around
   // the cache to memory and is acknowledged only after the memory latency.
-  // Every slice draws the same stream, so only slice 0 is sampled.
+  // Each slice draws its own sequence, so trials alternate between slices 0
+  // and 1, and the file gives the slice of every victim.
+  localparam int unsigned ChisqSlices = 2;
+
   task chisq_victims(int trials);
     bit [41:0]   cursor = 42'h900_0000;
-    bit [41:0]   resident[$];
+    bit [41:0]   resident[ChisqSlices][$];
     int          per_slice;
     int          fd;
     int          latency = 200;
@@ -1340,8 +1343,10 @@ class cb_tests;
     env.program_part(1, clusters(2, 1));
     foreach (env.mem[i]) env.mem[i].latency = latency;
     per_slice = env.cfg.LinesPerCluster;
-    lines_of_slice(0, per_slice, cursor, resident);
-    fill(resident, 1);
+    for (int s = 0; s < ChisqSlices; s++) begin
+      lines_of_slice(s, per_slice, cursor, resident[s]);
+      fill(resident[s], 1);
+    end
     fd = $fopen(victims_file, "w");
     if (fd == 0) begin
       fail($sformatf("cannot write %s", victims_file));
@@ -1350,15 +1355,17 @@ class cb_tests;
     $fdisplay(fd, "lines %0d", per_slice);
     for (int t = 0; t < trials; t++) begin
       cb_burst   probes[$];
-      bit [41:0] fresh = env.line_in_slice(0, cursor);
+      int        slice = t % ChisqSlices;
+      bit [41:0] fresh = env.line_in_slice(slice, cursor);
       int        victim = -1;
       int        found = 0;
       env.run(env.new_read(0, {fresh, 6'd0}, 1));
       env.wait_idle();
       // Every probe has its own ID, so a hit's B never waits behind the
       // victim's B on the same ID.
-      for (int i = 0; i < resident.size(); i++) begin
-        cb_burst b = env.new_write(i % NumPorts, {resident[i], 6'd0}, 1, 0, 6, BurstIncr, i, 0, 1);
+      for (int i = 0; i < resident[slice].size(); i++) begin
+        cb_burst b = env.new_write(i % NumPorts, {resident[slice][i], 6'd0}, 1, 0, 6, BurstIncr, i,
+                                   0, 1);
         while (env.up[i % NumPorts].outstanding >= 4) env.tick();
         env.send(b);
         probes.push_back(b);
@@ -1369,31 +1376,31 @@ class cb_tests;
         if (probes[i].t_done - probes[i].t_accept >= latency) begin
           victim = i;
           found++;
-          $display("INFO: trial %0d probe %0d line 0x%011h took %0d cycles", t, i, resident[i],
-                   probes[i].t_done - probes[i].t_accept);
+          $display("INFO: trial %0d slice %0d probe %0d line 0x%011h took %0d cycles", t, slice, i,
+                   resident[slice][i], probes[i].t_done - probes[i].t_accept);
         end
       end
       probe_misses += found;
       if (found != 1) begin
         logic [31:0] saes;
         env.reg_read(RegSaeCount, saes);
-        fail($sformatf("trial %0d: %0d resident lines missed, 1 expected (SAE_COUNT %0d)", t, found,
-                       saes));
+        fail($sformatf("trial %0d: %0d resident lines missed in slice %0d, 1 expected (SAE_COUNT %0d)",
+                       t, found, slice, saes));
         break;
       end
-      $fdisplay(fd, "0 %0d", victim);
-      resident.delete(victim);
-      resident.push_back(fresh);
+      $fdisplay(fd, "%0d %0d", slice, victim);
+      resident[slice].delete(victim);
+      resident[slice].push_back(fresh);
       if (env.log.errors > 0) break;
     end
     $fclose(fd);
     env.tick(QuiesceCycles);
     env.read_counter(1, CntRegMisses, misses);
-    if (misses != 32'(per_slice + trials + probe_misses)) begin
+    if (misses != 32'(ChisqSlices * per_slice + trials + probe_misses)) begin
       fail($sformatf("MISSES %0d, expected %0d fills, %0d trial misses and %0d probe misses", misses,
-                     per_slice, trials, probe_misses));
+                     ChisqSlices * per_slice, trials, probe_misses));
     end
-    figure = $sformatf("%0d victims written to %s", trials, victims_file);
+    figure = $sformatf("%0d victims in slices 0 and 1 written to %s", trials, victims_file);
   endtask
 
   // Fills that fail give their data lines back, so the partition still holds as

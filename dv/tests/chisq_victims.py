@@ -4,6 +4,27 @@ import sys
 from scipy.stats import chisquare
 
 NAME = "chisq_victims"
+LEVEL = 0.01  # shared by the slices sampled
+
+
+def read_victims(path):
+    lines = 0
+    counts = {}
+    with open(path) as victims:
+        for number, text in enumerate(victims, 1):
+            fields = text.split()
+            if number == 1:
+                if len(fields) != 2 or fields[0] != "lines" or int(fields[1]) < 2:
+                    raise ValueError(f"header of {path} unparsed: {text.strip()!r}")
+                lines = int(fields[1])
+                continue
+            if len(fields) != 2:
+                raise ValueError(f"line {number} of {path} unparsed: {text.strip()!r}")
+            slice_number, position = int(fields[0]), int(fields[1])
+            if not 0 <= position < lines:
+                raise ValueError(f"position {position} outside 0..{lines - 1}")
+            counts.setdefault(slice_number, [0] * lines)[position] += 1
+    return lines, counts
 
 
 def main():
@@ -14,42 +35,32 @@ def main():
     path = sys.argv[1]
     if len(sys.argv) == 3:
         NAME = sys.argv[2]
-    lines = 0
-    counts = []
     try:
-        with open(path) as victims:
-            for number, text in enumerate(victims, 1):
-                fields = text.split()
-                if number == 1:
-                    if len(fields) != 2 or fields[0] != "lines" or int(fields[1]) < 2:
-                        print(f"FAIL {NAME}: header of {path} unparsed: {text.strip()!r}")
-                        return 1
-                    lines = int(fields[1])
-                    counts = [0] * lines
-                    continue
-                if len(fields) != 2:
-                    print(f"FAIL {NAME}: line {number} of {path} unparsed: {text.strip()!r}")
-                    return 1
-                position = int(fields[1])
-                if not 0 <= position < lines:
-                    print(f"FAIL {NAME}: position {position} outside 0..{lines - 1}")
-                    return 1
-                counts[position] += 1
-    except OSError as error:
+        lines, counts = read_victims(path)
+    except (OSError, ValueError) as error:
         print(f"FAIL {NAME}: {error}")
         return 1
-    if lines == 0:
-        print(f"FAIL {NAME}: {path} is empty")
+    if lines == 0 or not counts:
+        print(f"FAIL {NAME}: {path} holds no victims")
         return 1
-    total = sum(counts)
-    if total < 5 * lines:
-        print(f"FAIL {NAME}: {total} victims, at least {5 * lines} needed for {lines} bins")
-        return 1
-    statistic, p_value = chisquare(counts)
-    print(f"FIGURE {NAME}: {total} victims in {lines} positions, "
-          f"chi-square {statistic:.2f}, p = {p_value:.4f} (reject below 0.01)")
-    if p_value < 0.01:
-        print(f"FAIL {NAME}: uniformity rejected at the 1% level (p = {p_value:.4f})")
+
+    # Each slice is tested on its own at an equal share of the level
+    level = LEVEL / len(counts)
+    failed = False
+    for slice_number in sorted(counts):
+        bins = counts[slice_number]
+        total = sum(bins)
+        if total < 5 * lines:
+            print(f"FAIL {NAME}: slice {slice_number} has {total} victims, "
+                  f"at least {5 * lines} needed for {lines} bins")
+            return 1
+        statistic, p_value = chisquare(bins)
+        print(f"FIGURE {NAME}: slice {slice_number}: {total} victims in {lines} positions, "
+              f"chi-square {statistic:.2f}, p = {p_value:.4f} (reject below {level:.4f})")
+        if p_value < level:
+            print(f"FAIL {NAME}: uniformity rejected in slice {slice_number} (p = {p_value:.4f})")
+            failed = True
+    if failed:
         return 1
     print(f"PASS {NAME}")
     return 0
