@@ -134,8 +134,9 @@ class cb_store_tests extends cb_error_tests;
     expect_counts(corrected, uncorrectable, 0, 1 << 20, 1, 1, "after an uncorrectable release word");
   endtask
 
-  // An uncorrectable routing part leaves the read unanswered, and the
-  // port's later reads with its ID wait behind it until reset
+  // The routing part is kept twice, so a request whose routing part is
+  // uncorrectable is still answered, with SLVERR, and the port's later reads
+  // with its ID follow it
   task x_queue_routing();
     bit [41:0] cursor = 42'h2b0_0000;
     bit [41:0] lost_line, behind_line;
@@ -145,6 +146,7 @@ class cb_store_tests extends cb_error_tests;
     hold_partition(3, 2, 2, cursor, holder);
     lost_line = env.line_in_slice(2, cursor);
     behind_line = env.line_in_slice(3, cursor);
+    expect_uncorr[lost_line] = 1;
     lost = env.new_read(2, {lost_line, 6'd0}, 3, 0, 6, BurstIncr, 5);
     env.send(lost);
     env.tick(60);
@@ -153,12 +155,21 @@ class cb_store_tests extends cb_error_tests;
     behind = env.new_read(2, {behind_line, 6'd0}, 3, 0, 6, BurstIncr, 5);
     env.send(behind);
     env.wait_done(holder, 4000);
-    env.tick(3000);
-    if (lost.done) fail($sformatf("read with an uncorrectable routing part answered %0d", lost.resp_seen));
-    if (behind.done) fail("read behind an unanswered one with the same ID was answered");
+    env.wait_done(lost, 4000);
+    env.wait_done(behind, 4000);
+    if (!lost.done) fail("read with an uncorrectable routing part not answered");
+    else if (lost.error_beats != 1 || lost.resp_seen != RespSlvErr) begin
+      fail($sformatf("read with an uncorrectable routing part answered %0d, SLVERR expected", lost.resp_seen));
+    end
+    if (!behind.done) fail("read behind one with a lost routing part and the same ID not answered");
+    else if (behind.any_error || behind.t_done < lost.t_done) begin
+      fail($sformatf("read behind the refused one answered %0d at cycle %0d, the refused one at %0d",
+                     behind.resp_seen, behind.t_done, lost.t_done));
+    end
     if (env.mem[2].line_reads.exists(lost_line)) fail("request with an uncorrectable routing part read memory");
     expect_xbar_log(2, StoreRouting, 32'h3 << 8, 32'h0000_0f00, "uncorrectable routing part");
     check_global(RegEccUncorrCount, 1, "ECC_UNCORR_COUNT after an uncorrectable routing part");
+    expect_uncorr.delete(lost_line);
     env.reset_dut();
     env.bring_up();
     env.program_part(3, clusters(2, 1));
