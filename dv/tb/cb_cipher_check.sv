@@ -141,7 +141,8 @@ module cb_cipher_check
 
       for (int s = 0; s < NumStreams; s++) begin
         if (rand_avail_o[s]) begin
-          rand_t expected = expected_draw(key, s, count[s]);
+          automatic rand_t expected;
+          expected = expected_draw(key, s, count[s]);
           aes_draws_checked++;
           if (rand_head_o[s] != expected) begin
             aes_mismatches++;
