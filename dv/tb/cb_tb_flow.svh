@@ -142,7 +142,7 @@ class cb_flow_tests extends cb_service_tests;
     draw = cbm_alloc_draw(slice, SysStream, system_draws[slice]);
     candidate = int'((longint'(draw) * longint'(2 * SaeWays)) >> 32);
     victim = candidate < SaeWays ? held[0][candidate] : held[1][candidate - SaeWays];
-    env.wait_done(trigger);
+    env.wait_done(trigger, 50_000);
     start = env.now;
     while (!env.mem[slice].line_writes.exists(victim) && env.now - start < 20_000) env.tick();
     env.tick(50);
@@ -399,6 +399,7 @@ class cb_flow_tests extends cb_service_tests;
     env.firmware_keys(128'h3c4fcf098815f7aba6d2ae2816157e2b, 128'h5a5a0f0f_c3c3_9669_a5a5f0f0_3c3c6996);
     env.program_part(1, clusters(0, 3));
     env.program_part(2, clusters(3, 1));
+    env.mem[DrawSlice].line_writes.delete();
     capacity = 3 * int'(env.cfg.LinesPerCluster);
     lines_of_slice(DrawSlice, capacity + DrawExtra, cursor, mine);
     for (int s = 0; s < NumSlices; s++) lines_of_slice(s, 8, cursor, hits);
@@ -583,6 +584,15 @@ class cb_flow_tests extends cb_service_tests;
     if (env.mem[2].line_reads[early] != 3) fail("the first miss after the RAND_KEY load did not install");
     env.check_counters(1);
 
+    // misses in flight at a later load, each answered
+    for (int i = 0; i < 16; i++) begin
+      env.send(env.new_read(i % NumPorts, {env.line_in_slice(i % NumSlices, cursor), 6'd0}, 1, 0, 6,
+                            BurstIncr, i));
+    end
+    env.tick(20);
+    env.write_key(RegRandKey, env.random_key());
+    env.wait_idle(5000);
+
     // key changes under traffic
     env.program_part(2, clusters(1, 2));
     env.make_pool(6, 48'h0000_6000_0000);
@@ -712,6 +722,23 @@ class cb_flow_tests extends cb_service_tests;
     check_memory(lines, "CLEAN of a partition during a rekey");
     expect_refetch(lines, 1, 0, "CLEAN of a partition during a rekey");
 
+    // CLEAN of one line
+    dirty_every(lines, 1, 1);
+    busy_ports(pids);
+    env.tick(300);
+    firmware_rekey(128'h3243f6a8885a308d313198a2e0370734, ok);
+    if (ok) maint(OpClean, ScopeAddr, lines[5], 0, 0, 0, 0, ok);
+    if (!ok) begin
+      quiet_ports();
+      return;
+    end
+    expect_rekey_running("CLEAN of one line");
+    wait_maint();
+    wait_rekey();
+    quiet_ports();
+    check_memory(lines[5:5], "CLEAN of one line during a rekey");
+    maint_done(OpClean, ScopeAll, '0, 0, ok);
+
     // REASSIGN of partition 3's cluster to partition 5
     busy_ports(pids);
     env.tick(300);
@@ -760,7 +787,8 @@ class cb_flow_tests extends cb_service_tests;
       fail($sformatf("%0d SAEs before the SAE step, so the index keys are not known", value));
       return;
     end
-    for (int s = 0; s < NumSlices; s++) lines_of_slice(s, 6, cursor, moved);
+    // none in slice 2, so its writeback buffer is free for the SAE victim
+    for (int s = 0; s < NumSlices; s++) if (s != 2) lines_of_slice(s, 6, cursor, moved);
     fill(moved, 4);
     dirty_every(moved, 4, 1);
     env.program_part(6, clusters(3, 1));
@@ -785,79 +813,144 @@ class cb_flow_tests extends cb_service_tests;
     env.read_back(resident, 6);
     env.read_back(pool, 2);
     read_global(RegRekeyCount, value);
-    if (value != 21) fail($sformatf("REKEY_COUNT %0d after five CTRL.REKEY and one SAE, 21 expected", value));
+    if (value != 25) fail($sformatf("REKEY_COUNT %0d after six CTRL.REKEY and one SAE, 25 expected", value));
   endtask
 
   // MAINTENANCE BY ADDRESS UNDER MISSES
   // Partitions 3 and 4 own no cluster, so every read of the hot line reads
-  // through and every write goes around, and an MSHR for the line is nearly
-  // always in flight. MAINT_BUSY must fall within the stated bound.
-  localparam longint MaintAddrBound = 0;  // cycles, from the specification once stated
+  // through and every write goes around, and an entry for the line is nearly
+  // always in flight. MAINT_BUSY must fall within L + 192 cycles of the
+  // command, L being the longest memory turnaround of the slice meanwhile.
+  // The STATUS reads that find the fall lag it by up to 4 cycles, which the
+  // check allows.
+  localparam longint MaintAddrSlack = 192;
+  localparam longint PollCycles = 4;
 
-  task f_maint_addr_stream();
-    bit [41:0]   cursor = 42'h8c00_0000;
-    bit [41:0]   hot = env.line_in_slice(2, cursor);
-    int          ops[3] = '{OpClean, OpCleanInval, OpInval};
-    string       names[3] = '{"CLEAN", "CLEAN_INVAL", "INVAL"};
-    longint      took[3];
-    logic [31:0] value;
-    bit          ok;
-    env.bring_up();
-    env.program_part(1, clusters(0, 1));
-    foreach (ops[k]) begin
-      cb_burst b;
-      longint  start;
-      env.line_access(0, hot, 1, KindRead, b);
-      if (ops[k] != OpInval) env.line_access(1, hot, 1, KindWrite, b, 0);
-      background = 1;
-      fork
-        while (background) begin
-          for (int port = 0; port < NumPorts; port++) begin
-            if (env.up[port].outstanding < 4) begin
-              if (ops[k] != OpInval && port % 2 == 1) begin
-                env.send(env.new_write(port, {hot, 6'd0}, 3 + port % 2, 0, 6, BurstIncr, port, 0,
-                                       $urandom_range(1)));
-              end else begin
-                env.send(env.new_read(port, {hot, 6'd0}, 3 + port % 2, 0, 6, BurstIncr, port));
-              end
+  task hot_line_stream(bit [41:0] hot, int first_pid);
+    background = 1;
+    fork
+      while (background) begin
+        for (int port = 0; port < NumPorts; port++) begin
+          if (env.up[port].outstanding < 4) begin
+            if (port % 2 == 1) begin
+              env.send(env.new_write(port, {hot, 6'd0}, first_pid + port % 2, 0, 6, BurstIncr, port,
+                                     0, $urandom_range(1)));
+            end else begin
+              env.send(env.new_read(port, {hot, 6'd0}, first_pid + port % 2, 0, 6, BurstIncr, port));
             end
           end
-          env.tick();
         end
-      join_none
+        env.tick();
+      end
+    join_none
+  endtask
+
+  task timed_maint(int op, bit [41:0] line, output longint took);
+    logic [31:0] value;
+    longint      start;
+    bit          ok;
+    env.reg_write(RegMaintAddrLo, {line[25:0], 6'd0});
+    env.reg_write(RegMaintAddrHi, {16'd0, line[41:26]});
+    reg_write_ok(RegMaintCmd, maint_word(op, ScopeAddr), ok);
+    start = env.now;
+    took = -1;
+    if (!ok) return;
+    do begin
+      env.reg_read(RegStatus, value);
+      if (env.now - start > 200_000) return;
+    end while (value[StatusMaintBusy]);
+    took = env.now - start;
+  endtask
+
+  task f_maint_addr_stream();
+    bit [41:0] cursor = 42'h8c00_0000;
+    bit [41:0] hot = env.line_in_slice(2, cursor);
+    int        ops[3] = '{OpClean, OpCleanInval, OpInval};
+    string     names[3] = '{"CLEAN", "CLEAN_INVAL", "INVAL"};
+    longint    took[3];
+    longint    bound[3];
+    longint    resident_took;
+    cb_burst   b;
+    bit        ok;
+    env.bring_up();
+    env.program_part(1, clusters(0, 1));
+
+    // an address never accessed
+    maint(OpClean, ScopeAddr, env.line_in_slice(1, cursor), 0, 0, 0, 0, ok);
+    if (!ok) return;
+    wait_maint(20_000);
+
+    foreach (ops[k]) begin
+      hot_line_stream(hot, 3);
       env.tick(200);
-      env.reg_write(RegMaintAddrLo, {hot[25:0], 6'd0});
-      env.reg_write(RegMaintAddrHi, {16'd0, hot[41:26]});
-      start = env.now;
-      reg_write_ok(RegMaintCmd, maint_word(ops[k], ScopeAddr), ok);
-      if (!ok) break;
-      do begin
-        env.reg_read(RegStatus, value);
-        if (env.now - start > 200_000) break;
-      end while (value[StatusMaintBusy]);
-      took[k] = env.now - start;
+      env.mem[2].longest_turnaround = 0;
+      timed_maint(ops[k], hot, took[k]);
+      bound[k] = env.mem[2].longest_turnaround + MaintAddrSlack;
       background = 0;
       env.wait_idle();
-      if (value[StatusMaintBusy]) fail($sformatf("%s by address still busy after 200000 cycles", names[k]));
-    end
-    figure = $sformatf("MAINT_BUSY fell %0d, %0d and %0d cycles after CLEAN, CLEAN_INVAL and INVAL by address",
-                       took[0], took[1], took[2]);
-    if (MaintAddrBound == 0) begin
-      fail("the specification states no bound on MAINT_BUSY for an op by address");
-    end else begin
-      foreach (took[k]) begin
-        if (took[k] > MaintAddrBound) begin
-          fail($sformatf("%s by address took %0d cycles, bound %0d", names[k], took[k], MaintAddrBound));
-        end
+      if (took[k] < 0) fail($sformatf("%s by address not accepted or still busy after 200000 cycles", names[k]));
+      else if (took[k] - PollCycles > bound[k]) begin
+        fail($sformatf("%s by address of a line in flight took %0d cycles, bound %0d", names[k],
+                       took[k], bound[k]));
       end
     end
+
+    // the same stream while the line is resident and dirty
+    env.line_access(0, hot, 1, KindRead, b);
+    env.line_access(1, hot, 1, KindWrite, b, 0);
+    hot_line_stream(hot, 3);
+    env.tick(200);
+    timed_maint(OpCleanInval, hot, resident_took);
+    background = 0;
+    env.wait_idle();
+    if (resident_took < 0) fail("CLEAN_INVAL by address of a resident line still busy after 200000 cycles");
     env.run(env.new_read(0, {hot, 6'd0}, 1));
+    figure = $sformatf("MAINT_BUSY fell %0d, %0d and %0d cycles after CLEAN, CLEAN_INVAL and INVAL of a line in flight (bounds %0d, %0d, %0d), %0d after CLEAN_INVAL of a resident line",
+                       took[0], took[1], took[2], bound[0], bound[1], bound[2], resident_took);
+  endtask
+
+  // BACK-TO-BACK HITS INTO ONE SLICE
+  // Runs of 3, 5 and 8 read hits to slice 0, sent in consecutive cycles from
+  // port 0 and then from every port at once, must all be answered
+  task f_return_hold();
+    bit [41:0] cursor = 42'h9400_0000;
+    bit [41:0] lines[$];
+    int        runs[3] = '{3, 5, 8};
+    env.bring_up();
+    env.program_part(1, clusters(0, 1));
+    lines_of_slice(0, 16, cursor, lines);
+    fill(lines, 1);
+    foreach (runs[r]) begin
+      repeat (20) begin
+        cb_burst sent[$];
+        for (int i = 0; i < runs[r]; i++) begin
+          cb_burst b = env.new_read(0, {lines[$urandom_range(lines.size() - 1)], 6'd0}, 1, 0, 6,
+                                    BurstIncr, i);
+          env.send(b);
+          sent.push_back(b);
+        end
+        foreach (sent[i]) env.wait_done(sent[i], 2000);
+        if (failure != "" || env.log.errors > 0) return;
+      end
+    end
+    foreach (runs[r]) begin
+      repeat (20) begin
+        for (int port = 0; port < NumPorts; port++) begin
+          for (int i = 0; i < runs[r]; i++) begin
+            env.send(env.new_read(port, {lines[$urandom_range(lines.size() - 1)], 6'd0}, 1, 0, 6,
+                                  BurstIncr, i));
+          end
+        end
+        env.wait_idle(5000);
+      end
+    end
   endtask
 
   // LOST RELEASE WORDS
-  // Write-arounds of partition 2 wait in its queue of slice 1 while their
-  // release words are made uncorrectable. After many such rounds a full
-  // window of writes from that port to slice 1 must still complete.
+  // Write-arounds of partition 2 wait in its queue of slice 1 while the first
+  // copy of every release word is made uncorrectable. After many such rounds
+  // the port must still hold all its write-data slots, so twice WdataSlots
+  // writes from it to slice 1 complete.
   task x_release_loss();
     bit [41:0] cursor = 42'h9000_0000;
     cb_burst   holder;
@@ -919,6 +1012,7 @@ class cb_flow_tests extends cb_service_tests;
       "f_maint_in_rekey": f_maint_in_rekey();
       "f_maint_addr_stream": f_maint_addr_stream();
       "x_release_loss": x_release_loss();
+      "f_return_hold": f_return_hold();
       default: super.run(name);
     endcase
   endtask

@@ -711,6 +711,7 @@ package cb_tb_pkg;
     bit [63:0]       line_strobes[bit [41:0]];  // of the last write
     int              mshr_peak;  // most MSHR IDs outstanding at once
     int              wb_peak;    // most writeback-buffer IDs outstanding at once
+    longint          longest_turnaround;  // AR or AW to its R or B
 
     function new(cb_log log, int slice);
       this.log = log;
@@ -914,9 +915,13 @@ package cb_tb_pkg;
         if (t.have_addr) t.t_due = now + latency + write_delay + $urandom_range(latency_jitter);
       end
 
-      if (rsp.r_valid && req.r_ready) r_cur = null;
+      if (rsp.r_valid && req.r_ready) begin
+        if (now - r_cur.t_accept > longest_turnaround) longest_turnaround = now - r_cur.t_accept;
+        r_cur = null;
+      end
 
       if (rsp.b_valid && req.b_ready) begin
+        if (now - b_cur.t_accept > longest_turnaround) longest_turnaround = now - b_cur.t_accept;
         foreach (writes[i]) begin
           if (writes[i] == b_cur) begin
             writes.delete(i);
