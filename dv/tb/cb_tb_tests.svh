@@ -1023,13 +1023,13 @@ class cb_tests;
 
   // Port 0 holds RREADY and BREADY low with more reads than its reorder
   // buffer while ports 1 to 3 read and write the resident groups at random.
-  // The specification gives no bound on their rate, so we hold them to 90%
-  // of the same stream with port 0 idle.
+  // Their rate must stay within 3% of the rate of the same stream with port 0
+  // idle, and port 0 may hold at most RobEntries read lines.
   task x_stalled_master();
     bit [41:0] cursor = 42'h500_0000;
     bit [41:0] groups[$];
     bit [41:0] resident[$];
-    int        window = 4000;
+    int        window = 6000;
     int        stalled_reads = int'(env.cfg.RobEntries) + 16;
     int        stalled_writes = 8;
     longint    baseline, start, port0_beats, port0_refused;
@@ -1081,6 +1081,14 @@ class cb_tests;
     env.tick(window);
     stalled_rate = others_rate(baseline, start);
     if (env.up[0].r_beats != port0_beats) fail("port 0 took R beats with RREADY low");
+    begin
+      int accepted = 0;
+      foreach (env.up[0].reads_out[id]) accepted += env.up[0].reads_out[id].size();
+      if (accepted > int'(env.cfg.RobEntries)) begin
+        fail($sformatf("stalled port 0 accepted %0d reads of one line, at most %0d allowed", accepted,
+                       env.cfg.RobEntries));
+      end
+    end
     if (env.up[0].ar_refused - port0_refused < longint'(window) / 2) begin
       fail($sformatf("port 0 AR refused in %0d of %0d cycles with its reorder buffer full",
                      env.up[0].ar_refused - port0_refused, window));
@@ -1096,9 +1104,9 @@ class cb_tests;
       fail($sformatf("port 0 got %0d of its %0d read beats after RREADY rose",
                      env.up[0].r_beats - port0_beats, stalled_reads));
     end
-    figure = $sformatf("ports 1 to 3: %.3f lines per cycle with port 0 idle, %.3f with port 0 stalled (bound 90%%)",
+    figure = $sformatf("ports 1 to 3: %.3f lines per cycle with port 0 idle, %.3f with port 0 stalled (bound 97%%)",
                        idle_rate, stalled_rate);
-    if (stalled_rate < 0.9 * idle_rate) begin
+    if (stalled_rate < 0.97 * idle_rate) begin
       fail($sformatf("ports 1 to 3 fell to %.3f lines per cycle with port 0 stalled, %.3f with it idle",
                      stalled_rate, idle_rate));
     end
