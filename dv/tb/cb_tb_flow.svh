@@ -517,6 +517,7 @@ class cb_flow_tests extends cb_service_tests;
     env.program_part(1, clusters(0, 2));
     resident_groups(cursor, groups, resident);
     fill(resident, 1, 16);
+    cursor += 42'h1_0000;
     foreach (missing[s]) missing[s] = env.line_in_slice(s, cursor);
     env.reg_write(RegCtrl, {20'd0, 4'(env.cfg.ReserveWays), 8'h02});
     foreach (env.mem[i]) env.mem[i].latency = 80;
