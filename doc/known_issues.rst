@@ -136,9 +136,19 @@ Tests not yet written or not run
   write-arounds under a held AWREADY before a CLEAN sends its lines. It
   checks the counts, the log and the other words of each line, but not
   which bits of a codeword are data, which the specification leaves open.
-- ``x_stalled_master`` holds ports 1 to 3 to 90% of their rate with port 0
-  idle, because the specification gives no bound for a port that stops
-  taking responses.
+- ``x_stalled_master`` holds ports 1 to 3 within 3% of their rate with port
+  0 idle. The two rates come from two stretches of random traffic, not from
+  the same traffic, so the comparison carries their noise.
+- ``f_draws_neighbour`` compares the victims of a partition at capacity, which
+  the line and cluster fields of its draws choose. Its skew choices are not
+  seen at the ports unless an SAE occurs, so only ``f_sae_empty_stream``
+  checks tie bits against the model.
+- ``f_sae_empty_stream`` loads ``RAND_KEY`` just before the install that takes
+  the SAE, so the system stream is empty when the install needs its draw. It
+  does not time the load into the cycles in which the install is between T1
+  and T3.
+- ``f_maint_addr_stream`` finds the fall of ``MAINT_BUSY`` by reading
+  ``STATUS``, which lags the fall by up to 4 cycles, and allows them.
 
 Targets not measured or not met
 -------------------------------
@@ -582,7 +592,18 @@ Known weaknesses
 Expected to fail
 ----------------
 
-No test is expected to fail, and ``dv/tests/known_fail.list`` is empty.
+These tests fail on the flow-control design and on the release before it.
+
+- ``f_sae_empty_stream``: the fifth SAE, in slice 0 under the key that the
+  slice's first SAE made from system draws 1 to 4, does not occur, so the
+  rekey takes other draws than the specification's Rekey section states. The
+  first four SAEs, one per slice, each evict the candidate that the model's
+  system draw names.
+- ``f_merge_return``: reads beside a full return queue count 8 misses for 4
+  missing lines, each fetched once.
+- ``x_stalled_master``: the stalled port accepts RobEntries + 4 reads, and the
+  specification allows RobEntries.
+
 ``s4_rptr_mismatch`` and ``s4_rptr_mismatch_full_write`` pass since a refused
 hit frees its line and every write hit is acknowledged after the pointer
 check (review rows V1 and V2), and ``m_drr_weights_reduced`` passes with 32
