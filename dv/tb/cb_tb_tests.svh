@@ -1023,13 +1023,13 @@ class cb_tests;
 
   // Port 0 holds RREADY and BREADY low with more reads than its reorder
   // buffer while ports 1 to 3 read and write the resident groups at random.
-  // The specification gives no bound on their rate, so we hold them to 90%
-  // of the same stream with port 0 idle.
+  // Their rate must stay within 3% of the rate of the same stream with port 0
+  // idle, and port 0 may hold at most RobEntries read lines.
   task x_stalled_master();
     bit [41:0] cursor = 42'h500_0000;
     bit [41:0] groups[$];
     bit [41:0] resident[$];
-    int        window = 4000;
+    int        window = 6000;
     int        stalled_reads = int'(env.cfg.RobEntries) + 16;
     int        stalled_writes = 8;
     longint    baseline, start, port0_beats, port0_refused;
@@ -1081,6 +1081,14 @@ class cb_tests;
     env.tick(window);
     stalled_rate = others_rate(baseline, start);
     if (env.up[0].r_beats != port0_beats) fail("port 0 took R beats with RREADY low");
+    begin
+      int accepted = 0;
+      foreach (env.up[0].reads_out[id]) accepted += env.up[0].reads_out[id].size();
+      if (accepted > int'(env.cfg.RobEntries)) begin
+        fail($sformatf("stalled port 0 accepted %0d reads of one line, at most %0d allowed", accepted,
+                       env.cfg.RobEntries));
+      end
+    end
     if (env.up[0].ar_refused - port0_refused < longint'(window) / 2) begin
       fail($sformatf("port 0 AR refused in %0d of %0d cycles with its reorder buffer full",
                      env.up[0].ar_refused - port0_refused, window));
@@ -1096,9 +1104,9 @@ class cb_tests;
       fail($sformatf("port 0 got %0d of its %0d read beats after RREADY rose",
                      env.up[0].r_beats - port0_beats, stalled_reads));
     end
-    figure = $sformatf("ports 1 to 3: %.3f lines per cycle with port 0 idle, %.3f with port 0 stalled (bound 90%%)",
+    figure = $sformatf("ports 1 to 3: %.3f lines per cycle with port 0 idle, %.3f with port 0 stalled (bound 97%%)",
                        idle_rate, stalled_rate);
-    if (stalled_rate < 0.9 * idle_rate) begin
+    if (stalled_rate < 0.97 * idle_rate) begin
       fail($sformatf("ports 1 to 3 fell to %.3f lines per cycle with port 0 stalled, %.3f with it idle",
                      stalled_rate, idle_rate));
     end
@@ -1327,10 +1335,13 @@ class cb_tests;
   // Victim positions within a partition at capacity, learned by probing with
   // full-line writes: a write hit is acknowledged at once, a miss goes around
   // the cache to memory and is acknowledged only after the memory latency.
-  // Every slice draws the same stream, so only slice 0 is sampled.
+  // Each slice draws its own sequence, so trials alternate between slices 0
+  // and 1, and the file gives the slice of every victim.
+  localparam int unsigned ChisqSlices = 2;
+
   task chisq_victims(int trials);
     bit [41:0]   cursor = 42'h900_0000;
-    bit [41:0]   resident[$];
+    bit [41:0]   resident[ChisqSlices][$];
     int          per_slice;
     int          fd;
     int          latency = 200;
@@ -1340,8 +1351,10 @@ class cb_tests;
     env.program_part(1, clusters(2, 1));
     foreach (env.mem[i]) env.mem[i].latency = latency;
     per_slice = env.cfg.LinesPerCluster;
-    lines_of_slice(0, per_slice, cursor, resident);
-    fill(resident, 1);
+    for (int s = 0; s < ChisqSlices; s++) begin
+      lines_of_slice(s, per_slice, cursor, resident[s]);
+      fill(resident[s], 1);
+    end
     fd = $fopen(victims_file, "w");
     if (fd == 0) begin
       fail($sformatf("cannot write %s", victims_file));
@@ -1350,15 +1363,17 @@ class cb_tests;
     $fdisplay(fd, "lines %0d", per_slice);
     for (int t = 0; t < trials; t++) begin
       cb_burst   probes[$];
-      bit [41:0] fresh = env.line_in_slice(0, cursor);
+      int        slice = t % ChisqSlices;
+      bit [41:0] fresh = env.line_in_slice(slice, cursor);
       int        victim = -1;
       int        found = 0;
       env.run(env.new_read(0, {fresh, 6'd0}, 1));
       env.wait_idle();
       // Every probe has its own ID, so a hit's B never waits behind the
       // victim's B on the same ID.
-      for (int i = 0; i < resident.size(); i++) begin
-        cb_burst b = env.new_write(i % NumPorts, {resident[i], 6'd0}, 1, 0, 6, BurstIncr, i, 0, 1);
+      for (int i = 0; i < resident[slice].size(); i++) begin
+        cb_burst b = env.new_write(i % NumPorts, {resident[slice][i], 6'd0}, 1, 0, 6, BurstIncr, i,
+                                   0, 1);
         while (env.up[i % NumPorts].outstanding >= 4) env.tick();
         env.send(b);
         probes.push_back(b);
@@ -1369,31 +1384,31 @@ class cb_tests;
         if (probes[i].t_done - probes[i].t_accept >= latency) begin
           victim = i;
           found++;
-          $display("INFO: trial %0d probe %0d line 0x%011h took %0d cycles", t, i, resident[i],
-                   probes[i].t_done - probes[i].t_accept);
+          $display("INFO: trial %0d slice %0d probe %0d line 0x%011h took %0d cycles", t, slice, i,
+                   resident[slice][i], probes[i].t_done - probes[i].t_accept);
         end
       end
       probe_misses += found;
       if (found != 1) begin
         logic [31:0] saes;
         env.reg_read(RegSaeCount, saes);
-        fail($sformatf("trial %0d: %0d resident lines missed, 1 expected (SAE_COUNT %0d)", t, found,
-                       saes));
+        fail($sformatf("trial %0d: %0d resident lines missed in slice %0d, 1 expected (SAE_COUNT %0d)",
+                       t, found, slice, saes));
         break;
       end
-      $fdisplay(fd, "0 %0d", victim);
-      resident.delete(victim);
-      resident.push_back(fresh);
+      $fdisplay(fd, "%0d %0d", slice, victim);
+      resident[slice].delete(victim);
+      resident[slice].push_back(fresh);
       if (env.log.errors > 0) break;
     end
     $fclose(fd);
     env.tick(QuiesceCycles);
     env.read_counter(1, CntRegMisses, misses);
-    if (misses != 32'(per_slice + trials + probe_misses)) begin
+    if (misses != 32'(ChisqSlices * per_slice + trials + probe_misses)) begin
       fail($sformatf("MISSES %0d, expected %0d fills, %0d trial misses and %0d probe misses", misses,
-                     per_slice, trials, probe_misses));
+                     ChisqSlices * per_slice, trials, probe_misses));
     end
-    figure = $sformatf("%0d victims written to %s", trials, victims_file);
+    figure = $sformatf("%0d victims in slices 0 and 1 written to %s", trials, victims_file);
   endtask
 
   // Fills that fail give their data lines back, so the partition still holds as
