@@ -8,6 +8,5 @@ dv/models/fakeram7_256x34.sv
 dv/models/fakeram7_256x32.sv
 dv/models/fakeram7_128x64.sv
 dv/models/fakeram_512x8.sv
-dv/models/fakeregfile_128x64.sv
 dv/models/fakeregfile_64x64.sv
 dv/models/fakeregfile_32x46.sv

@@ -20,30 +20,29 @@ module cb_ram_1r1w #(
 
   // MACRO TABLE
   // Must match the instances in cb_ram_1r1w_macro. Areas are footprints with the 2 um
-  // placement halo, in 1/1000 um2.
-  localparam int unsigned MacroCount = 3;
+  // placement halo, in 1/1000 um2. The platform's 128-entry tile is left out, because its
+  // M4 power stripes end 24 nm from its pins and the router cannot reach them cleanly.
+  localparam int unsigned MacroCount = 2;
 
   // These functions run only at elaboration, so they are left out of coverage.
   // verilator coverage_off
   function automatic int unsigned macro_depth(int unsigned macro);
     case (macro)
-      0: return 128;
-      1: return 64;
+      0: return 64;
       default: return 32;
     endcase
   endfunction
 
   function automatic int unsigned macro_width(int unsigned macro);
     case (macro)
-      0, 1: return 64;
+      0: return 64;
       default: return 46;
     endcase
   endfunction
 
   function automatic longint unsigned macro_area(int unsigned macro);
     case (macro)
-      0: return 464736;
-      1: return 395520;
+      0: return 395520;
       default: return 209664;
     endcase
   endfunction

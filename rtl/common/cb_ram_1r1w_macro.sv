@@ -1,7 +1,7 @@
 // One ASAP7 register-file macro tile of cb_ram_1r1w.
 module cb_ram_1r1w_macro #(
     parameter int unsigned Macro = 0,
-    parameter int unsigned TileDepth = 128,
+    parameter int unsigned TileDepth = 64,
     parameter int unsigned TileWidth = 64
 ) (
     input  logic                         clk_i,
@@ -15,23 +15,7 @@ module cb_ram_1r1w_macro #(
 
   // Case items must follow the macro table of cb_ram_1r1w.
   case (Macro)
-    0: begin : g_fakeregfile_128x64
-      if (TileDepth != 128 || TileWidth != 64) begin : g_size_check
-        $error("cb_ram_1r1w_macro: fakeregfile_128x64 does not match the macro table");
-      end
-      fakeregfile_128x64 u_macro (
-          .rclk     (clk_i),
-          .wclk     (clk_i),
-          .wen_in   (we_i),
-          .waddr_in (waddr_i),
-          .wdata_in (wdata_i),
-          .wmask_in ('1),
-          .ren_in   (re_i),
-          .raddr_in (raddr_i),
-          .rdata_out(rdata_o)
-      );
-    end
-    1: begin : g_fakeregfile_64x64
+    0: begin : g_fakeregfile_64x64
       if (TileDepth != 64 || TileWidth != 64) begin : g_size_check
         $error("cb_ram_1r1w_macro: fakeregfile_64x64 does not match the macro table");
       end
