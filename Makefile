@@ -87,7 +87,7 @@ PNR_TOP ?= cb_port
 PNR_MODULE = $(or $(PNR_MODULE_$(PNR_TOP)),$(PNR_TOP))
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
 
-$(foreach block,cb_xbar_slice cb_xbar_ret cb_rekey cb_maint cb_mem cb_evict cb_mshr_entry \
+$(foreach block,cb_rekey cb_maint cb_mem cb_evict cb_mshr_entry \
   cb_mshr_decide cb_mshr_mem cb_mshr_wb cb_mshr_rsp cb_mshr_buf cb_mshr_part cb_data_free \
   cb_data_resv,$(eval PNR_PARAMS_$(block) := Cfg=cb_pkg::CbCfgReduced))
 PNR_PARAMS_cb_data_track := Watchers=4
