@@ -87,8 +87,12 @@ SIM_SOURCES = $(if $(filter 1,$(MACROS)),+define+$(MACRO_DEFINE) -f $(MACRO_MODE
 # two and a half times faster and runs about ten times slower, for tests whose
 # build is most of their time.
 VERILATOR_QUICK = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+# Verilator merges its C++ files into one unit per build job by default, and a unit
+# of tens of megabytes compiles far slower than its pieces, so grouping is turned off.
 VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
-  --x-initial unique -j $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) \
+  --x-initial unique -j $(JOBS) --output-groups 0 \
+  $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) \
   $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE)) $(if $(filter 1,$(QUICK_BUILD)),$(VERILATOR_QUICK))
 
 # Tests share the compiled simulator runtime through ccache where it is installed.
