@@ -31,13 +31,19 @@ MACRO_FLIST := rtl/macros.f
 MACRO_MODELS := dv/models/asap7_macros.f
 
 # TESTS AND MUTANTS
-# CI runs the lists of TEST_LIST: unit tests with Verilator at reduced sizes and
-# the second simulator at full size, the top-level tests with Verilator at the
-# reduced configuration, and the top-level tests again in the second simulator.
-# FULL_LIST holds the full-size unit runs and the full-size top-level tests in
-# Verilator, which are too slow for CI.
+# CI runs the lists of TEST_LIST: unit tests with Verilator at reduced sizes, the
+# top-level tests with Verilator at the reduced configuration, and the second
+# simulator where it adds to those runs. That is the full-size unit runs, the unit
+# runs with the checkers of the proofs bound in, and the full-size top-level tests
+# of dv/tests/top_alt.list. Its reduced-size tests, which Verilator also runs,
+# are left out by ALT_SKIP (make test ALT_SKIP= runs them). dv/tests/alt.list holds
+# the second simulator's runs of unit tests that Verilator runs alike, which the
+# mutants use. FULL_LIST holds them, the full-size unit runs and the full-size
+# top-level tests in Verilator, which are too slow for CI.
 TEST_LIST ?= dv/tests/tests.list dv/tests/top.list dv/tests/top_alt.list
-FULL_LIST ?= dv/tests/full.list dv/tests/top_full.list
+ALT_LIST ?= dv/tests/alt.list
+FULL_LIST ?= $(ALT_LIST) dv/tests/full.list dv/tests/top_full.list
+ALT_SKIP ?= SIM=alt dv/tests/run_(top\.sh [^ ]+ [0-9]+ reduced|chisq\.sh)
 # The top-level testbench is built once for each of these configurations before
 # the lists run, and every top-level test runs from that one model.
 TOP_SIZES ?= reduced
@@ -130,7 +136,7 @@ lint:
 test:
 	@mkdir -p $(OUT)
 	@{ printf '%s\n' $(foreach size,$(TOP_SIZES),"top.build.$(size) dv/tests/run_top.sh --build $(size)"); \
-	  cat $(TEST_LIST); } > $(OUT)/test.list
+	  cat $(TEST_LIST) | { grep -vE '$(or $(ALT_SKIP),^$$)' || true; }; } > $(OUT)/test.list
 	@NEED_PASS_LINE=1 KNOWN_FAILS=$(KNOWN_LIST) CHECK_TIMEOUT=$(TEST_TIMEOUT) \
 	  $(RUN_LIST) $(OUT)/test.list $(OUT)/test
 
@@ -141,7 +147,7 @@ elab:
 
 mutants:
 	@test -n "$(UNITS)" || { echo "FAIL mutants: name the units, e.g. UNITS=\"cb_fifo\""; exit 1; }
-	@mkdir -p $(OUT) && cat $(TEST_LIST) > $(OUT)/mutant-tests.list
+	@mkdir -p $(OUT) && cat $(TEST_LIST) $(ALT_LIST) > $(OUT)/mutant-tests.list
 	@python3 dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(OUT)/mutant-tests.list \
 	  --units "$(UNITS)" --out $(OUT)/mutants --jobs $(JOBS)
 
@@ -199,25 +205,45 @@ ci-formal:
 	done
 
 # Every stage runs even when an earlier one fails, and the last line counts them all.
-# Elaboration, the proofs and the mutants run side by side, because each ends on one
-# long check (port_order, the eqy proof of M016) that leaves a core idle. Their output
-# is shown stage by stage once all three have ended.
+# Lint, elaboration, the proofs and the mutants run beside the tests at a lower
+# priority, so that they fill the cores the tests leave idle (the serial part of
+# the top-level build, the end of each list) without holding the tests back. Each
+# stage keeps its own results and output, shown stage by stage once all have ended.
+# A stage that fails without a failed check of its own counts as one.
+CI_STAGES := lint test coverage elab formal mutants
+CI_SIDE_NICE ?= 10
+
+.PHONY: ci ci-stage
 ci:
-	@mkdir -p $(OUT) && rm -f $(OUT)/ci.results
+	@mkdir -p $(OUT) && rm -f $(OUT)/ci.results $(OUT)/ci.*.results $(OUT)/ci.*.status
 	@find $(OUT) -name coverage.dat -delete
-	@export RESULTS=$(abspath $(OUT))/ci.results; \
-	echo "== lint"; $(MAKE) -s --no-print-directory lint || true; \
-	echo "== test"; $(MAKE) -s --no-print-directory test COVERAGE=1 || true; \
-	echo "== coverage"; $(MAKE) -s --no-print-directory ci-coverage || true; \
-	$(MAKE) -s --no-print-directory elab > $(OUT)/elab.out 2>&1 & \
-	$(MAKE) -s --no-print-directory ci-formal > $(OUT)/formal.out 2>&1 & \
-	$(if $(strip $(CI_MUTANT_UNITS)),$(MAKE) -s --no-print-directory mutants UNITS="$(CI_MUTANT_UNITS)",true) \
-	  > $(OUT)/mutants.out 2>&1 & \
+	@for stage in lint elab formal mutants; do \
+	  nice -n $(CI_SIDE_NICE) $(MAKE) -s --no-print-directory ci-stage STAGE=$$stage > $(OUT)/$$stage.out 2>&1 & \
+	done; \
+	$(MAKE) -s --no-print-directory ci-stage STAGE=test > $(OUT)/test.out 2>&1; \
+	$(MAKE) -s --no-print-directory ci-stage STAGE=coverage > $(OUT)/coverage.out 2>&1; \
 	wait; \
-	for stage in elab formal mutants; do echo "== $$stage"; cat $(OUT)/$$stage.out; done
+	for stage in $(CI_STAGES); do \
+	  echo "== $$stage"; cat $(OUT)/$$stage.out; cat $(OUT)/ci.$$stage.results >> $(OUT)/ci.results; \
+	done
 	@passed=$$(grep -c '^PASS' $(OUT)/ci.results || true); \
 	failed=$$(grep -c '^FAIL' $(OUT)/ci.results || true); \
 	known=$$(grep -c '^KNOWN' $(OUT)/ci.results || true); \
 	echo "$$known known failures"; \
 	echo "$$passed passed, $$failed failed"; \
 	test "$$failed" -eq 0 -a "$$passed" -gt 0
+
+ci-stage:
+	@results=$(abspath $(OUT))/ci.$(STAGE).results; : > $$results; \
+	status=0; \
+	case $(STAGE) in \
+	  test) RESULTS=$$results $(MAKE) -s --no-print-directory test COVERAGE=1 || status=$$?;; \
+	  coverage) RESULTS=$$results $(MAKE) -s --no-print-directory ci-coverage || status=$$?;; \
+	  formal) RESULTS=$$results $(MAKE) -s --no-print-directory ci-formal || status=$$?;; \
+	  mutants) $(if $(strip $(CI_MUTANT_UNITS)),RESULTS=$$results $(MAKE) -s --no-print-directory \
+	    mutants UNITS="$(CI_MUTANT_UNITS)" || status=$$?,true);; \
+	  *) RESULTS=$$results $(MAKE) -s --no-print-directory $(STAGE) || status=$$?;; \
+	esac; \
+	if [ $$status -ne 0 ] && ! grep -q '^FAIL' $$results; then \
+	  echo "FAIL $(STAGE): ended with exit $$status and no failed check" | tee -a $$results; \
+	fi
