@@ -89,6 +89,13 @@ SLICE_BLOCKS := cb_rekey cb_maint cb_mem cb_evict \
   cb_data_track cb_data_check cb_data_merge cb_data_bank cb_data_bank_rptr cb_data_free \
   cb_data_resv cb_tag_wbuf cb_tag_bank cb_tag_sel cb_aes_keyexp
 PNR_BLOCKS ?= cb_port cb_xbar_slice cb_xbar_ret $(SLICE_BLOCKS)
+# Blocks of the units split from cb_slice, cb_tag, cb_data, cb_mshr and cb_cipher.
+# They join SLICE_BLOCKS when their RTL is in, and make pnr-account then tells
+# which blocks they replace and which parents are left with cells of their own.
+SPLIT_BLOCKS := cb_slice_ctl cb_slice_evt cb_front_buf cb_tag_init cb_tag_port cb_tag_inv \
+  cb_tag_post cb_tag_probe cb_tag_decode cb_tag_victim cb_tag_pick cb_tag_evt cb_data_stage \
+  cb_data_access cb_data_read cb_data_release cb_data_inval cb_data_resp cb_mshr_k cb_mshr_stat \
+  cb_aes_round cb_aes_round_last
 PNR_TOP ?= cb_port
 PNR_MODULE = $(or $(PNR_MODULE_$(PNR_TOP)),$(PNR_TOP))
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
@@ -103,6 +110,32 @@ PNR_PARAMS_cb_data_bank_rptr := Depth=32 Width=25
 PNR_PARAMS_cb_tag_wbuf := Depth=32 Lanes=4 Probes=4
 PNR_PARAMS_cb_tag_bank := Depth=16 Ways=6 CodeWidth=68
 PNR_PARAMS_cb_tag_sel := BaseWays=4 ReserveWays=2
+$(foreach block,cb_front_buf cb_tag_port cb_tag_inv cb_tag_decode cb_tag_victim cb_tag_pick \
+  cb_data_stage cb_data_access cb_data_read cb_mshr_k cb_mshr_stat,\
+  $(eval PNR_PARAMS_$(block) := Cfg=cb_pkg::CbCfgReduced))
+PNR_PARAMS_cb_tag_probe := Cfg=cb_pkg::CbCfgReduced WbufDepth=32
+PNR_PARAMS_cb_tag_post := Depth=32 Probes=4 Banks=2
+PNR_PARAMS_cb_data_inval := Watchers=4
+PNR_MODULE_cb_aes_round_last := cb_aes_round
+PNR_PARAMS_cb_aes_round_last := Last=1
+
+# LAYOUT ACCOUNT
+# make pnr-account synthesizes the reduced slice with each module of SLICE_BLOCKS and
+# SPLIT_BLOCKS and each parent of ACCOUNT_PARENTS as a part, and lists the cells of every part
+# less those of the parts it instantiates. A part with cells of its own must be laid
+# out, and a parent that only connects its units has none.
+ACCOUNT_PARENTS ?= cb_slice cb_tag cb_data cb_mshr cb_cipher
+module_of = $(sort $(foreach block,$(1),$(or $(PNR_MODULE_$(block)),$(block))))
+ACCOUNT_MODULES = $(call module_of,$(SLICE_BLOCKS) $(SPLIT_BLOCKS))
+ACCOUNT_OUT = $(OUT)/synth/cb_slice_account
+
+.PHONY: pnr-account
+pnr-account:
+	@mkdir -p $(OUT)/synth
+	@$(MAKE) -s --no-print-directory synth SYNTH_TOP=cb_slice SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced \
+	  SYNTH_OUT=$(ACCOUNT_OUT) SYNTH_PARTS="$(ACCOUNT_PARENTS) $(ACCOUNT_MODULES)" \
+	  SYNTH_UNITS="cb_slice=" > $(ACCOUNT_OUT).log 2>&1 || true
+	@tools/synth_account.sh $(ACCOUNT_OUT) "$(call module_of,$(PNR_BLOCKS))"
 
 # NETLIST SIMULATION
 # make gl-sim runs the reset check from unknown register values and one top-level
