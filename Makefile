@@ -79,11 +79,11 @@ SYNTH_UNITS ?= $(if $(filter cb_top,$(SYNTH_TOP)),$(TOP_UNITS),$(SYNTH_TOP)=)
 # make pnr synthesizes, lays out and checks every block of PNR_BLOCKS, each with
 # its own pnr/<block>/config.mk and the constraints of pnr/block.sdc. A block is
 # the module PNR_MODULE_<block> (the block's own name by default) with the
-# parameters PNR_PARAMS_<block> that it has in the reduced configuration. The
-# slice is past the layout limit of 40,000 cells there, so its units are laid
-# out one by one, and cb_tag, cb_mshr and cb_data, which are past it too, by
-# their own units. The crossbar is within a few cells of the limit and is laid
-# out by its two units.
+# parameters PNR_PARAMS_<block>. cb_port and the crossbar's two units are laid
+# out at full size. The slice is past the layout limit of 40,000 cells even at
+# the reduced configuration, so its units are laid out one by one with the
+# parameters they have there, and cb_tag, cb_mshr and cb_data, which are past it
+# too, by their own units.
 SLICE_BLOCKS := cb_rekey cb_maint cb_mem cb_evict \
   cb_mshr_entry cb_mshr_decide cb_mshr_mem cb_mshr_wb cb_mshr_rsp cb_mshr_buf cb_mshr_part \
   cb_data_track cb_data_check cb_data_merge cb_data_bank cb_data_bank_rptr cb_data_free \
