@@ -71,15 +71,26 @@ Every testbench runs in Verilator in CI. The top-level testbench is built once f
 (`dv/tests/run_top.sh --build reduced`, the first check of `make test`), and every test of
 `dv/tests/top.list` then runs from that model with its own `+TEST` and seed, up to `JOBS` at a time. A
 top-level test that starts while the model is being built waits for it, and the unit tests fill the other
-core meanwhile. Each list is ordered longest first, so that no long test starts near the end. The
-top-level tests run again in the second simulator (`dv/tests/top_alt.list`), where the full-size tests of the
-measured results below also run, except the share measurement, whose full-size run takes about seven minutes on
-two cores. Every measurement also runs at the reduced size in Verilator (the `_reduced` entries of
-`dv/tests/top.list`), where the latency and share targets apply and the rate targets are reported (see the
-known issues). `s3_noninterference` runs in the second simulator only from `dv/tests/top_full.list`, because it
-takes about 45 minutes there. The full-size share measurement and the full-size top-level tests in Verilator
-are in `dv/tests/top_full.list`, which CI does not run (`make test TEST_LIST=dv/tests/top_full.list`).
-Unit testbenches whose build is most of their time are compiled without optimization (`QUICK_BUILD=1` in
+core meanwhile. Each list is ordered longest first, so that no long test starts near the end. Every
+measurement runs at the reduced size in Verilator (the `_reduced` entries of `dv/tests/top.list`), where the
+latency and share targets apply and the rate targets are reported (see the known issues).
+
+The second simulator runs in CI where it adds to the Verilator runs:
+
+- the unit tests that Verilator does not run, which are the full-size runs (`cb_tag_full.alt`,
+  `cb_tag_sae.alt`, `cb_tag_sae.forced.alt`, `cb_maint.alt`) and `cb_regs_engines.alt`,
+- the unit tests with the checkers of the proofs bound in (`cb_port.order.alt`, `cb_mshr.lines.alt`,
+  `cb_xbar.grants.alt`, `slice_pair.alt` and `slice_pair.rekey.alt`), which run the same stimulus as the
+  plain runs,
+- the full-size top-level tests of `dv/tests/top_alt.list`, which give the measured results below.
+
+The reduced-size tests of `dv/tests/top_alt.list` repeat tests that Verilator runs in CI, so `make test`
+leaves them out (`ALT_SKIP` in the `Makefile`), and `make test ALT_SKIP=` runs them. The second simulator's
+runs of unit tests that Verilator runs alike are in `dv/tests/alt.list`, which the mutants use. The full-size
+share measurement (about seven minutes on two cores in the second simulator), `s3_noninterference` in the
+second simulator (about 45 minutes) and the full-size top-level tests in Verilator are in
+`dv/tests/top_full.list`, which CI does not run (`make test TEST_LIST=dv/tests/top_full.list`). Unit
+testbenches whose build is most of their time are compiled without optimization (`QUICK_BUILD=1` in
 `dv/tests/tests.list`).
 
 In CI the Verilator tests of `make test` run from coverage builds (`COVERAGE=1`), so the one top-level model
@@ -90,6 +101,11 @@ counted once, wherever it is instantiated. The exclusions are the `coverage_off`
 each must have its reason in `dv/coverage/exclusions.txt`, which may also waive a cover point with a
 reason. The report, with a count for every cover point, is `build/ci/coverage.txt`. `make coverage` sums the
 same figures over the Verilator runs of the CI lists and the full-size unit runs, in `build/coverage/`.
+
+Lint, `make elab`, the proofs and the mutants run beside `make test` at a lower priority (`nice`), so that
+they take the time a core would otherwise stand idle, such as while the top-level model is verilated. Their
+output follows that of the tests, and a stage that ends in error without a failed check of its own counts
+as one failure.
 
 CI runs the proofs that end within a few minutes on two jobs: `issue_arb_grants`, `issue_arb_slots`,
 `issue_arb_grants8`, `issue_arb_grants16`, `queue_pointers` and `port_order` (`CI_PROOFS` in the
@@ -117,8 +133,8 @@ by fan-out, and the block's slack counts pin loads alone.
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
 | 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | crossbar -262 ps, cb_top with ports and registers -86 ps, cb_mem +128 ps, cb_evict -65 ps, cb_cipher +389 ps, cb_tag -195 ps, cb_mshr -2 ps, cb_data -127 ps, cb_rekey +365 ps, cb_maint +1,104 ps, on commit bfe6c17 | `make synth` |
 | 400 MHz clock, worst slack of the whole block of 6,788,316 cells (0 ps or more) | -512 ps, from the MSHR targets through the response hold into the cipher's refill counters, on commit bfe6c17 | `make synth` |
-| Crossbar units at the reduced configuration under the layout limit (40,000 cells each) | `cb_xbar_slice` 14,056 cells, `cb_xbar_ret` 20,163 cells (whole crossbar 73,280) | `make synth SYNTH_TOP=cb_xbar_slice SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced`, and the same for `cb_xbar_ret` and `cb_xbar` |
-| Blocks laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | 24 of 25 blocks pass, cb_xbar_slice has 681 DRC violations (see the place-and-route table) | `make pnr` |
+| Crossbar units at full size under the layout limit (40,000 cells each) | `cb_xbar_slice` 22,861 cells, `cb_xbar_ret` 22,519 cells, on commit 649491c | `make pnr-synth PNR_TOP=cb_xbar_slice`, and the same for `cb_xbar_ret` |
+| Blocks laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | 25 of 25 blocks pass (see the place-and-route table) | `make pnr` |
 | Slice at the reduced configuration under the layout limit (40,000 cells) | 463,084 cells on commit 15177fe, so laid out unit by unit | `make synth SYNTH_TOP=cb_slice SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced` |
 | Synthesis netlist of the whole block at the reduced configuration (1,998,671 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset, on commit 15177fe | `reset_x.gl` of `make gl-sim` |
 | The same netlist passes a top-level test | `d_read_miss_hit` passes in 505 cycles, on commit 15177fe | `d_read_miss_hit.gl` of `make gl-sim` |
@@ -129,10 +145,8 @@ by fan-out, and the block's slack counts pin loads alone.
 
 The clock is missed in several units and on paths across their borders; see the known issues.
 
-The layout takes the crossbar and the slice at the reduced configuration (`CbCfgReduced`), which has 24 queue
-entries per partition, no ingress FIFO, 16 write-data slots per port and slice and 2 return-queue entries per
-slice and port. At these sizes every line-wide store of the crossbar maps to the same macros as at full size. The
-SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the data store.
+The layout takes the ports and the crossbar at full size and the slice at the reduced configuration
+(`CbCfgReduced`). The SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the data store.
 
 ## Place and route
 
@@ -146,22 +160,28 @@ Every block takes its constraints from `pnr/block.sdc`. A port has a maximum del
 as in synthesis, and a minimum delay of 50 ps at an input and -25 ps at an output. These delays are taken from
 the clock pin of one register of the block, which stands for the neighbour's register on the same clock tree.
 
-The slice at the reduced configuration has 463,084 cells, mostly in cb_cipher (171,776), cb_tag (146,399),
-cb_data (60,479) and cb_mshr (59,641), so we lay it out unit by unit. cb_rekey, cb_maint, cb_mem and cb_evict
-are laid out whole, and cb_tag, cb_data and cb_mshr by their own units, each with the parameters it has in the
-reduced slice. The crossbar (73,280 cells at the reduced configuration with the check bits of its stores) is laid out as its
-two units. Only the key expansion of cb_cipher is laid out (see the known issues). A unit
-without a clock input is timed port to port on a virtual clock of the same period, and where a block's config
-names `pnr/hold_repair.tcl` hold is repaired a second time with room for more buffers.
+cb_port and the crossbar are laid out at full size, the crossbar as its two units cb_xbar_slice and
+cb_xbar_ret, each under the layout limit of 40,000 cells. The slice has 463,084 cells at the reduced
+configuration, mostly in cb_cipher (171,776), cb_tag (146,399), cb_data (60,479) and cb_mshr (59,641), so we
+lay it out unit by unit at that configuration. cb_rekey, cb_maint, cb_mem and cb_evict are laid out whole, and
+cb_tag, cb_data and cb_mshr by their own units, each with the parameters it has in the reduced slice. Only the
+key expansion of cb_cipher is laid out (see the known issues). A unit without a clock input is timed port to
+port on a virtual clock of the same period, and where a block's config names `pnr/hold_repair.tcl` hold is
+repaired a second time with room for more buffers.
 
-Every figure below was measured on the RTL of commit 15177fe by `make pnr-layout PNR_TOP=<block>` and
-`make equiv PNR_TOP=<block>`, the layout and equivalence steps of `make pnr`. Slacks are in ps.
+cb_ram_1r1w builds a RAM of 128 entries or more from 64-entry tiles (`fakeregfile_64x64`) rather than the
+platform's 128-entry tile. The M4 power stripes of that tile end 24 nm from its pins, and in seven layouts of
+cb_xbar_slice with it the router left 653 to 2,109 violations, nearly all at those pins.
+
+The figures of cb_port, cb_xbar_slice and cb_xbar_ret were measured at full size on commit 649491c, and the
+others at the reduced configuration on commit 15177fe, by `make pnr-block PNR_TOP=<block>` (synthesis,
+layout and equivalence). Slacks are in ps.
 
 | Block | Cells in synthesis | Setup WC, BC | Hold WC, BC | Signal nets routed | Router DRC | Equivalence |
 |---|---|---|---|---|---|---|
 | cb_port | 32,744 | +678.8, +1,247.3 | +36.1, +16.7 | 53,432 of 53,432 | 0 | proved |
-| cb_xbar_slice | 8,289 | +286.4, +892.9 | +53.0, +19.2 | 27,816 of 27,816 | 681 | proved |
-| cb_xbar_ret | 6,175 | +1,302.1, +1,584.0 | +63.1, +12.8 | 26,629 of 26,629 | 0 | proved |
+| cb_xbar_slice | 22,861 | +287.2, +934.2 | +37.0, +17.2 | 49,725 of 49,725 | 0 | proved |
+| cb_xbar_ret | 22,519 | +598.7, +1,190.8 | +46.5, +18.2 | 38,681 of 38,681 | 0 | proved |
 | cb_rekey | 7,276 | +987.4, +1,348.8 | +44.2, +5.9 | 14,025 of 14,025 | 0 | proved |
 | cb_maint | 914 | +1,319.7, +1,390.6 | +38.2, +19.8 | 1,867 of 1,867 | 0 | proved |
 | cb_mem | 14,553 | +370.1, +1,179.4 | +29.5, +15.5 | 26,765 of 26,765 | 0 | proved |
@@ -185,8 +205,23 @@ Every figure below was measured on the RTL of commit 15177fe by `make pnr-layout
 | cb_tag_sel | 1,283 | +647.5, +1,064.1 | +81.7, +26.9 | 3,005 of 3,005 | 0 | proved |
 | cb_aes_keyexp | 6,442 | +1,114.4, +1,346.7 | +53.8, +16.7 | 11,849 of 11,849 | 0 | proved |
 
-cb_xbar_slice fails on 681 violations in the router's DRC report at two of its RAM tiles, with its timing met
-(see the known issues).
+`make pnr-account` checks that these blocks hold every cell of the reduced slice. It synthesizes the slice
+with every laid-out unit and every parent (cb_slice, cb_tag, cb_data, cb_mshr and cb_cipher) as a part of its
+own, and lists the cells of each part less the parts it instantiates. Every part with cells of its own must
+be a block of the table, and a parent that only connects its units has none. On commit 649491c the slice comes
+to 475,549 cells this way, and five parents still hold logic that no block lays out:
+
+| Parent | Cells of its own |
+|---|---|
+| cb_slice | 1,250 |
+| cb_tag | 32,579 |
+| cb_data | 14,686 |
+| cb_mshr | 10,499 |
+| cb_cipher | 152,159 |
+
+The units split from these parents (`SPLIT_BLOCKS` in the `Makefile`, each with its config in `pnr/`) take
+that logic, so that cb_slice, cb_tag, cb_data and cb_mshr only connect their units. They join the table with
+their RTL, and `make pnr-account` must then list 0 cells of its own for each of these parents.
 
 
 ## Known issues
