@@ -68,7 +68,8 @@ SYNTH_TOP ?= cb_top
 SYNTH_FLIST ?= rtl/cb_top.f
 SYNTH_PARAMS ?=
 SYNTH_SDC ?= syn/cb_top.sdc
-SYNTH_PARTS ?= cb_xbar cb_slice cb_rekey cb_maint cb_cipher cb_tag cb_mshr cb_data cb_evict cb_mem
+SYNTH_PARTS ?= cb_xbar cb_slice cb_rekey cb_maint cb_cipher cb_aes_round cb_aes_keyexp cb_tag cb_mshr \
+  cb_data cb_evict cb_mem
 # The worst path into each unit instance is reported as unit=instance.
 SLICE_UNITS := rekey maint cipher tag mshr data evict mem
 TOP_UNITS := regs=u_regs xbar=u_xbar $(foreach port,0 1 2 3,port$(port)=g_port[$(port)].u_port) \
