@@ -121,10 +121,11 @@ PNR_MODULE_cb_aes_round_last := cb_aes_round
 PNR_PARAMS_cb_aes_round_last := Last=1
 
 # LAYOUT ACCOUNT
-# make pnr-account synthesizes the reduced slice with each module of SLICE_BLOCKS and
-# SPLIT_BLOCKS and each parent of ACCOUNT_PARENTS as a part, and lists the cells of every part
-# less those of the parts it instantiates. A part with cells of its own must be laid
-# out, and a parent that only connects its units has none.
+# make pnr-account synthesizes the reduced slice with each module of SLICE_BLOCKS
+# and SPLIT_BLOCKS and each parent of ACCOUNT_PARENTS as a part, and lists the
+# cells of every part less those of the parts it instantiates. A part with cells
+# of its own must be a block of PNR_BLOCKS, and a parent that only connects its
+# units has none.
 ACCOUNT_PARENTS ?= cb_slice cb_tag cb_data cb_mshr cb_cipher
 module_of = $(sort $(foreach block,$(1),$(or $(PNR_MODULE_$(block)),$(block))))
 ACCOUNT_MODULES = $(call module_of,$(SLICE_BLOCKS) $(SPLIT_BLOCKS))
@@ -249,7 +250,7 @@ CI_SIDE_NICE ?= 10
 
 .PHONY: ci ci-stage
 ci:
-	@mkdir -p $(OUT) && rm -f $(OUT)/ci.results $(OUT)/ci.*.results $(OUT)/ci.*.status
+	@mkdir -p $(OUT) && rm -f $(OUT)/ci.results $(OUT)/ci.*.results
 	@find $(OUT) -name coverage.dat -delete
 	@for stage in lint elab formal mutants; do \
 	  nice -n $(CI_SIDE_NICE) $(MAKE) -s --no-print-directory ci-stage STAGE=$$stage > $(OUT)/$$stage.out 2>&1 & \
