@@ -240,22 +240,24 @@ ci-formal:
 	done
 
 # Every stage runs even when an earlier one fails, and the last line counts them all.
-# Lint, elaboration, the proofs and the mutants run beside the tests at a lower
-# priority, so that they fill the cores the tests leave idle (the serial part of
-# the top-level build, the end of each list) without holding the tests back. Each
-# stage keeps its own results and output, shown stage by stage once all have ended.
-# A stage that fails without a failed check of its own counts as one.
+# Lint, elaboration and the mutants run beside the tests, so that they fill the
+# cores the tests leave idle (the serial part of the top-level build, the end of
+# each list). The proofs run after the tests, beside the coverage report, because
+# their time limits are wall-clock ones, which a proof that shares its cores with
+# the tests can run out of. Each stage keeps its own results and output, shown
+# stage by stage once all have ended. A stage that fails without a failed check of
+# its own counts as one.
 CI_STAGES := lint test coverage elab formal mutants
-CI_SIDE_NICE ?= 10
 
 .PHONY: ci ci-stage
 ci:
 	@mkdir -p $(OUT) && rm -f $(OUT)/ci.results $(OUT)/ci.*.results
 	@find $(OUT) -name coverage.dat -delete
-	@for stage in lint elab formal mutants; do \
-	  nice -n $(CI_SIDE_NICE) $(MAKE) -s --no-print-directory ci-stage STAGE=$$stage > $(OUT)/$$stage.out 2>&1 & \
+	@for stage in lint elab mutants; do \
+	  $(MAKE) -s --no-print-directory ci-stage STAGE=$$stage > $(OUT)/$$stage.out 2>&1 & \
 	done; \
 	$(MAKE) -s --no-print-directory ci-stage STAGE=test > $(OUT)/test.out 2>&1; \
+	$(MAKE) -s --no-print-directory ci-stage STAGE=formal > $(OUT)/formal.out 2>&1 & \
 	$(MAKE) -s --no-print-directory ci-stage STAGE=coverage > $(OUT)/coverage.out 2>&1; \
 	wait; \
 	for stage in $(CI_STAGES); do \

@@ -102,10 +102,12 @@ each must have its reason in `dv/coverage/exclusions.txt`, which may also waive 
 reason. The report, with a count for every cover point, is `build/ci/coverage.txt`. `make coverage` sums the
 same figures over the Verilator runs of the CI lists and the full-size unit runs, in `build/coverage/`.
 
-Lint, `make elab`, the proofs and the mutants run beside `make test` at a lower priority (`nice`), so that
-they take the time a core would otherwise stand idle, such as while the top-level model is verilated. Their
-output follows that of the tests, and a stage that ends in error without a failed check of its own counts
-as one failure.
+Lint, `make elab` and the mutants run beside `make test`, so that they take the time a core would otherwise
+stand idle, such as while the top-level model is verilated. The proofs run after the tests, beside the
+coverage report, because their time limits are wall-clock ones. In a run with the proofs beside the tests
+at a lower priority, on a loaded machine, three of them ran out of time. The output of every stage is
+shown once all have ended, and a stage that ends in error without a failed check of its own counts as one
+failure.
 
 CI runs the proofs that end within a few minutes on two jobs: `issue_arb_grants`, `issue_arb_slots`,
 `issue_arb_grants8`, `issue_arb_grants16`, `queue_pointers` and `port_order` (`CI_PROOFS` in the
