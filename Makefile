@@ -93,7 +93,8 @@ PNR_BLOCKS ?= cb_port cb_xbar_slice cb_xbar_ret $(SLICE_BLOCKS)
 # Blocks of the units split from cb_slice, cb_tag, cb_data, cb_mshr and cb_cipher.
 # They join SLICE_BLOCKS when their RTL is in, and make pnr-account then tells
 # which blocks they replace and which parents are left with cells of their own.
-SPLIT_BLOCKS := cb_slice_ctl cb_slice_evt cb_front_buf cb_tag_init cb_tag_port cb_tag_inv \
+SPLIT_BLOCKS := cb_slice_ctl cb_slice_evt cb_front_buf cb_tag_init cb_tag_port cb_tag_port_0_1 \
+  cb_tag_port_1_0 cb_tag_port_1_1 cb_tag_inv \
   cb_tag_post cb_tag_probe cb_tag_decode cb_tag_victim cb_tag_pick cb_tag_evt cb_data_stage \
   cb_data_access cb_data_read cb_data_release cb_data_inval cb_data_resp cb_mshr_k cb_mshr_stat \
   cb_aes_round cb_aes_round_last
@@ -111,12 +112,16 @@ PNR_PARAMS_cb_data_bank_rptr := Depth=32 Width=25
 PNR_PARAMS_cb_tag_wbuf := Depth=32 Lanes=4 Probes=4
 PNR_PARAMS_cb_tag_bank := Depth=16 Ways=6 CodeWidth=68
 PNR_PARAMS_cb_tag_sel := BaseWays=4 ReserveWays=2
-$(foreach block,cb_front_buf cb_tag_port cb_tag_inv cb_tag_decode cb_tag_victim cb_tag_pick \
+$(foreach block,cb_front_buf cb_tag_inv cb_tag_decode cb_tag_victim cb_tag_pick \
   cb_data_stage cb_data_access cb_data_read cb_mshr_k cb_mshr_stat,\
   $(eval PNR_PARAMS_$(block) := Cfg=cb_pkg::CbCfgReduced))
 PNR_PARAMS_cb_tag_probe := Cfg=cb_pkg::CbCfgReduced WbufDepth=32
 PNR_PARAMS_cb_tag_post := Depth=32 Probes=4 Banks=2
-PNR_PARAMS_cb_data_inval := Watchers=4
+PNR_PARAMS_cb_data_inval := Watchers=5
+PNR_PARAMS_cb_tag_init := Rows=16
+$(foreach skew,0 1,$(foreach bank,0 1,$(eval PNR_MODULE_cb_tag_port_$(skew)_$(bank) := cb_tag_port)\
+  $(eval PNR_PARAMS_cb_tag_port_$(skew)_$(bank) := Cfg=cb_pkg::CbCfgReduced Skew=$(skew) Bank=$(bank))))
+PNR_PARAMS_cb_tag_port := $(PNR_PARAMS_cb_tag_port_0_0)
 PNR_MODULE_cb_aes_round_last := cb_aes_round
 PNR_PARAMS_cb_aes_round_last := Last=1
 
