@@ -31,13 +31,19 @@ MACRO_FLIST := rtl/macros.f
 MACRO_MODELS := dv/models/asap7_macros.f
 
 # TESTS AND MUTANTS
-# CI runs the lists of TEST_LIST: unit tests with Verilator at reduced sizes and
-# the second simulator at full size, the top-level tests with Verilator at the
-# reduced configuration, and the top-level tests again in the second simulator.
-# FULL_LIST holds the full-size unit runs and the full-size top-level tests in
-# Verilator, which are too slow for CI.
+# CI runs the lists of TEST_LIST: unit tests with Verilator at reduced sizes, the
+# top-level tests with Verilator at the reduced configuration, and the second
+# simulator where it adds to those runs. That is the full-size unit runs, the unit
+# runs with the checkers of the proofs bound in, and the full-size top-level tests
+# of dv/tests/top_alt.list. Its reduced-size tests, which Verilator also runs,
+# are left out by ALT_SKIP (make test ALT_SKIP= runs them). dv/tests/alt.list holds
+# the second simulator's runs of unit tests that Verilator runs alike, which the
+# mutants use. FULL_LIST holds them, the full-size unit runs and the full-size
+# top-level tests in Verilator, which are too slow for CI.
 TEST_LIST ?= dv/tests/tests.list dv/tests/top.list dv/tests/top_alt.list
-FULL_LIST ?= dv/tests/full.list dv/tests/top_full.list
+ALT_LIST ?= dv/tests/alt.list
+FULL_LIST ?= $(ALT_LIST) dv/tests/full.list dv/tests/top_full.list
+ALT_SKIP ?= SIM=alt dv/tests/run_(top\.sh [^ ]+ [0-9]+ reduced|chisq\.sh)
 # The top-level testbench is built once for each of these configurations before
 # the lists run, and every top-level test runs from that one model.
 TOP_SIZES ?= reduced
@@ -62,7 +68,8 @@ SYNTH_TOP ?= cb_top
 SYNTH_FLIST ?= rtl/cb_top.f
 SYNTH_PARAMS ?=
 SYNTH_SDC ?= syn/cb_top.sdc
-SYNTH_PARTS ?= cb_xbar cb_slice cb_rekey cb_maint cb_cipher cb_tag cb_mshr cb_data cb_evict cb_mem
+SYNTH_PARTS ?= cb_xbar cb_slice cb_rekey cb_maint cb_cipher cb_aes_round cb_aes_keyexp cb_tag cb_mshr \
+  cb_data cb_evict cb_mem
 # The worst path into each unit instance is reported as unit=instance.
 SLICE_UNITS := rekey maint cipher tag mshr data evict mem
 TOP_UNITS := regs=u_regs xbar=u_xbar $(foreach port,0 1 2 3,port$(port)=g_port[$(port)].u_port) \
@@ -73,21 +80,29 @@ SYNTH_UNITS ?= $(if $(filter cb_top,$(SYNTH_TOP)),$(TOP_UNITS),$(SYNTH_TOP)=)
 # make pnr synthesizes, lays out and checks every block of PNR_BLOCKS, each with
 # its own pnr/<block>/config.mk and the constraints of pnr/block.sdc. A block is
 # the module PNR_MODULE_<block> (the block's own name by default) with the
-# parameters PNR_PARAMS_<block> that it has in the reduced configuration. The
-# slice is past the layout limit of 40,000 cells there, so its units are laid
-# out one by one, and cb_tag, cb_mshr and cb_data, which are past it too, by
-# their own units. The crossbar is within a few cells of the limit and is laid
-# out by its two units.
+# parameters PNR_PARAMS_<block>. cb_port and the crossbar's two units are laid
+# out at full size. The slice is past the layout limit of 40,000 cells even at
+# the reduced configuration, so its units are laid out one by one with the
+# parameters they have there, and cb_tag, cb_mshr and cb_data, which are past it
+# too, by their own units.
 SLICE_BLOCKS := cb_rekey cb_maint cb_mem cb_evict \
   cb_mshr_entry cb_mshr_decide cb_mshr_mem cb_mshr_wb cb_mshr_rsp cb_mshr_buf cb_mshr_part \
   cb_data_track cb_data_check cb_data_merge cb_data_bank cb_data_bank_rptr cb_data_free \
   cb_data_resv cb_tag_wbuf cb_tag_bank cb_tag_sel cb_aes_keyexp
 PNR_BLOCKS ?= cb_port cb_xbar_slice cb_xbar_ret $(SLICE_BLOCKS)
+# Blocks of the units split from cb_slice, cb_tag, cb_data, cb_mshr and cb_cipher.
+# They join SLICE_BLOCKS when their RTL is in, and make pnr-account then tells
+# which blocks they replace and which parents are left with cells of their own.
+SPLIT_BLOCKS := cb_slice_ctl cb_slice_evt cb_front_buf cb_tag_init cb_tag_port cb_tag_port_0_1 \
+  cb_tag_port_1_0 cb_tag_port_1_1 cb_tag_inv \
+  cb_tag_post cb_tag_probe cb_tag_decode cb_tag_victim cb_tag_pick cb_tag_evt cb_data_stage \
+  cb_data_access cb_data_read cb_data_release cb_data_inval cb_data_resp cb_mshr_k cb_mshr_stat \
+  cb_aes_round cb_aes_round_last
 PNR_TOP ?= cb_port
 PNR_MODULE = $(or $(PNR_MODULE_$(PNR_TOP)),$(PNR_TOP))
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
 
-$(foreach block,cb_xbar_slice cb_xbar_ret cb_rekey cb_maint cb_mem cb_evict cb_mshr_entry \
+$(foreach block,cb_rekey cb_maint cb_mem cb_evict cb_mshr_entry \
   cb_mshr_decide cb_mshr_mem cb_mshr_wb cb_mshr_rsp cb_mshr_buf cb_mshr_part cb_data_free \
   cb_data_resv,$(eval PNR_PARAMS_$(block) := Cfg=cb_pkg::CbCfgReduced))
 PNR_PARAMS_cb_data_track := Watchers=4
@@ -97,6 +112,37 @@ PNR_PARAMS_cb_data_bank_rptr := Depth=32 Width=25
 PNR_PARAMS_cb_tag_wbuf := Depth=32 Lanes=4 Probes=4
 PNR_PARAMS_cb_tag_bank := Depth=16 Ways=6 CodeWidth=68
 PNR_PARAMS_cb_tag_sel := BaseWays=4 ReserveWays=2
+$(foreach block,cb_front_buf cb_tag_inv cb_tag_decode cb_tag_victim cb_tag_pick \
+  cb_data_stage cb_data_access cb_data_read cb_mshr_k cb_mshr_stat,\
+  $(eval PNR_PARAMS_$(block) := Cfg=cb_pkg::CbCfgReduced))
+PNR_PARAMS_cb_tag_probe := Cfg=cb_pkg::CbCfgReduced WbufDepth=32
+PNR_PARAMS_cb_tag_post := Depth=32 Probes=4 Banks=2
+PNR_PARAMS_cb_data_inval := Watchers=5
+PNR_PARAMS_cb_tag_init := Rows=16
+$(foreach skew,0 1,$(foreach bank,0 1,$(eval PNR_MODULE_cb_tag_port_$(skew)_$(bank) := cb_tag_port)\
+  $(eval PNR_PARAMS_cb_tag_port_$(skew)_$(bank) := Cfg=cb_pkg::CbCfgReduced Skew=$(skew) Bank=$(bank))))
+PNR_PARAMS_cb_tag_port := $(PNR_PARAMS_cb_tag_port_0_0)
+PNR_MODULE_cb_aes_round_last := cb_aes_round
+PNR_PARAMS_cb_aes_round_last := Last=1
+
+# LAYOUT ACCOUNT
+# make pnr-account synthesizes the reduced slice with each module of SLICE_BLOCKS
+# and SPLIT_BLOCKS and each parent of ACCOUNT_PARENTS as a part, and lists the
+# cells of every part less those of the parts it instantiates. A part with cells
+# of its own must be a block of PNR_BLOCKS, and a parent that only connects its
+# units has none.
+ACCOUNT_PARENTS ?= cb_slice cb_tag cb_data cb_mshr cb_cipher
+module_of = $(sort $(foreach block,$(1),$(or $(PNR_MODULE_$(block)),$(block))))
+ACCOUNT_MODULES = $(call module_of,$(SLICE_BLOCKS) $(SPLIT_BLOCKS))
+ACCOUNT_OUT = $(OUT)/synth/cb_slice_account
+
+.PHONY: pnr-account
+pnr-account:
+	@mkdir -p $(OUT)/synth
+	@$(MAKE) -s --no-print-directory synth SYNTH_TOP=cb_slice SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced \
+	  SYNTH_OUT=$(ACCOUNT_OUT) SYNTH_PARTS="$(ACCOUNT_PARENTS) $(ACCOUNT_MODULES)" \
+	  SYNTH_UNITS="cb_slice=" > $(ACCOUNT_OUT).log 2>&1 || true
+	@tools/synth_account.sh $(ACCOUNT_OUT) "$(call module_of,$(PNR_BLOCKS))"
 
 # NETLIST SIMULATION
 # make gl-sim runs the reset check from unknown register values and one top-level
@@ -130,7 +176,7 @@ lint:
 test:
 	@mkdir -p $(OUT)
 	@{ printf '%s\n' $(foreach size,$(TOP_SIZES),"top.build.$(size) dv/tests/run_top.sh --build $(size)"); \
-	  cat $(TEST_LIST); } > $(OUT)/test.list
+	  cat $(TEST_LIST) | { grep -vE '$(or $(ALT_SKIP),^$$)' || true; }; } > $(OUT)/test.list
 	@NEED_PASS_LINE=1 KNOWN_FAILS=$(KNOWN_LIST) CHECK_TIMEOUT=$(TEST_TIMEOUT) \
 	  $(RUN_LIST) $(OUT)/test.list $(OUT)/test
 
@@ -141,7 +187,7 @@ elab:
 
 mutants:
 	@test -n "$(UNITS)" || { echo "FAIL mutants: name the units, e.g. UNITS=\"cb_fifo\""; exit 1; }
-	@mkdir -p $(OUT) && cat $(TEST_LIST) > $(OUT)/mutant-tests.list
+	@mkdir -p $(OUT) && cat $(TEST_LIST) $(ALT_LIST) > $(OUT)/mutant-tests.list
 	@python3 dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(OUT)/mutant-tests.list \
 	  --units "$(UNITS)" --out $(OUT)/mutants --jobs $(JOBS)
 
@@ -199,25 +245,47 @@ ci-formal:
 	done
 
 # Every stage runs even when an earlier one fails, and the last line counts them all.
-# Elaboration, the proofs and the mutants run side by side, because each ends on one
-# long check (port_order, the eqy proof of M016) that leaves a core idle. Their output
-# is shown stage by stage once all three have ended.
+# Lint, elaboration and the mutants run beside the tests, so that they fill the
+# cores the tests leave idle (the serial part of the top-level build, the end of
+# each list). The proofs run after the tests, beside the coverage report, because
+# their time limits are wall-clock ones, which a proof that shares its cores with
+# the tests can run out of. Each stage keeps its own results and output, shown
+# stage by stage once all have ended. A stage that fails without a failed check of
+# its own counts as one.
+CI_STAGES := lint test coverage elab formal mutants
+
+.PHONY: ci ci-stage
 ci:
-	@mkdir -p $(OUT) && rm -f $(OUT)/ci.results
+	@mkdir -p $(OUT) && rm -f $(OUT)/ci.results $(OUT)/ci.*.results
 	@find $(OUT) -name coverage.dat -delete
-	@export RESULTS=$(abspath $(OUT))/ci.results; \
-	echo "== lint"; $(MAKE) -s --no-print-directory lint || true; \
-	echo "== test"; $(MAKE) -s --no-print-directory test COVERAGE=1 || true; \
-	echo "== coverage"; $(MAKE) -s --no-print-directory ci-coverage || true; \
-	$(MAKE) -s --no-print-directory elab > $(OUT)/elab.out 2>&1 & \
-	$(MAKE) -s --no-print-directory ci-formal > $(OUT)/formal.out 2>&1 & \
-	$(if $(strip $(CI_MUTANT_UNITS)),$(MAKE) -s --no-print-directory mutants UNITS="$(CI_MUTANT_UNITS)",true) \
-	  > $(OUT)/mutants.out 2>&1 & \
+	@for stage in lint elab mutants; do \
+	  $(MAKE) -s --no-print-directory ci-stage STAGE=$$stage > $(OUT)/$$stage.out 2>&1 & \
+	done; \
+	$(MAKE) -s --no-print-directory ci-stage STAGE=test > $(OUT)/test.out 2>&1; \
+	$(MAKE) -s --no-print-directory ci-stage STAGE=formal > $(OUT)/formal.out 2>&1 & \
+	$(MAKE) -s --no-print-directory ci-stage STAGE=coverage > $(OUT)/coverage.out 2>&1; \
 	wait; \
-	for stage in elab formal mutants; do echo "== $$stage"; cat $(OUT)/$$stage.out; done
+	for stage in $(CI_STAGES); do \
+	  echo "== $$stage"; cat $(OUT)/$$stage.out; cat $(OUT)/ci.$$stage.results >> $(OUT)/ci.results; \
+	done
 	@passed=$$(grep -c '^PASS' $(OUT)/ci.results || true); \
 	failed=$$(grep -c '^FAIL' $(OUT)/ci.results || true); \
 	known=$$(grep -c '^KNOWN' $(OUT)/ci.results || true); \
 	echo "$$known known failures"; \
 	echo "$$passed passed, $$failed failed"; \
 	test "$$failed" -eq 0 -a "$$passed" -gt 0
+
+ci-stage:
+	@results=$(abspath $(OUT))/ci.$(STAGE).results; : > $$results; \
+	status=0; \
+	case $(STAGE) in \
+	  test) RESULTS=$$results $(MAKE) -s --no-print-directory test COVERAGE=1 || status=$$?;; \
+	  coverage) RESULTS=$$results $(MAKE) -s --no-print-directory ci-coverage || status=$$?;; \
+	  formal) RESULTS=$$results $(MAKE) -s --no-print-directory ci-formal || status=$$?;; \
+	  mutants) $(if $(strip $(CI_MUTANT_UNITS)),RESULTS=$$results $(MAKE) -s --no-print-directory \
+	    mutants UNITS="$(CI_MUTANT_UNITS)" || status=$$?,true);; \
+	  *) RESULTS=$$results $(MAKE) -s --no-print-directory $(STAGE) || status=$$?;; \
+	esac; \
+	if [ $$status -ne 0 ] && ! grep -q '^FAIL' $$results; then \
+	  echo "FAIL $(STAGE): ended with exit $$status and no failed check" | tee -a $$results; \
+	fi
