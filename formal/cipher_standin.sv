@@ -120,7 +120,12 @@ module cb_cipher
   // Draw n of a stream is word n mod 4 of the random key, mixed with the stream
   // number. Refill is free in each copy, because the real refill order is fixed
   // by the rotation and never by demand.
-  (* anyseq *) logic [NumStreams-1:0] refill;
+  // The refill choice comes from the enclosing slice_copy by an upward name.
+  // The proof front end reads an undriven variable as a constant x, and folds
+  // it out of the refill condition, so a free variable here never refills.
+  logic [NumStreams-1:0] refill;
+
+  assign refill = slice_copy.refill_i;
   logic [NumStreams-1:0] pop;
   logic [NumStreams-1:0] stored_q;
   logic [NumStreams-1:0][CountW-1:0] count_q;

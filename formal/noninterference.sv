@@ -5,7 +5,7 @@ module noninterference
     parameter int unsigned Requests = 4,
     parameter int unsigned Clusters = 2,
     parameter int unsigned Reads = 4,
-    parameter int unsigned Reach = 0  // goal that the reach task refutes, 0 for none
+    parameter int unsigned Reach = 0  // see reach_goals
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -27,7 +27,8 @@ module noninterference
     input logic  [     1:0]                    w_accept_i,
     input logic  [     1:0]                    r_answer_i,
     input logic  [     1:0][$clog2(Reads)-1:0] r_pick_i,
-    input logic  [     1:0]                    b_answer_i
+    input logic  [     1:0]                    b_answer_i,
+    input logic  [     1:0][NumStreams-1:0]    refill_i  // random streams of each copy
 );
 
   localparam cb_cfg_t Cfg = proof_pkg::slice_cfg(Clusters);
@@ -125,6 +126,7 @@ module noninterference
         .evt_o         (evt[copy]),
         .maint_i       ('0),
         .status_o      (status),
+        .refill_i      (refill_i[copy]),
           .image_i       (image),
         .ar_accept_i   (ar_accept_i[copy]),
         .aw_accept_i   (aw_accept_i[copy]),
@@ -265,12 +267,19 @@ module noninterference
   );
 
   // REACHABILITY
+  // Goals are watched in copy 0 and bound to unit ports of its slice: the data
+  // stage's D3 register and hold, and the slice's status.
+  logic       data_advance;
+  cb_pipe_t   d3;
+  logic       resident;
+
+  assign data_advance = !g_copy[0].u_copy.u_slice.u_data.hold_back_i;
+  assign d3 = g_copy[0].u_copy.u_slice.u_data.d3_o;
+  assign resident = g_copy[0].status.occ[part] != '0;
+
   // A hit counts as a resident hit when the watched partition already held a
   // line at its commit, which needs a miss of its own to have been installed.
   logic [Requests-1:0] resident_hit_q;
-  logic                resident;
-
-  assign resident = g_copy[0].status.occ[part] != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -288,16 +297,45 @@ module noninterference
         u_check.outcome_q[0][index].miss && u_check.read_seen_q[0][index];
   end
 
-  logic [2:0] goal;
+  // Other partition served while the watched one waits
+  logic part_busy;
+  logic other_miss;
+  logic other_answer;
+  logic other_miss_q;  // a miss of the other partition committed during the wait
+
+  always_comb begin
+    part_busy = 1'b0;
+    for (int unsigned index = 0; index < Requests; index++) begin
+      if (32'(index) < 32'(sent_q[0]) && !u_check.read_seen_q[0][index] &&
+          !u_check.write_seen_q[0][index]) begin
+        part_busy = 1'b1;
+      end
+    end
+  end
+
+  assign other_miss = evt[0].miss && evt[0].miss_pid != part;
+  assign other_answer = rsp_rd_valid[0] && rd_ready_i[0] &&
+      rsp_rd[0].port != port_id_t'(PartPort);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) other_miss_q <= 1'b0;
+    else other_miss_q <= part_busy && (other_miss_q || other_miss);
+  end
+
+  localparam int unsigned Goals = 4;
+
+  logic [Goals-1:0] goal;
 
   assign goal[0] = (miss_read & u_check.read_seen_q[1]) != '0;
-  assign goal[1] = goal[0] && resident;
-  assign goal[2] = (resident_hit_q & u_check.read_seen_q[0] & u_check.read_seen_q[1]) != '0;
+  assign goal[1] = (resident_hit_q & u_check.read_seen_q[0] & u_check.read_seen_q[1]) != '0;
+  assign goal[2] = d3.valid && data_advance && d3.avictim && d3.op.pid == part;
+  assign goal[3] = other_miss_q && part_busy && other_answer;
 
   reach_goals #(
-      .Goals(3),
+      .Goals(Goals),
       .Reach(Reach)
   ) u_reach (
+      .clk_i (clk_i),
       .rst_ni(rst_ni),
       .goal_i(goal)
   );

@@ -6,7 +6,7 @@ module pointers
     parameter int unsigned Reads    = 4,
     parameter int unsigned LineBits = 6,  // low line-address bits that may differ
     parameter int unsigned DataBits = 4,  // low write-data bits that may differ
-    parameter int unsigned Reach    = 0   // goal that the reach task refutes, 0 for none
+    parameter int unsigned Reach    = 0   // see reach_goals
 ) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
@@ -24,7 +24,8 @@ module pointers
     input logic                                     w_accept_i,
     input logic                                     r_answer_i,
     input logic               [$clog2(Reads)-1:0]   r_pick_i,
-    input logic                                     b_answer_i
+    input logic                                     b_answer_i,
+    input logic               [NumStreams-1:0]      refill_i
 );
 
   localparam cb_cfg_t Cfg = proof_pkg::slice_cfg(Clusters);
@@ -90,6 +91,7 @@ module pointers
       .evt_o         (evt),
       .maint_i       (maint_i),
       .status_o      (status),
+      .refill_i      (refill_i),
       .image_i       (image),
       .ar_accept_i   (ar_accept_i),
       .aw_accept_i   (aw_accept_i),
@@ -145,26 +147,43 @@ module pointers
   assign quiet = u_copy.u_slice.u_pointer_taps.quiet;
 
   // REACHABILITY
-  logic rekeyed_q;
-  logic resident;
+  // Goals are bound to unit ports of the slice: the data stage's D3
+  // register, hold and tag invalidation request, and the slice's events.
+  logic         data_advance;
+  cb_pipe_t     d3;
+  cb_tinv_req_t tinv;
+  logic         resident;
+  logic         d3_maint;
+  logic         relocated_q;
+
+  assign data_advance = !u_copy.u_slice.u_data.hold_back_i;
+  assign d3 = u_copy.u_slice.u_data.d3_o;
+  assign tinv = u_copy.u_slice.u_data.tinv_req_o;
+  assign resident = status.occ != '0;
+  assign d3_maint = d3.op.kind inside {OpMaintAddr, OpMaintLine};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rekeyed_q <= 1'b0;
-    else if (evt.rekey_done) rekeyed_q <= 1'b1;
+    if (!rst_ni) relocated_q <= 1'b0;
+    else if (d3.valid && data_advance && d3.op.kind == OpReloc) relocated_q <= 1'b1;
   end
 
-  assign resident = status.occ != '0;
+  localparam int unsigned Goals = 7;
 
-  logic [2:0] goal;
+  logic [Goals-1:0] goal;
 
-  assign goal[0] = resident;
-  assign goal[1] = quiet && resident;
-  assign goal[2] = goal[1] && rekeyed_q;
+  assign goal[0] = d3.valid && data_advance && d3.op.kind == OpInstall;
+  assign goal[1] = d3.valid && d3.avictim && tinv.valid;
+  assign goal[2] = d3.valid && data_advance && d3.op.kind == OpReloc && status.rekey_busy;
+  assign goal[3] = evt.rekey_done && relocated_q;
+  assign goal[4] = d3.valid && d3_maint && tinv.valid && !tinv.keep;
+  assign goal[5] = evt.sae;
+  assign goal[6] = quiet && resident;
 
   reach_goals #(
-      .Goals(3),
+      .Goals(Goals),
       .Reach(Reach)
   ) u_reach (
+      .clk_i (clk_i),
       .rst_ni(rst_ni),
       .goal_i(goal)
   );

@@ -1,23 +1,39 @@
-// Reachability goals of a proof harness, as covers or as one refuted assertion.
+// Reachability goals of a proof harness, as covers or as refuted assertions.
 module reach_goals #(
     parameter int unsigned Goals = 3,
-    parameter int unsigned Reach = 0  // goal that the reach task refutes, 0 for none
+    parameter int unsigned Reach = 0  // 0 covers, 1 to Goals refutes that goal, above refutes all
 ) (
+    input logic             clk_i,
     input logic             rst_ni,
     input logic [Goals-1:0] goal_i
 );
 
-  // The reach task asserts that a goal never holds, so its counterexample is
-  // the shortest trace to it.
+  // A goal counts once it has held in any cycle of the trace
+  logic [Goals-1:0] seen_q;
+  logic [Goals-1:0] seen;
+
+  assign seen = seen_q | (rst_ni ? goal_i : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) seen_q <= '0;
+    else seen_q <= seen;
+  end
+
+  // The reach tasks assert that a goal, or every goal, is never seen, so
+  // their counterexample is the shortest trace to it.
   if (Reach == 0) begin : g_cover
     always_comb begin
       if (rst_ni) begin
         for (int unsigned index = 0; index < Goals; index++) cover (goal_i[index]);
       end
     end
-  end else begin : g_reach
+  end else if (Reach <= Goals) begin : g_reach
     always_comb begin
       if (rst_ni) assert (!goal_i[Reach-1]);
+    end
+  end else begin : g_reach_all
+    always_comb begin
+      if (rst_ni) assert (seen != '1);
     end
   end
 

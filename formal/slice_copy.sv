@@ -23,6 +23,9 @@ module slice_copy
     output cb_slice_evt_t                       evt_o,
     input  cb_maint_cmd_t                       maint_i,
     output cb_slice_status_t                    status_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic          [   NumStreams-1:0]   refill_i,  // read by the cipher stand-in
+    // verilator lint_on UNUSEDSIGNAL
     // memory
     input  line_t                               image_i,
     input  logic                                ar_accept_i,

@@ -197,6 +197,7 @@ module tb_slice_pair;
         .evt_o         (evt[copy]),
         .maint_i       (maint[copy]),
         .status_o      (status[copy]),
+        .refill_i      ('1),
         .image_i       (image),
         .ar_accept_i   (memory_choice[copy][0]),
         .aw_accept_i   (memory_choice[copy][1]),
