@@ -6,6 +6,7 @@ module issue_arb_bound #(
     parameter int unsigned RoundSlots = 16,
     parameter bit CheckSlots = 1'b1,  // else check the grant count alone
     parameter bit RotationLemmas = 1'b0,  // make the grant count inductive
+    parameter int unsigned Reach = 0,  // see reach_goals
     localparam int unsigned IdxW = $clog2(NumReq)
 ) (
     input logic                           clk_i,
@@ -226,5 +227,25 @@ module issue_arb_bound #(
   work_conserving_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(slot_i && (|eligible_i || svc_valid_i)) || svc_grant || part_grant_valid);
+
+  // REACHABILITY
+  // The watched partition is granted after exactly S grants to others, with S
+  // at least two, and waits through a service grant.
+  localparam int unsigned Goals = 2;
+
+  logic [Goals-1:0] goal;
+
+  assign goal[0] = part_grant[watch_i] && waited_grants_q[watch_i] == others[watch_i] &&
+      others[watch_i] >= SumW'(2);
+  assign goal[1] = part_grant[watch_i] && waited_service_q[watch_i] != '0;
+
+  reach_goals #(
+      .Goals(Goals),
+      .Reach(Reach)
+  ) u_reach (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .goal_i(goal)
+  );
 
 endmodule

@@ -2,7 +2,8 @@
 module mshr_lines
   import cb_pkg::*;
 #(
-    parameter int unsigned NumMshr = 2
+    parameter int unsigned NumMshr = 2,
+    parameter int unsigned Reach = 0  // see reach_goals
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
@@ -199,6 +200,33 @@ module mshr_lines
       .wr_clear    (u_mshr.wr_clear),
       .wr_clear_idx(u_mshr.wr_clear_idx),
       .wr_clear_tgt(u_mshr.wr_clear_tgt)
+  );
+
+  // REACHABILITY
+  // Both MSHRs hold lines together, a second request merges into an MSHR, a
+  // read target is answered, and an MSHR retires that held two targets.
+  logic [NumMshr-1:0] two_targets;
+
+  for (genvar entry = 0; entry < NumMshr; entry++) begin : g_entry
+    assign two_targets[entry] = u_mshr.tgt_valid_q[entry] == '1;
+  end
+
+  localparam int unsigned Goals = 4;
+
+  logic [Goals-1:0] goal;
+
+  assign goal[0] = u_mshr.valid_q == '1;
+  assign goal[1] = u_check.merged;
+  assign goal[2] = u_mshr.rd_clear;
+  assign goal[3] = (u_mshr.retire & two_targets) != '0;
+
+  reach_goals #(
+      .Goals(Goals),
+      .Reach(Reach)
+  ) u_reach (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .goal_i(goal)
   );
 
 endmodule

@@ -1,31 +1,36 @@
 [tasks]
 bmc bits plain
-reach bits
-cover plain
+cover bits reach
+ci bits plain
+cicover bits reach
 
 [options]
+vcd_sim on
 bmc: mode bmc
 bmc: depth 16
-reach: mode bmc
-reach: depth 30
-cover: mode cover
+cover: mode bmc
 cover: depth 40
-timeout 2350
+cover: expect fail
+ci: mode bmc
+ci: depth 12
+cicover: mode bmc
+cicover: depth 12
+cicover: expect fail
 
 [engines]
-bits: abc bmc3
-cover: smtbmc yices
+abc bmc3
 
 [script]
 plain: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_tag.sv cb_rekey.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr.sv cb_maint.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv ni_check.sv reach_goals.sv noninterference.sv --top noninterference
-reach: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_tag.sv cb_rekey.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr.sv cb_maint.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv ni_check.sv reach_goals.sv noninterference.sv --top noninterference -G Reach=1
+reach: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_tag.sv cb_rekey.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr.sv cb_maint.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv ni_check.sv reach_goals.sv noninterference.sv --top noninterference -G Reach=5
 prep -top noninterference
 async2sync
-bits: memory_map -formal
-bits: techmap t:$shiftx
-bits: opt_clean
-bits: setundef -undriven -anyseq
-bits: setundef -anyseq
+reach: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
+memory_map -formal
+techmap t:$shiftx
+opt_clean
+setundef -undriven -anyseq
+setundef -anyseq
 
 [files]
 rtl/cb_pkg_narrow.sv

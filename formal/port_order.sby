@@ -1,15 +1,21 @@
+[tasks]
+bmc
+cover
+
 [options]
 mode bmc
 depth 12
-timeout 1100
+cover: expect fail
 
 [engines]
 abc bmc3
 
 [script]
-read_slang cb_pkg.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv port_order_check.sv port_order.sv --top port_order
+bmc: read_slang cb_pkg.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order
+cover: read_slang cb_pkg.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Reach=3
 prep -top port_order
 async2sync
+cover: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
 
 [files]
 rtl/cb_pkg.sv
@@ -23,5 +29,6 @@ rtl/cb_port_rob.sv
 rtl/cb_port_wtrack.sv
 rtl/cb_port.sv
 rtl/cb_xbar_ret.sv
+harness/reach_goals.sv
 harness/port_order_check.sv
 harness/port_order.sv

@@ -3,6 +3,7 @@ module port_order
   import cb_pkg::*;
 #(
     parameter int unsigned RobEntries = 4,
+    parameter int unsigned Reach = 0,  // see reach_goals
     localparam int unsigned IdxW = $clog2(RobEntries)
 ) (
     input logic                                 clk_i,
@@ -190,5 +191,40 @@ module port_order
   read_tag_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !lreq_fire || (32'(lreq.tag) < RobEntries));
+
+
+  // REACHABILITY
+  // A watched read burst of two lines or more and a watched write end after
+  // waiting for an earlier burst of their ID.
+  logic rd_behind_q;
+  logic wr_behind_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_behind_q <= 1'b0;
+      wr_behind_q <= 1'b0;
+    end else begin
+      if (u_check.rd_start) rd_behind_q <= 1'b0;
+      else if (u_check.rd_watch_q && u_check.rd_ahead_q != '0) rd_behind_q <= 1'b1;
+      if (u_check.wr_start) wr_behind_q <= 1'b0;
+      else if (u_check.wr_watch_q && u_check.wr_ahead_q != '0) wr_behind_q <= 1'b1;
+    end
+  end
+
+  localparam int unsigned Goals = 2;
+
+  logic [Goals-1:0] goal;
+
+  assign goal[0] = u_check.rd_mine && axi_rsp.r.last && u_check.rd_len_q != '0 && rd_behind_q;
+  assign goal[1] = u_check.wr_mine && wr_behind_q;
+
+  reach_goals #(
+      .Goals(Goals),
+      .Reach(Reach)
+  ) u_reach (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .goal_i(goal)
+  );
 
 endmodule

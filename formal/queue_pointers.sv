@@ -2,6 +2,7 @@
 module queue_pointers #(
     parameter int unsigned Depth = 3,
     parameter int unsigned DataW = 2,
+    parameter int unsigned Reach = 0,  // see reach_goals
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input logic             clk_i,
@@ -235,5 +236,37 @@ module queue_pointers #(
 
   queue_gen_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_gen == queue_model_gen_q);
+
+  // REACHABILITY
+  // Both units run full and wrap, and a retry rewinds two issued entries.
+  logic fifo_wrapped_q;
+  logic queue_wrapped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_wrapped_q  <= 1'b0;
+      queue_wrapped_q <= 1'b0;
+    end else begin
+      if (fifo_push_i && fifo_count == CountW'(Depth - 1)) fifo_wrapped_q <= 1'b1;
+      if (queue_push_i && queue_write_ptr == PtrW'(Depth - 1)) queue_wrapped_q <= 1'b1;
+    end
+  end
+
+  localparam int unsigned Goals = 3;
+
+  logic [Goals-1:0] goal;
+
+  assign goal[0] = fifo_full && fifo_wrapped_q && fifo_pop_i;
+  assign goal[1] = queue_full && queue_wrapped_q && queue_commit_i;
+  assign goal[2] = queue_retry_i && queue_model_issued_q >= CountW'(2);
+
+  reach_goals #(
+      .Goals(Goals),
+      .Reach(Reach)
+  ) u_reach (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .goal_i(goal)
+  );
 
 endmodule

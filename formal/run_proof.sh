@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: formal/run_proof.sh DIR LIMIT NAME:SBY_FILE:TASK
+# Usage: formal/run_proof.sh DIR LIMIT NAME:SBY_FILE:TASK[+TASK...]
 set -uo pipefail
 
 dir=$1
@@ -8,28 +8,54 @@ entry=$3
 name=${entry%%:*}
 rest=${entry#*:}
 file=${rest%%:*}
-task=${rest#*:}
+tasks=${rest#*:}
 log=$dir/$name.log
 
 start=$(date +%s)
-status=0
-(cd "$dir" && TMPDIR=${TMPDIR:-/tmp} timeout --kill-after=10 "$limit" sby -f "$file.sby" $task) \
-  >"$log" 2>&1 </dev/null || status=$?
+: >"$log"
+verdict=""
+notes=""
+
+# Tasks run in turn under one limit. Only sby's own result with return code 0
+# counts, which for a cover task is the expected FAIL of its reach assertion.
+IFS=+ read -r -a task_list <<<"$tasks"
+for task in "${task_list[@]}"; do
+  left=$((limit - ($(date +%s) - start)))
+  if [[ $left -le 0 ]]; then
+    verdict="no result within $limit s"
+    break
+  fi
+  status=0
+  (cd "$dir" && TMPDIR=${TMPDIR:-/tmp} timeout --kill-after=10 "$left" sby -f "$file.sby" $task) \
+    >>"$log" 2>&1 </dev/null || status=$?
+  done_line=$(grep -o "\[${file}${task:+_$task}\] DONE ([A-Z]*, rc=[0-9]*)" "$log" | tail -n 1 || true)
+  done_line=${done_line#*] }
+  if [[ $status -eq 124 || $status -eq 137 ]]; then
+    verdict="no result within $limit s"
+    break
+  elif [[ $task == *cover* && $done_line == "DONE (PASS, rc="* ]]; then
+    verdict="goals not all reached within the depth of task $task, see $log"
+    break
+  elif [[ $status -ne 0 || -z $done_line || $done_line != *"rc=0)" ]]; then
+    verdict="sby ${done_line:-exited with $status and no result} in task ${task:-default}, see $log"
+    break
+  fi
+  if [[ $task == *cover* ]]; then
+    trace=$dir/${file}_$task/engine_0/trace.vcd
+    steps=$(python3 "$(dirname "$0")/cover_steps.py" "$trace" 2>>"$log")
+    if [[ -z $steps ]]; then
+      verdict="no goal steps in $trace"
+      break
+    fi
+    notes="$notes, goals at steps $steps"
+  fi
+done
 took=$(($(date +%s) - start))
 echo "wall time $took s" >>"$log"
 
-# Only sby's own PASS line counts. A time-out, a crash or an undecided run fails.
-done_line=$(grep -o 'DONE ([A-Z]*, rc=[0-9]*)' "$log" | tail -n 1 || true)
-if [[ $status -eq 0 && $done_line == "DONE (PASS, rc=0)" ]]; then
-  echo "PASS formal.$name ($took s)"
+if [[ -z $verdict ]]; then
+  echo "PASS formal.$name ($took s$notes)"
   exit 0
 fi
-if [[ $status -eq 124 || $status -eq 137 ]]; then
-  reason="no result within $limit s"
-elif [[ -n $done_line ]]; then
-  reason="sby $done_line, see $log"
-else
-  reason="sby exited with $status and no result, see $log"
-fi
-echo "FAIL formal.$name: $reason ($took s)"
+echo "FAIL formal.$name: $verdict ($took s)"
 exit 1

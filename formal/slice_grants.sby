@@ -1,17 +1,31 @@
+[tasks]
+parts16
+parts4
+cover
+
 [options]
-mode prove
-timeout 1100
+parts16: mode prove
+parts4: mode prove
+cover: mode bmc
+cover: depth 12
+cover: expect fail
 
 [engines]
-abc pdr
+parts16: abc pdr
+parts4: abc pdr
+cover: abc bmc3
 
 [script]
-read_slang cb_pkg.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_slice.sv slice_grant_check.sv slice_grants.sv --top slice_grants
+parts16: read_slang cb_pkg.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_slice.sv reach_goals.sv slice_grant_check.sv slice_grants.sv --top slice_grants
+parts4: read_slang cb_pkg_parts4.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_slice.sv reach_goals.sv slice_grant_check.sv slice_grants.sv --top slice_grants
+cover: read_slang cb_pkg_parts4.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_slice.sv reach_goals.sv slice_grant_check.sv slice_grants.sv --top slice_grants -G Reach=4
 prep -top slice_grants
 async2sync
+cover: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
 
 [files]
 rtl/cb_pkg.sv
+rtl/cb_pkg_parts4.sv
 rtl/cb_secded_enc.sv
 rtl/cb_secded_dec.sv
 rtl/cb_fifo.sv
@@ -21,5 +35,6 @@ rtl/cb_part_queue.sv
 rtl/cb_issue_arb.sv
 rtl/cb_xbar_wbuf.sv
 rtl/cb_xbar_slice.sv
+harness/reach_goals.sv
 harness/slice_grant_check.sv
 harness/slice_grants.sv

@@ -2,7 +2,8 @@
 module slice_grants
   import cb_pkg::*;
 #(
-    parameter int unsigned QueueDepth = 2
+    parameter int unsigned QueueDepth = 2,
+    parameter int unsigned Reach = 0  // see reach_goals
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
@@ -135,6 +136,35 @@ module slice_grants
       .inst_take_i       (inst_take),
       .commit_i          (commit_i),
       .part_cfg_i        (part_cfg_i)
+  );
+
+  // REACHABILITY
+  // The watched partition is granted its queued request after waiting through
+  // grants to others, is granted an install, and is retried and then granted
+  // again.
+  logic retried_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) retried_q <= 1'b0;
+    else if (commit_i.valid && commit_i.retry && commit_i.pid == watch_i) retried_q <= 1'b1;
+  end
+
+  localparam int unsigned Goals = 3;
+
+  logic [Goals-1:0] goal;
+
+  assign goal[0] = u_check.granted && u_slice.queue_issue[watch_i] &&
+      u_check.waited_grants_q >= 2;
+  assign goal[1] = u_check.granted && inst_take[watch_i];
+  assign goal[2] = u_check.granted && retried_q;
+
+  reach_goals #(
+      .Goals(Goals),
+      .Reach(Reach)
+  ) u_reach (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .goal_i(goal)
   );
 
 endmodule
