@@ -3,8 +3,11 @@
 
 The trace is the counterexample of a cover task, whose only assertion is that
 not every goal is seen. Steps count clock cycles from the first state, and
-the goals are the bits of goal_i in the reach_goals instance. The script
-fails when the trace or a goal is missing, or a goal never holds.
+the goals are the bits of goal_i in the reach_goals instance. Where the
+trace leaves a goal undefined in every step in which it could have held, the
+goal is printed as held by the last step, which the engine's result shows.
+The script fails when the trace or a goal is missing, or a goal is 0 in every
+step.
 """
 
 import re
@@ -56,6 +59,7 @@ def main():
     # A step is sampled at each rising clock edge, with the values just before it
     values = {goal_code: "0" * goals, reset_code: "0", clock_code: "0"}
     first = [None] * goals
+    unknown = [False] * goals
     step = -1
     times = sorted({time for time, _, _ in changes})
     by_time = {}
@@ -73,6 +77,8 @@ def main():
                 for index in range(goals):
                     if bits[goals - 1 - index] == "1" and first[index] is None:
                         first[index] = step
+                    elif bits[goals - 1 - index] != "0":
+                        unknown[index] = True
         for code, value in by_time[time]:
             if code in values:
                 values[code] = value
@@ -82,9 +88,13 @@ def main():
         for index in range(goals):
             if bits[goals - 1 - index] == "1" and first[index] is None:
                 first[index] = step
-    if None in first:
-        sys.exit(f"cover_steps.py: goals {[i for i, s in enumerate(first) if s is None]} never hold")
-    print(" ".join(f"{index}:{first[index]}" for index in range(goals)))
+            elif bits[goals - 1 - index] != "0":
+                unknown[index] = True
+    missing = [index for index in range(goals) if first[index] is None and not unknown[index]]
+    if missing:
+        sys.exit(f"cover_steps.py: goals {missing} never hold")
+    print(" ".join(f"{index}:{first[index]}" if first[index] is not None else f"{index}:<={step}"
+                   for index in range(goals)))
 
 
 if __name__ == "__main__":

@@ -22,8 +22,8 @@ FORMAL_RTL := rtl/cb_pkg.sv rtl/common/cb_fifo.sv rtl/common/cb_rr_arb.sv \
 # The two whole-slice proofs take longest, so they start first and the short
 # proofs fill in behind them. An entry ci_<name> is the shorter run that CI
 # makes of <name>, and it is left out when <name> runs as well.
-FORMAL_PROOFS ?= noninterference:noninterference:cover+bmc \
-    pointers:pointers:cover+bmc \
+FORMAL_PROOFS ?= noninterference:noninterference:bmc+cover \
+    pointers:pointers:bmc+cover \
     slice_persist:slice_grants:cover+parts4 \
     mshr_lines:mshr_lines:cover+bmc \
     port_order:port_order:cover+bmc \
@@ -32,8 +32,8 @@ FORMAL_PROOFS ?= noninterference:noninterference:cover+bmc \
     issue_arb_grants8:issue_arb_bound:cover8+grants8 \
     issue_arb_grants16:issue_arb_bound:cover16+grants16 \
     queue_pointers:queue_pointers:cover+prove \
-    ci_noninterference:noninterference:cicover+ci \
-    ci_pointers:pointers:cicover+ci
+    ci_noninterference:noninterference:ci+cicover \
+    ci_pointers:pointers:ci+cicover
 formal_name = $(firstword $(subst :, ,$(1)))
 FORMAL_SELECTED = $(foreach entry,$(FORMAL_PROOFS),$(if $(and $(filter ci_%,$(entry)),\
     $(filter $(patsubst ci_%,%,$(call formal_name,$(entry))):%,$(FORMAL_PROOFS))),,$(entry)))

@@ -11,6 +11,7 @@ cover16
 cover16w
 
 [options]
+vcd_sim on
 grants: mode prove
 slots: mode prove
 slots: depth 4

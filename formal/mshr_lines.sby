@@ -3,6 +3,7 @@ bmc
 cover
 
 [options]
+vcd_sim on
 mode bmc
 bmc: depth 20
 cover: depth 20

@@ -3,8 +3,9 @@ bmc
 cover
 
 [options]
+vcd_sim on
 mode bmc
-depth 12
+depth 13
 cover: expect fail
 
 [engines]

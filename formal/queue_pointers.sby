@@ -3,6 +3,7 @@ prove
 cover
 
 [options]
+vcd_sim on
 prove: mode prove
 cover: mode bmc
 cover: depth 16

@@ -4,6 +4,7 @@ parts4
 cover
 
 [options]
+vcd_sim on
 parts16: mode prove
 parts4: mode prove
 cover: mode bmc

@@ -79,6 +79,8 @@ module slice_grants
 
   // INPUT CONTRACT
   // Weights, share and the watched partition are set in reset and then hold.
+  // Partition numbers stay below the package's count, which matters only when
+  // the package is narrowed.
   // Only the oldest issued request of a partition commits or retries, an
   // install offer stays until it is taken, and a line request stays until it
   // is accepted. Wakes, issue slots and service work are free.
@@ -105,12 +107,13 @@ module slice_grants
   always_comb begin
     assume (rst_ni == !first_q);
     assume (rekey_share_i < ShareW'(16));
+    assume (32'(watch_i) < NumParts && 32'(commit_i.pid) < NumParts);
     assume (!commit_i.valid || issued_any[commit_i.pid]);
     for (int unsigned part = 0; part < NumParts; part++) begin
       if (offer_q[part]) assume (inst_offer_i[part].valid);
     end
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      assume (lreq_i[port].mask == '0);
+      assume (lreq_i[port].mask == '0 && 32'(lreq_i[port].pid) < NumParts);
       if (lreq_wait_q[port]) assume (lreq_valid_i[port] && lreq_i[port] == lreq_q[port]);
     end
     if (!first_q) begin
