@@ -2,19 +2,38 @@ Cutbank-SLC proofs
 ==================
 
 SymbiYosys proves the issue arbiter, the queues and the slice issue stage at
-small sizes. It checks the MSHR file, the same-ID order of an upstream port,
-the noninterference of one partition between two slices and the pointers of a
-slice to a bounded depth. Every harness in ``formal/`` drives the units'
+small sizes, and it checks the MSHR file and the same-ID order of an
+upstream port to a bounded depth. The noninterference of one partition
+between two slices and the pointers of a slice are checked to a bounded depth
+as well, but their goals are not reached, so they are not proved. Every harness in ``formal/`` drives the units'
 inputs freely within the contract stated by ``assume``, and states each
 property as a clocked ``assert property`` of one expression or as an immediate
-assertion. ``make formal`` runs ``JOBS`` proofs at once and prints
-``PASS formal.<name> (<seconds> s)`` or ``FAIL formal.<name>: <reason>`` for
-each. A proof that times out, ends without a result or is undecided is a
-failure. Every proof must finish within ``FORMAL_LIMIT`` of
-``formal/formal.mk`` (2,400 s). CI runs ``issue_arb_grants``,
-``issue_arb_slots``, ``issue_arb_grants8``, ``issue_arb_grants16``,
-``queue_pointers`` and ``port_order`` (``CI_PROOFS`` of the ``Makefile``), and
-the other four run only in ``make formal``.
+assertion.
+
+Every proof also has reach goals, which show that the proof gets to the
+states its property is about. A proof whose goals are not all reached within
+its depth is not proved, and it fails like a counterexample.
+
+Running the proofs
+------------------
+
+``make formal`` runs ``JOBS`` proofs at once and prints
+``PASS formal.<name> (<seconds> s, goals at steps ...)`` or
+``FAIL formal.<name>: <reason>`` for each. An entry of ``FORMAL_PROOFS`` in
+``formal/formal.mk`` names its sby file and its tasks, and it passes only when
+every task passes within ``FORMAL_LIMIT`` (2,400 s). A time-out, a crash, an
+undecided proof and an unreached goal all fail.
+
+The goals of a proof are checked by its cover task. It elaborates the harness
+with ``Reach`` set above the number of goals, which keeps a sticky flag per
+goal and asserts that not every flag is set. Every other assertion is removed
+from the model, and the assumptions stay. The task runs abc bmc3 with
+``expect fail``, so it passes only when the engine finds a trace in which
+every goal has held, and ``formal/cover_steps.py`` then reads from that trace
+the first step at which each goal held. Steps count clock cycles, and step 0
+is the reset cycle. Where the trace leaves a goal undefined, it is printed as
+``<=N``, N being the step at which the engine saw every goal. ``Reach`` set to one goal's number asserts that goal
+alone, which gives the shortest trace to it.
 
 The proof front end rejects the implication and ``$onehot0`` in the RTL's own
 assertions, so the flow reads a build copy of each RTL file in which every
@@ -32,26 +51,20 @@ is described below.
 Results
 -------
 
-Run times are wall times of one proof in the last ``make formal JOBS=2`` run
-on the shared development machine, which other jobs kept loaded, and include
-reading the RTL. That run read commit ef7511f, which has the slice pipeline,
-crossbar and writeback-buffer changes of this round merged. The whole target
-took 49 minutes in that run, and ``mshr_lines`` and ``slice_persist`` failed
-in it. ``mshr_lines`` failed because its harness did not yet keep out the
-refused and dropped requests that the crossbar's checked stores added. With
-them excluded from its contract it passed when run again alone on commit
-56c84a2.
+Run times are wall times of one entry (cover task and proof) on the shared
+development machine, whose load was 15 to 30 on its eight cores, and include
+reading the RTL. The runs read the RTL of commit c028e6d.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 20 34 14 8 10
+   :widths: 14 18 30 13 15 10
 
    * - Proof
      - Unit and size
      - What is proved
      - Engine and depth
+     - Goals, first step
      - Run time
-     - In simulation
    * - ``issue_arb_grants``
      - cb_issue_arb, 4 partitions, 2-bit weights, any share 0 to 15
      - A partition that stays eligible sees at most S grants to others before
@@ -59,8 +72,8 @@ them excluded from its contract it passed when run again alone on commit
        grant per cycle at most, only in an issue slot, only to an eligible
        partition, and a slot with any work is never idle.
      - abc pdr, unbounded
-     - 2 s
-     - not run
+     - tight bound 16, service wait 18
+     - 13 s
    * - ``issue_arb_slots``
      - as above
      - A partition that stays eligible is granted within
@@ -68,22 +81,22 @@ them excluded from its contract it passed when run again alone on commit
        slots, the bound of *Cutbank-SLC interface specification*, section
        Issue and memory rates.
      - smtbmc with bitwuzla, k-induction of length 4
-     - 8 s
-     - not run
+     - tight bound 11, service wait 18
+     - 34 s
    * - ``issue_arb_grants8``
      - cb_issue_arb, 8 partitions, 2-bit weights
      - The grant count of ``issue_arb_grants`` for a partition that the
        solver picks, with the rotation lemmas below.
      - smtbmc with bitwuzla, k-induction of length 1
-     - 15 s
-     - not run
+     - tight bound 16, service wait 18
+     - 52 s
    * - ``issue_arb_grants16``
      - cb_issue_arb, 16 partitions, 1-bit weights
      - The grant count of ``issue_arb_grants8`` at the slice's partition
        count, where every quantum is one grant.
      - smtbmc with bitwuzla, k-induction of length 1
-     - 2 s
-     - not run
+     - tight bound 18, service wait 18
+     - 29 s
    * - ``queue_pointers``
      - cb_fifo and cb_part_queue, depth 3
      - Count within depth, commit <= issue <= write on the ring, and both
@@ -92,8 +105,18 @@ them excluded from its contract it passed when run again alone on commit
        issue, commit, retry and wake, so nothing is lost, duplicated or
        reordered across a rewind.
      - abc pdr, unbounded
-     - 4 s
-     - not run
+     - FIFO wrap 4, queue wrap 4, rewind of two 5
+     - 11 s
+   * - ``slice_persist``
+     - cb_xbar_slice, 4 partitions, queues of depth 2, 2 ingress entries and
+       2 write slots per port
+     - A partition that is eligible (an install offer, or an unissued entry
+       in a queue that is not blocked) stays eligible until it is granted or
+       its own request is retried, and its grant always takes its install or
+       its oldest unissued request.
+     - abc pdr, unbounded
+     - queued grant after two 5, install 7, grant after retry 7
+     - 73 s
    * - ``mshr_lines``
      - cb_mshr, 2 MSHRs, 2 targets each
      - No two valid MSHRs in the miss phase hold the same line. A miss that
@@ -101,10 +124,9 @@ them excluded from its contract it passed when run again alone on commit
        MSHR or a free slot of the matching one). Every response leaves for a
        slot that holds a request and has not been answered, and an MSHR
        retires only after each of its targets was due and answered.
-     - abc bmc3, bounded, depth 20 from reset
-     - counterexample at step 3 in the run (failed), 105 s after the
-       contract fix below
-     - ``cb_mshr.lines.alt``
+     - abc bmc3, depth 20 from reset
+     - both MSHRs 5, merge 3, read answer 7, retire of two targets 7
+     - 310 s
    * - ``port_order``
      - cb_port and cb_xbar_ret, 4 reorder-buffer and write-tracker entries,
        4 slices answering in any order
@@ -113,9 +135,9 @@ them excluded from its contract it passed when run again alone on commit
        burst of its ID has ended. Its beats carry its own lines in address
        order with RLAST on beat LEN, and its B carries the response of its own
        line.
-     - abc bmc3, bounded, depth 12 from reset
-     - 379 s
-     - ``cb_port.order.alt``
+     - abc bmc3, depth 13 from reset
+     - read burst behind 12, write behind 12
+     - cover 145 s, proof not ended (see below)
    * - ``noninterference``
      - Two copies of cb_xbar_slice and cb_slice with their memories, the
        proof configuration below
@@ -125,9 +147,9 @@ them excluded from its contract it passed when run again alone on commit
        or miss), and each read of p gets the same response and data, each
        write the same response. In each copy every answer on p's port names a
        request of p of its own kind that was sent, and none is answered twice.
-     - abc bmc3, bounded, depth 16 from reset
-     - 1,741 s
-     - ``slice_pair.alt``, ``slice_pair.rekey.alt``
+     - abc bmc3, depth 16 from reset, 12 in CI
+     - read miss answered 15, others not reached, not proved
+     - depth 12 proof 658 s
    * - ``pointers``
      - cb_xbar_slice and cb_slice with its memory, the proof configuration
        below, rekey and maintenance engines live
@@ -135,19 +157,50 @@ them excluded from its contract it passed when run again alone on commit
        pointer names a data line whose reverse pointer is valid and names the
        tag, every valid reverse pointer names a valid tag that points back,
        and no two valid tags of either epoch hold the same line.
-     - abc bmc3, bounded, depth 32 from reset
-     - 2,003 s
-     - ``slice_pair.alt``, ``slice_pair.rekey.alt``
+     - abc bmc3, depth 32 from reset, 16 in CI
+     - resident quiet point 21, maintenance invalidation 21, others not
+       reached, not proved
+     - depth 16 proof 413 s, with cover 697 s
+
+The goals of each proof are these, in the order of the steps above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Proof
+     - Goals
+   * - ``issue_arb_*``
+     - The watched partition is granted after exactly S grants to others,
+       with S of two or more. It is granted after waiting through a service
+       grant.
+   * - ``queue_pointers``
+     - The FIFO runs full after wrapping and pops. The partition queue runs
+       full after its write pointer wraps and commits. A retry rewinds two
+       issued entries.
    * - ``slice_persist``
-     - cb_xbar_slice, 16 partitions, queues of depth 2, 2 ingress entries and
-       2 write slots per port
-     - A partition that is eligible (an install offer, or an unissued entry
-       in a queue that is not blocked) stays eligible until it is granted or
-       its own request is retried, and its grant always takes its install or
-       its oldest unissued request.
-     - abc pdr, unbounded
-     - no result within 1,100 s (failed)
-     - ``cb_xbar.grants.alt``
+     - The watched partition is granted its queued request after two or more
+       grants to others. It is granted an install. It is granted again after
+       one of its requests was retried.
+   * - ``mshr_lines``
+     - Both MSHRs hold lines at once. A request merges into an MSHR. A read
+       target is answered. An MSHR retires that held two targets.
+   * - ``port_order``
+     - A watched read burst of two lines or more ends after waiting for an
+       earlier burst of its ID. A watched write ends after waiting for an
+       earlier write of its ID.
+   * - ``noninterference``
+     - A read miss of p is answered in both copies. A hit of p on a line
+       that an earlier miss of p installed is answered in both copies. A
+       capacity victim is drawn in p's cluster (an allocating miss of p
+       leaves D3 with its victim flag set). In copy 0 a read of the other
+       partition is answered while a request of p is in flight, after a miss
+       of the other partition was committed during that wait.
+   * - ``pointers``
+     - An install leaves D3. A capacity eviction of a live line leaves D3. A
+       relocation leaves D3 during a rekey. The rekey that relocated a line
+       ends. A maintenance op invalidates a resident line. An SAE occurs.
+       The checker's quiet point is reached with a line resident.
 
 Whole-slice proofs
 ------------------
@@ -191,19 +244,17 @@ We read the RTL with four changes, each in a file of its own under
   width and loop bound of the units follows from the package, so the same
   code elaborates smaller. The properties compare one partition against one
   other, and data bits travel through the slice alike, so the narrower word
-  still shows any data that goes to the wrong place. With the full package
-  the noninterference proof was stopped at step 11 after 13 minutes, and the
-  pointer proof reached step 17 in 17 minutes.
+  still shows any data that goes to the wrong place.
 - ``cipher_standin.sv`` replaces cb_cipher. The set index of each skew is the
   line address folded to the set width and XORed with a word of the key, so
   the solver picks where lines meet by picking the key. Draw n of a stream is
   word n mod 4 of the random key, XORed with a constant of the stream. A
-  stream refills at any time the solver chooses, in each copy on its own. The
-  real refill order is fixed by the rotation and never by demand, so free
-  refill covers it. The front pipeline is one stage instead of 11. It is a
-  delay line under one hold, so its length moves ops in time without changing
-  their order or spacing. Neither property relies on the strength of AES, and
-  both copies use the same keys.
+  stream refills whenever the harness input ``refill_i`` of its slice copy
+  says so, in each copy on its own. The real refill order is fixed by the
+  rotation and never by demand, so free refill covers it. The front pipeline
+  is one stage instead of 11. It is a delay line under one hold, so its
+  length moves ops in time without changing their order or spacing. Neither
+  property relies on the strength of AES, and both copies use the same keys.
 - ``secded_enc_standin.sv`` and ``secded_dec_standin.sv`` replace the SECDED
   coders with check bits of zero and a decoder that passes the data and never
   flags an error. No error is injected in either proof, and without errors
@@ -217,15 +268,74 @@ We read the RTL with four changes, each in a file of its own under
 Both proofs run abc bmc3 on a bit-level model. Before the model is written,
 the flow maps the memories to flops and expands the indexed part-selects, and
 every undefined bit becomes a free input in every cycle, so an out-of-range
-read may return any value in either copy.
+read may return any value in either copy. Traces are written by the flow's
+simulator (``vcd_sim``), because the SMT replay does not find the mapped
+memories.
 
-Each of the two proof files also has a reach task, which is not part of
-``make formal`` and is run by hand with sby in the proof folder that
-``make formal`` fills. It elaborates the harness with ``Reach`` set, which
-turns one reachability goal into an assertion that the goal never holds. A
-failing step then gives the shortest trace to the goal, and every step that
-passes shows that the goal cannot be reached that early. The cover task holds
-the same goals as covers.
+Free stream refill
+~~~~~~~~~~~~~~~~~~
+
+Up to this round the cipher stand-in declared its refill choice as a
+variable with the ``anyseq`` attribute and no driver. The proof front end
+reads such a variable as the constant x and folds it out of the refill
+condition, so no stream ever held a draw. Every allocating miss was then
+retried for an empty stream (``RetryRand``), and no line was ever installed
+in either whole-slice proof. A read miss of p could still be answered when
+p owned no cluster and read through. This is why the earlier
+reach tasks found no install up to step 37, while the simulation of the
+same configuration installs a line at step 24.
+
+We found it by running the pointer harness with one fixed stimulus in the
+simulator and in the proof flow. The simulator installed at step 24 and the
+proof model never did, and the proof model's trace showed every stream empty
+from step 2 on. The stand-in now reads ``refill_i`` of the enclosing
+``slice_copy`` by an upward name, and each harness drives it from a free
+input. With the same fixed stimulus the proof model installs at step 24, as
+the simulator does. Every whole-slice result before this change was obtained
+on a slice that could not allocate, and it is not carried over.
+
+Bindings
+~~~~~~~~
+
+The harnesses read the slice at these points. A change of the units named
+here must be followed in the harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Harness
+     - Signals read
+   * - all whole-slice
+     - The ports of cb_xbar_slice and cb_slice (``formal/slice_copy.sv``),
+       and the ports of cb_cipher, which the stand-in replaces.
+   * - ``noninterference``
+     - ``status_o.occ`` of cb_slice. Ports ``hold_back_i`` and ``d3_o`` of
+       cb_data, for the victim goal.
+   * - ``pointers``
+     - ``status_o`` and ``evt_o`` of cb_slice. Ports ``hold_back_i``,
+       ``d3_o`` and ``tinv_req_o`` of cb_data, for the goals. The checker
+       (``formal/pointer_bind.sv``, bound into cb_slice) reads the slice's
+       ``cipher_empty``, ``tag_empty``, ``k_stage.valid``, ``d3.valid`` and
+       ``status_o.init_done``, cb_mshr's ``k1_valid_q``, cb_data's
+       ``d1_q.valid``, ``d2_q.valid`` and ``rptr_pending``, cb_tag's
+       ``tinv_q.valid`` and ``wbuf_count``, and the model arrays
+       ``memory_q`` of every tag way RAM and reverse-pointer RAM.
+   * - ``slice_persist``
+     - cb_xbar_slice's ``eligible``, ``part_grant``, ``part_grant_valid``,
+       ``queue_issue`` and the ``issue_q`` and ``commit_q`` of each
+       partition queue.
+   * - ``mshr_lines``
+     - cb_mshr's entry state (``valid_q``, ``active_q``, ``line_q``,
+       ``tgt_valid_q``, ``tgt_due_q``, ``fetch_wait_q``, ``wr_wait_q``) and
+       K1 decision (``commit_k1``, ``is_request``, ``stale``, ``k1_q.hit``,
+       ``act``, ``alloc_new``, ``new_idx``, ``match_idx``, ``next_target``,
+       ``retire`` and the read and write clears).
+   * - ``port_order``
+     - cb_port's ``aw_empty`` and ``wr_last_beat``.
+   * - ``issue_arb_*``
+     - cb_issue_arb's ``round_slot_q``, ``svc_credit_q``, ``current_q`` and
+       ``credit_q``.
 
 Noninterference
 ~~~~~~~~~~~~~~~
@@ -242,10 +352,10 @@ ports 1 to 3 of each copy, independently. The harness assumes:
   partition's write data are free, which leaves 16 lines on each side that
   hash to the slice.
 - A request of p waits until every earlier request of the other channel to
-  its line is answered. A read and a write to one line in flight together have
-  no order (*Cutbank-SLC interface specification*, section Ordering), so the
-  read may return the line with or without the write's bytes, and the memory
-  timing of each copy decides.
+  its line is answered. A read and a write to one line in flight together
+  have no order (*Cutbank-SLC interface specification*, section Ordering), so
+  the read may return the line with or without the write's bytes, and the
+  memory timing of each copy decides.
 - No SAE occurs in either copy, and no rekey, maintenance or REASSIGN runs.
   Memory answers OKAY.
 
@@ -255,24 +365,24 @@ Response order between different requests of p is not compared, because the
 memory timing of each copy is free and a miss may be answered after a later
 hit. Same-ID order is restored by the port and proved by ``port_order``.
 
-The proof is bounded at depth 16 cycles from reset (steps 0 to 15). Without
-back-pressure and with memory answering in the next cycle, a hit of p is
-answered 11 to 12 cycles after its request handshake and a miss 12 to 25
-cycles after it. These figures are the simulation's with ``+alone`` (below)
-less the ten cipher stages that the stand-in does not have. The cache is
-empty at reset, so a hit needs an earlier miss of the same line to have been
-installed. In that simulation the first install take comes 34 cycles after
-the first request of p and p's occupancy count rises 21 cycles after the
-take, which is 24 and 11 cycles with the stand-in.
+The proof is bounded at depth 16 cycles from reset (steps 0 to 15). Its first
+goal, a read miss of p answered in both copies, is reached at step 15, so
+the depth just holds one answered miss. The earlier note that no answer of p
+came within the depth was based on a reach run that was stopped while it
+solved step 15. A reach run of the same harness left to end found the
+answer there, in 288 s of solving. A line
+of p is installed no earlier than step 24, because the miss, its fill and
+the install op each pass the pipeline. A hit on that line and a capacity
+victim in p's cluster come later still, so the goals need a depth of about
+40, and the cover task is set to 40. Noninterference is not proved.
 
-The reach task looks for the shortest trace in which a read miss of p is
-answered in both copies. On the RTL before the merges it found none up
-to step 15, in 847 s of solving, and was then stopped to make room for the
-final run. The first answer of p in the proof thus comes later than the
-simulation's figures suggest, and we have not found out why. The depth holds
-up to four requests of p accepted and outstanding together and their commits
-in both copies, but no read miss of p answered, and no install or hit on a
-resident line.
+The step of the first goal was measured by its reach task alone, on the
+stand-in before the refill fix, where p could only have read through. The
+other goals were not run alone, and neither the proof at depth 16 nor the
+cover task was run with the fixed stand-in in this round. We do not expect
+the cover task to end within ``FORMAL_LIMIT``, because one slice took 2 to
+4 minutes of solving for 21 steps and two slices took 5 minutes for 15,
+with the time per step rising.
 
 Pointers
 ~~~~~~~~
@@ -285,69 +395,41 @@ made by the register block. The checker reads the tag RAMs and the
 reverse-pointer RAMs at quiet points: nothing has issued for two cycles, every
 stage from C1 to D3 is empty, no tag invalidation is between D3 and the tag
 write buffer, and the tag write buffer and the reverse-pointer banks have no
-write pending. The checker is bound into cb_slice, so the same module runs in
-simulation.
+write pending.
 
-The proof is bounded at depth 32 cycles from reset (steps 0 to 31). A tag is
-written only by an install, which needs a miss, its fill and an install op
-through the whole pipeline again. The reach task with its first goal looks
-for the shortest trace to a nonzero occupancy count, that is an install. On
-the RTL before the merges it found none up to step 32 (937 s of solving),
-and an earlier run with the quiet point added found none up to step 37. The depth therefore checks that reset leaves the tag and
-reverse-pointer RAMs consistent and that no op before the first install
-breaks them, and it does not reach a rekey or a maintenance command that
-finds a line. Induction was not tried, because the property holds only at
-quiet points and needs invariants on every write in flight.
+The proof is bounded at depth 32 cycles from reset (steps 0 to 31). With the
+refill fixed, a quiet point with a line resident is reached at step 21, so
+the property is checked on resident lines from there on. A rekey walks every
+set of the old epoch, and with ``REKEY_SHARE`` at 0 it did not end within
+90 cycles of its start in a simulation of the proof configuration, so the rekey goals and the SAE, which needs four resident
+lines to meet in one set of each skew, lie far beyond any depth that abc
+bmc3 reaches on the slice. The cover task is set to 80 and does not end
+within ``FORMAL_LIMIT``, so the pointer property is not proved.
 
-Depth and engines
-~~~~~~~~~~~~~~~~~
-
-We measured each means on the shared machine, whose load was 36 to 46 on its
-eight cores during these runs. The merged RTL is that of the final run, with
-the registered slice pipeline, the crossbar's checked stores and the
-writeback-buffer RAM. The other rows read the RTL before those merges.
-Solving times are those that the engine reports, and reading the RTL adds 4
-to 11 minutes for noninterference and about 4 for pointers.
+Run alone with the fixed stand-in, the reach tasks gave these results. The
+proof at depth 32 and the cover task were not run to their end.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 42 40
+   :widths: 50 50
 
-   * - Proof
-     - Means
+   * - Goal
      - Result
-   * - noninterference
-     - smtbmc with yices, two-stage cipher stand-in
-     - depth 14 in 618 s in the last run, step 14 unfinished after 14 minutes
-   * - noninterference
-     - btormc, one-stage stand-in
-     - steps 0 to 7 in 2 minutes, which abc bmc3 solved in 18 s, then stopped
-   * - noninterference
-     - abc bmc3, two-stage stand-in
-     - steps 0 to 17 in 363 s, step 18 unfinished at the 1,300 s limit
-   * - noninterference
-     - abc bmc3, one-stage stand-in
-     - steps 0 to 16 in 315 s and step 17 in 624 s
-   * - noninterference
-     - abc bmc3, one-stage stand-in, merged RTL
-     - steps 0 to 15 in 732 s, then stopped
-   * - pointers
-     - smtbmc with bitwuzla, two-stage stand-in
-     - depth 22 in 1,002 s in the last run
-   * - pointers
-     - abc bmc3, two-stage stand-in
-     - steps 0 to 33 in 809 s, then stopped
-   * - pointers
-     - abc bmc3, one-stage stand-in, reach of a quiet point with a line
-       resident
-     - no such state up to step 37 (1,146 s), stopped at the 1,500 s limit
-   * - pointers
-     - abc bmc3, one-stage stand-in, merged RTL
-     - steps 0 to 31 in 1,298 s, then stopped
+   * - Quiet point with a line resident
+     - step 21, 106 s of solving
+   * - Maintenance invalidation of a resident line
+     - step 21, 228 s of solving
+   * - Capacity eviction of a live line
+     - none up to step 20, stopped after 14 minutes
+   * - Relocation, end of a rekey, SAE
+     - not run
 
-A smaller configuration (one MSHR, one tag bank), a start from a symbolic
-state that is equal in both copies, abc pdr on the whole slice and a split of
-the noninterference property by unit were not tried.
+A bounded proof from reset cannot take the slice through a whole rekey. The
+means left are an initial state that is arbitrary but satisfies the
+pointer invariants, assumed over the tag and reverse-pointer RAMs, the
+free-line bitmaps and the occupancy counts at step 0, with the init walks
+skipped, or a harness around cb_tag, cb_data, cb_rekey and cb_maint alone.
+Neither was built in this round.
 
 In simulation
 ~~~~~~~~~~~~~
@@ -364,9 +446,8 @@ memory answers quickly, so quiet points occur. Besides the comparisons of
 every earlier write of the list applied. With ``+maint`` each copy starts
 maintenance of partitions 1 to 3 at times of its own, and with ``+rekey`` each
 copy rekeys once at a time of its own, so both properties are checked across
-rekeys and maintenance, which the proofs do not reach. ``+alone`` leaves
-partition 0 alone, one request at a time, without back-pressure and with
-memory answering at once, which gives the latencies quoted above.
+rekeys and maintenance. ``+alone`` leaves partition 0 alone, one request at a
+time, without back-pressure and with memory answering at once.
 
 .. list-table::
    :header-rows: 1
@@ -381,6 +462,58 @@ memory answering at once, which gives the latencies quoted above.
    * - ``slice_pair.rekey.alt``
      - ``tests.list``
      - ``+rekey +maint``, about 40 s
+
+Continuous integration
+----------------------
+
+CI runs ``make ci-formal``, which takes the entries of ``CI_PROOFS`` in the
+``Makefile`` from ``FORMAL_PROOFS``. Every property of the requirements is
+run. The whole-slice proofs run as ``ci_noninterference`` (depth 12) and
+``ci_pointers`` (depth 16), each with a cover task of its own depth, and
+``make formal`` runs them at their full depths instead. The other entries
+run as in ``make formal``. Because the whole-slice goals are not reached at
+any depth that CI can afford, those two entries fail in CI until the
+initial-state harness above exists.
+
+The last ``make ci-formal JOBS=2`` ran on the loaded machine (load about 30
+on eight cores) and gave these results. Reading and mapping the two-slice
+model takes most of the time of the whole-slice entries, and each entry
+builds its model twice, once for the proof and once for the cover task.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Entry
+     - Result
+     - Time
+   * - ``ci_noninterference``
+     - FAIL, goals
+     - 1,119 s, the proof at depth 12 passed in 658 s of it
+   * - ``ci_pointers``
+     - FAIL, goals
+     - 697 s, the proof at depth 16 passed in 413 s of it
+   * - ``mshr_lines``
+     - PASS
+     - 391 s
+   * - ``port_order``
+     - no result
+     - cover task 145 s, then the proof at depth 13 solved steps 0 to 11
+       in 197 s and had not finished step 12 after 14 minutes, when the
+       run was stopped
+   * - ``slice_persist``
+     - PASS
+     - 77 s
+   * - ``issue_arb_grants``, ``issue_arb_slots``, ``issue_arb_grants8``,
+       ``issue_arb_grants16``, ``queue_pointers``
+     - PASS
+     - 6 s, 20 s, 33 s, 18 s and 6 s
+
+The proofs took more than 35 minutes of wall time on two jobs, which is far
+more than the ten minutes that CI allows them beside elaboration and the
+mutants. ``port_order`` ran at depth 12 in earlier rounds, in 350 to 379 s,
+but its goals are first reached at step 12, which needs depth 13, and
+step 12 is the hard one for the engine.
 
 Contracts and limits
 --------------------
@@ -397,10 +530,8 @@ Contracts and limits
 - The MSHR proof takes requests as tag misses only (no SAE, installs, victim
   messages, D-stage responses, maintenance or requests that the crossbar
   refuses or drops after losing a queue word), and memory answers only
-  outstanding fetches and writes. Most of its run time is spent reading the
-  RTL, and smtbmc with bitwuzla reached only depth 8 in the same time. In
-  simulation the checker sees every kind of op of the unit
-  testbench, hits and installs included.
+  outstanding fetches and writes. In simulation the checker sees every kind
+  of op of the unit testbench, hits and installs included.
 - The port proof drives full-line INCR bursts inside one 4 KiB page, reads of
   one to four lines and writes of one line, with IDs 0 and 1 so that bursts
   of one ID meet often. W follows its AW with all strobes set and zero data,
@@ -411,11 +542,6 @@ Contracts and limits
   picks. In simulation the checker sees every burst type and size of the
   unit testbench, but compares only IDs, counts and RLAST, because the
   testbench's responder does not return the line address.
-- ``slice_persist`` passed in 92 to 266 s on the crossbar slice with one
-  ingress FIFO per port. On the crossbar slice with one enqueue per slice and
-  a single queue RAM, abc pdr ended without an answer at its 1,100 s limit,
-  so the property is not proved on the current RTL. Its simulation twin
-  ``cb_xbar.grants.alt`` still runs.
 - The slice proof takes commits and retries only for a partition with an
   issued request, keeps an install offer until it is taken and a line request
   until it is accepted, and leaves weights, wakes, issue slots and service
@@ -423,30 +549,56 @@ Contracts and limits
   slice as the arbiter proofs allow, so their grant bound carries over to a
   queued partition at the slice. The checker also counts the grants to
   others against S in simulation (``grant_bound_a``).
-- The arbiter's grant bound is proved at 4 and at 8 partitions, not at the
-  slice's 16. A direct proof on the whole slice was stopped without an
-  answer (abc pdr after 10 minutes, k-induction with the lemmas below after
-  7 minutes), and so was abc pdr on the arbiter alone at 16 partitions after
-  7 minutes. ``issue_arb_grants8`` holds the grants to others, plus the
-  credit and quanta still ahead of the partition in the rotation, to at most
-  S. With these lemmas the induction closes in one step at 8 partitions,
-  while at 16 partitions with 2-bit weights it timed out after 18 minutes.
-  With the same lemmas, abc pdr at 16 partitions and 2-bit weights was
-  stopped without an answer after 12 minutes. ``issue_arb_grants16`` proves the same count at the slice's 16
-  partitions with 1-bit weights, where every quantum is one grant and the
-  arbiter is a plain rotation, and closes in one step in seconds. The credit
-  logic of larger quanta is proved at 8 partitions only. The number of issue
-  slots follows from ``issue_arb_slots``, which is proved at 4 partitions
-  only.
+- ``issue_arb_grants8`` holds the grants to others, plus the credit and
+  quanta still ahead of the partition in the rotation, to at most S. With
+  these lemmas the induction closes in one step at 8 partitions.
+  ``issue_arb_grants16`` proves the same count at the slice's 16 partitions
+  with 1-bit weights, where every quantum is one grant and the arbiter is a
+  plain rotation. The number of issue slots follows from ``issue_arb_slots``,
+  which is proved at 4 partitions only.
 - The time a retried partition waits for its wake is outside the bound,
   because the wake comes from the MSHR file when the cause of the retry
   clears.
 
+Grant bound at 16 partitions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The grant count at the slice's 16 partitions is proved with 1-bit weights
+only. With the weights at their full 8 bits, these were tried:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Means
+     - Result
+   * - abc pdr, 16 partitions, 2-bit weights, no lemmas
+     - stopped without an answer after 7 minutes (earlier round)
+   * - smtbmc with bitwuzla, rotation lemmas, k-induction of length 1,
+       2-bit weights
+     - no answer within 18 minutes (earlier round)
+   * - abc pdr with the rotation lemmas, 2-bit weights
+     - stopped without an answer after 12 minutes (earlier round)
+   * - smtbmc with yices, rotation lemmas, k-induction of length 1, 8-bit
+       weights (``grants16w`` of ``formal/issue_arb_bound.sby``)
+     - base case passed, induction step without an answer at the 900 s
+       limit. Its cover task (depth 32) solved steps 0 to 17 in 12 s and
+       then found nothing more within 1,200 s.
+
+``slice_persist`` is proved at 4 partitions with the package narrowed by
+``narrow_pkg.py``. At the slice's 16 partitions abc pdr gave no answer
+within 1,100 s in the earlier round, on the crossbar slice with one enqueue
+per slice and a single queue RAM. The 16-partition task (``parts16``) stays
+in ``formal/slice_grants.sby`` and is not in ``make formal``. The crossbar
+treats every partition alike, so the smaller count keeps every kind of
+interleaving between the watched partition and the others.
+
 Faults
 ------
 
-The faults below were planted in build copies of the RTL, and each proof or
-test named failed on its fault.
+The faults below were planted in build copies of the RTL in earlier rounds,
+and each proof or test named failed on its fault. They were not run again in
+this round.
 
 .. list-table::
    :header-rows: 1
@@ -467,7 +619,7 @@ test named failed on its fault.
        ``r_line_in_order_a``)
    * - ``slice_persist``
      - A queued partition is eligible only while no service op waits.
-     - counterexample at step 5 (``stays_eligible_a``)
+     - counterexample at step 5 (``stays_eligible_a``), at 16 partitions
    * - ``cb_port.order.alt``
      - The same fault as ``port_order``.
      - ``r_last_on_len_a`` and ``r_has_open_burst_a`` fail
@@ -488,16 +640,21 @@ test named failed on its fault.
 Not proved
 ----------
 
-- Noninterference and the pointers are proved only to the depths above. No
-  trace shows an answer of p within the first, and neither reaches an
-  install, so no state with a resident line is checked. Across rekeys and
-  maintenance both are checked only in simulation (``slice_pair.alt``,
+- Noninterference and the pointer property are not proved. Their goals are
+  not all reached within a depth that ends, so both entries fail in
+  ``make formal`` and in CI. Across rekeys, maintenance and evictions both
+  are checked in simulation only (``slice_pair.alt``,
   ``slice_pair.rekey.alt``).
+- ``port_order`` at depth 13, the depth its goals need, did not end within
+  14 minutes of its proof task in the CI run, so same-ID order is not
+  shown to hold on the states its goals reach.
+- Every earlier bounded result of the two whole-slice proofs was obtained on
+  a slice whose random streams never filled, which could not install a line.
 - Noninterference after an SAE or a memory error is not claimed by the
   specification and not checked.
-- ``slice_persist`` gives no answer on the crossbar slice with a single queue
-  RAM, so eligibility persistence at the slice is checked in simulation only.
+- The grant count at 16 partitions is proved with 1-bit weights only, the
+  slot bound at 4 partitions only, and ``slice_persist`` at 4 partitions
+  only.
 - No fault was planted for the whole-slice proofs themselves. The two faults
   above were run against their simulation twin only.
-- ``make formal`` is not in CI, and the arbiter and queue harnesses are not
-  run in a simulator.
+- The arbiter and queue harnesses are not run in a simulator.
