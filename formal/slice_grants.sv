@@ -2,7 +2,8 @@
 module slice_grants
   import cb_pkg::*;
 #(
-    parameter int unsigned QueueDepth = 2
+    parameter int unsigned QueueDepth = 2,
+    parameter int unsigned Reach = 0  // see reach_goals
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
@@ -78,6 +79,8 @@ module slice_grants
 
   // INPUT CONTRACT
   // Weights, share and the watched partition are set in reset and then hold.
+  // Partition numbers stay below the package's count, which matters only when
+  // the package is narrowed.
   // Only the oldest issued request of a partition commits or retries, an
   // install offer stays until it is taken, and a line request stays until it
   // is accepted. Wakes, issue slots and service work are free.
@@ -104,12 +107,13 @@ module slice_grants
   always_comb begin
     assume (rst_ni == !first_q);
     assume (rekey_share_i < ShareW'(16));
+    assume (32'(watch_i) < NumParts && 32'(commit_i.pid) < NumParts);
     assume (!commit_i.valid || issued_any[commit_i.pid]);
     for (int unsigned part = 0; part < NumParts; part++) begin
       if (offer_q[part]) assume (inst_offer_i[part].valid);
     end
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      assume (lreq_i[port].mask == '0);
+      assume (lreq_i[port].mask == '0 && 32'(lreq_i[port].pid) < NumParts);
       if (lreq_wait_q[port]) assume (lreq_valid_i[port] && lreq_i[port] == lreq_q[port]);
     end
     if (!first_q) begin
@@ -135,6 +139,35 @@ module slice_grants
       .inst_take_i       (inst_take),
       .commit_i          (commit_i),
       .part_cfg_i        (part_cfg_i)
+  );
+
+  // REACHABILITY
+  // The watched partition is granted its queued request after waiting through
+  // grants to others, is granted an install, and is retried and then granted
+  // again.
+  logic retried_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) retried_q <= 1'b0;
+    else if (commit_i.valid && commit_i.retry && commit_i.pid == watch_i) retried_q <= 1'b1;
+  end
+
+  localparam int unsigned Goals = 3;
+
+  logic [Goals-1:0] goal;
+
+  assign goal[0] = u_check.granted && u_slice.queue_issue[watch_i] &&
+      u_check.waited_grants_q >= 2;
+  assign goal[1] = u_check.granted && inst_take[watch_i];
+  assign goal[2] = u_check.granted && retried_q;
+
+  reach_goals #(
+      .Goals(Goals),
+      .Reach(Reach)
+  ) u_reach (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .goal_i(goal)
   );
 
 endmodule
