@@ -54,8 +54,11 @@ TEST_TIMEOUT ?= 2400
 # Tests that fail for a known reason, which CI reports without failing
 KNOWN_LIST ?= dv/tests/known_fail.list
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
-# Units whose own tests pass, so their mutants run in CI
-CI_MUTANT_UNITS ?= cb_port cb_mem cb_data cb_mshr cb_regs
+# Units whose own tests pass, so their mutants run in CI. The rows of CI_MUTANT_DEFER
+# are proofs too long for CI, and run only in make mutants.
+CI_MUTANT_UNITS ?= cb_port cb_mem cb_data cb_mshr cb_regs cb_tag
+CI_MUTANT_DEFER ?= M003
+MUTANT_DEFER ?=
 RUN_LIST := dv/run_list.sh
 
 # SYNTHESIS
@@ -189,7 +192,7 @@ mutants:
 	@test -n "$(UNITS)" || { echo "FAIL mutants: name the units, e.g. UNITS=\"cb_fifo\""; exit 1; }
 	@mkdir -p $(OUT) && cat $(TEST_LIST) $(ALT_LIST) > $(OUT)/mutant-tests.list
 	@python3 dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(OUT)/mutant-tests.list \
-	  --units "$(UNITS)" --out $(OUT)/mutants --jobs $(JOBS)
+	  --units "$(UNITS)" --out $(OUT)/mutants --jobs $(JOBS) --defer "$(MUTANT_DEFER)"
 
 # Line and branch coverage of rtl/ over the Verilator runs of COVERAGE_LIST, in a
 # build folder of its own. CI takes the same figures from its own runs of make test.
@@ -282,7 +285,7 @@ ci-stage:
 	  coverage) RESULTS=$$results $(MAKE) -s --no-print-directory ci-coverage || status=$$?;; \
 	  formal) RESULTS=$$results $(MAKE) -s --no-print-directory ci-formal || status=$$?;; \
 	  mutants) $(if $(strip $(CI_MUTANT_UNITS)),RESULTS=$$results $(MAKE) -s --no-print-directory \
-	    mutants UNITS="$(CI_MUTANT_UNITS)" || status=$$?,true);; \
+	    mutants UNITS="$(CI_MUTANT_UNITS)" MUTANT_DEFER="$(CI_MUTANT_DEFER)" || status=$$?,true);; \
 	  *) RESULTS=$$results $(MAKE) -s --no-print-directory $(STAGE) || status=$$?;; \
 	esac; \
 	if [ $$status -ne 0 ] && ! grep -q '^FAIL' $$results; then \

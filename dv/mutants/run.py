@@ -197,6 +197,8 @@ def main():
     parser.add_argument("--proof-timeout", type=int, default=2400)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--keep", action="store_true", help="keep each mutant's copy")
+    parser.add_argument("--defer", default="",
+                        help="rows whose proof runs only in make mutants, reported as DEFERRED")
     args = parser.parse_args()
 
     repo = os.getcwd()
@@ -209,6 +211,9 @@ def main():
     rows = [row for row in read_table(args.table) if row["unit"] in units]
     waived = [row for row in rows if row["test"].startswith(WAIVER_PREFIX)]
     rows = [row for row in rows if row not in waived]
+    deferred = [row for row in rows if row["id"] in args.defer.replace(",", " ").split()
+                and row["test"].startswith(PROOF_PREFIX)]
+    rows = [row for row in rows if row not in deferred]
     tests = read_tests(args.tests)
     results = os.environ.get("RESULTS")
 
@@ -248,7 +253,14 @@ def main():
         if results:
             with open(results, "a") as handle:
                 handle.write(verdict + "\n")
-    if not rows and not waived:
+    for row in deferred:
+        verdict = (f"DEFERRED mutant.{row['id']} ({row['unit']}): its proof "
+                   f"{row['test'][len(PROOF_PREFIX):]} runs only in make mutants")
+        print(verdict, flush=True)
+        if results:
+            with open(results, "a") as handle:
+                handle.write(verdict + "\n")
+    if not rows and not waived and not deferred:
         verdict = f"FAIL mutants: no rows for {' '.join(sorted(units))}"
         print(verdict)
         if results:
