@@ -40,9 +40,11 @@ module cb_mshr_rsp
     output logic rsp_rd_valid_o,
     output cb_slc_rdrsp_t rsp_rd_o,
     input logic rsp_rd_ready_i,  // a read response fits in the next cycle
+    output logic [NumPorts-1:0] rsp_rd_dest_o,  // ports a read response may enter now
     output logic rsp_wr_valid_o,
     output cb_slc_wrack_t rsp_wr_o,
     input logic rsp_wr_ready_i,  // an acknowledge fits in the next cycle
+    output logic [NumPorts-1:0] rsp_wr_dest_o,
     output logic rsp_hold_o,
     // answers sent this cycle
     output logic rd_clear_o,
@@ -174,6 +176,7 @@ module cb_mshr_rsp
   logic advance;
   logic [Stages-1:0] rd_stage_q;
   logic [Stages-1:0] wr_stage_q;
+  port_id_t [Stages-1:0] port_stage_q;
   logic k_rd;
   logic k_wr;
 
@@ -193,6 +196,10 @@ module cb_mshr_rsp
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (advance) port_stage_q <= {port_stage_q[Stages-2:0], k_i.op.port};
+  end
+
   // MERGE
   // The crossbar's ready says whether a response fits in the next cycle, so
   // the registered hold stops D3 in time and a response that reaches D3
@@ -209,7 +216,12 @@ module cb_mshr_rsp
   logic wr_next;
   logic rd_wait_d;  // an answer still waits in the next cycle
   logic wr_wait_d;
+  logic hold_d;
   logic hold_q;
+  port_id_t port_next;  // port of the response D3 holds in the next cycle
+  logic rd_pipe_dest_q;  // D3 may push a read response in this cycle
+  logic wr_pipe_dest_q;
+  port_id_t pipe_port_q;
 
   assign mshr_rd_take = !d_rd_valid_i && mshr_rd_any && rd_room_q;
   assign mshr_wr_take = !d_wr_valid_i && mshr_wr_any && wr_room_q;
@@ -227,6 +239,9 @@ module cb_mshr_rsp
   assign wr_next = advance ? wr_stage_q[Stages-2] : wr_stage_q[Stages-1];
   assign rd_wait_d = mshr_rd_any && !mshr_rd_take;
   assign wr_wait_d = mshr_wr_any && !mshr_wr_take;
+  assign port_next = advance ? port_stage_q[Stages-2] : port_stage_q[Stages-1];
+  assign hold_d = (rd_next && (!rsp_rd_ready_i || (rd_turn_d && rd_wait_d))) ||
+      (wr_next && (!rsp_wr_ready_i || (wr_turn_d && wr_wait_d)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,17 +250,42 @@ module cb_mshr_rsp
       rd_turn_q <= 1'b0;
       wr_turn_q <= 1'b0;
       hold_q    <= 1'b0;
+      rd_pipe_dest_q <= 1'b0;
+      wr_pipe_dest_q <= 1'b0;
+      pipe_port_q <= '0;
     end else begin
       rd_room_q <= rsp_rd_ready_i;
       wr_room_q <= rsp_wr_ready_i;
       rd_turn_q <= rd_turn_d;
       wr_turn_q <= wr_turn_d;
-      hold_q    <= (rd_next && (!rsp_rd_ready_i || (rd_turn_d && rd_wait_d))) ||
-          (wr_next && (!rsp_wr_ready_i || (wr_turn_d && wr_wait_d)));
+      hold_q    <= hold_d;
+      rd_pipe_dest_q <= rd_next && !hold_d;
+      wr_pipe_dest_q <= wr_next && !hold_d;
+      pipe_port_q <= port_next;
     end
   end
 
   assign rsp_hold_o = hold_q;
+
+  // DESTINATIONS
+  // The crossbar counts a push into each queue named here, so its ready can
+  // look one cycle ahead without seeing hold_back. D3 is named unless this
+  // unit holds it, and only the bank hold can still stop it, which wastes a
+  // place for a cycle. A waiting read answer names its own port. A write
+  // answer is picked late from the MSHRs, so it names every port.
+  logic [NumPorts-1:0] wr_answer_dest;
+
+  assign wr_answer_dest = {NumPorts{mshr_wr_any && wr_room_q}};
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      rsp_rd_dest_o[port] = (rd_pipe_dest_q && pipe_port_q == port_id_t'(port)) ||
+          (ans_valid_q && rd_room_q &&
+           target_i[ans_idx_q][ans_tgt_q].port == port_id_t'(port));
+      rsp_wr_dest_o[port] = (wr_pipe_dest_q && pipe_port_q == port_id_t'(port)) ||
+          wr_answer_dest[port];
+    end
+  end
 
   always_comb begin
     rsp_rd_valid_o = d_rd_valid_i || mshr_rd_take;
@@ -280,6 +320,14 @@ module cb_mshr_rsp
 
   pipe_write_has_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) d_wr_valid_i |-> wr_room_q);
+
+  read_push_named_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_rd_valid_o |-> rsp_rd_dest_o[rsp_rd_o.port]);
+
+  write_push_named_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_wr_valid_o |-> rsp_wr_dest_o[rsp_wr_o.port]);
 
   pipe_read_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

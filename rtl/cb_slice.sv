@@ -28,9 +28,11 @@ module cb_slice
     output logic                            rsp_rd_valid_o,
     output cb_slc_rdrsp_t                   rsp_rd_o,
     input  logic                            rsp_rd_ready_i,
+    output logic             [NumPorts-1:0] rsp_rd_dest_o,
     output logic                            rsp_wr_valid_o,
     output cb_slc_wrack_t                   rsp_wr_o,
     input  logic                            rsp_wr_ready_i,
+    output logic             [NumPorts-1:0] rsp_wr_dest_o,
     // registers
     // verilator lint_off UNUSEDSIGNAL
     // The crossbar takes rekey_share.
@@ -340,9 +342,11 @@ module cb_slice
       .rsp_rd_valid_o  (rsp_rd_valid_o),
       .rsp_rd_o        (rsp_rd_o),
       .rsp_rd_ready_i  (rsp_rd_ready_i),
+      .rsp_rd_dest_o   (rsp_rd_dest_o),
       .rsp_wr_valid_o  (rsp_wr_valid_o),
       .rsp_wr_o        (rsp_wr_o),
       .rsp_wr_ready_i  (rsp_wr_ready_i),
+      .rsp_wr_dest_o   (rsp_wr_dest_o),
       .mem_rd_o        (mem_rd),
       .mem_rd_ready_i  (mem_rd_ready),
       .mem_wr_o        (mem_wr),

@@ -122,9 +122,11 @@ module cb_top
   logic           [NumSlices-1:0]               rsp_rd_valid;
   cb_slc_rdrsp_t  [NumSlices-1:0]               rsp_rd;
   logic           [NumSlices-1:0]               rsp_rd_ready;
+  logic           [NumSlices-1:0][NumPorts-1:0] rsp_rd_dest;
   logic           [NumSlices-1:0]               rsp_wr_valid;
   cb_slc_wrack_t  [NumSlices-1:0]               rsp_wr;
   logic           [NumSlices-1:0]               rsp_wr_ready;
+  logic           [NumSlices-1:0][NumPorts-1:0] rsp_wr_dest;
   logic           [NumSlices-1:0][NumParts-1:0] stall_full;
   logic           [NumSlices-1:0]               queue_ecc_corr;
   logic           [NumSlices-1:0]               queue_ecc_uncorr;
@@ -167,9 +169,11 @@ module cb_top
       .rsp_rd_valid_i(rsp_rd_valid),
       .rsp_rd_i      (rsp_rd),
       .rsp_rd_ready_o(rsp_rd_ready),
+      .rsp_rd_dest_i (rsp_rd_dest),
       .rsp_wr_valid_i(rsp_wr_valid),
       .rsp_wr_i      (rsp_wr),
       .rsp_wr_ready_o(rsp_wr_ready),
+      .rsp_wr_dest_i (rsp_wr_dest),
       .stall_full_o  (stall_full),
       .ecc_corr_o    (queue_ecc_corr),
       .ecc_uncorr_o  (queue_ecc_uncorr),
@@ -212,9 +216,11 @@ module cb_top
         .rsp_rd_valid_o(rsp_rd_valid[slice]),
         .rsp_rd_o      (rsp_rd[slice]),
         .rsp_rd_ready_i(rsp_rd_ready[slice]),
+        .rsp_rd_dest_o (rsp_rd_dest[slice]),
         .rsp_wr_valid_o(rsp_wr_valid[slice]),
         .rsp_wr_o      (rsp_wr[slice]),
         .rsp_wr_ready_i(rsp_wr_ready[slice]),
+        .rsp_wr_dest_o (rsp_wr_dest[slice]),
         .cfg_i         (cfg),
         .maint_i       (maint),
         .evt_o         (slice_evt[slice]),

@@ -10,9 +10,11 @@ module cb_xbar_ret
     input  logic          [NumSlices-1:0] rsp_rd_valid_i,
     input  cb_slc_rdrsp_t [NumSlices-1:0] rsp_rd_i,
     output logic          [NumSlices-1:0] rsp_rd_ready_o,
+    input  logic          [NumSlices-1:0][NumPorts-1:0] rsp_rd_dest_i,  // may push this cycle
     input  logic          [NumSlices-1:0] rsp_wr_valid_i,
     input  cb_slc_wrack_t [NumSlices-1:0] rsp_wr_i,
     output logic          [NumSlices-1:0] rsp_wr_ready_o,
+    input  logic          [NumSlices-1:0][NumPorts-1:0] rsp_wr_dest_i,
     // ports, always accepted
     output logic          [ NumPorts-1:0] rdrsp_valid_o,
     output cb_rdrsp_t     [ NumPorts-1:0] rdrsp_o,
@@ -93,9 +95,10 @@ module cb_xbar_ret
     // Ready says that every queue of the slice has room at the start of the
     // next cycle. The slice registers it and presents a response only after a
     // ready cycle, so a response is always taken and a full queue for any port
-    // stalls the slice. This cycle's push is counted into every queue whether
-    // it comes or not, because it is formed from the slice's hold, which must
-    // not reach the ready in the same cycle.
+    // stalls the slice. This cycle's push is counted into each queue that the
+    // slice names from its registers, whether it comes or not, because the
+    // push itself is formed from the slice's hold, which must not reach the
+    // ready in the same cycle.
     logic     [NumPorts-1:0] rd_room_next;
     logic     [NumPorts-1:0] wr_room_next;
 
@@ -115,9 +118,10 @@ module cb_xbar_ret
           (rsp_wr_i[slice].port == port_id_t'(port));
       assign rd_full[slice][port] = (count_q[port] == count_t'(RetDepth));
       assign rd_empty[slice][port] = (count_q[port] == '0);
-      assign rd_room_next[port] = ({1'b0, count_q[port]} + 1'b1 -
+      assign rd_room_next[port] = ({1'b0, count_q[port]} +
+          (CountW + 1)'(rsp_rd_dest_i[slice][port]) -
           (CountW + 1)'(rd_pop[slice][port])) < (CountW + 1)'(RetDepth);
-      assign wr_room_next[port] = ({1'b0, wr_count} + 1'b1 -
+      assign wr_room_next[port] = ({1'b0, wr_count} + (CountW + 1)'(rsp_wr_dest_i[slice][port]) -
           (CountW + 1)'(wr_pop[slice][port])) < (CountW + 1)'(RetDepth);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -363,6 +367,14 @@ module cb_xbar_ret
 
     wr_push_room_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_push[slice] & wr_full[slice]) == '0);
+
+    rd_push_named_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (rd_push[slice] & ~rsp_rd_dest_i[slice]) == '0);
+
+    wr_push_named_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (wr_push[slice] & ~rsp_wr_dest_i[slice]) == '0);
 
     rd_push_after_ready_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_rd_valid_i[slice] |-> $past(

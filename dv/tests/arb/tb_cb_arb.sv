@@ -57,6 +57,8 @@ module tb_cb_arb;
   logic           [NumSlices-1:0]               rsp_wr_valid;
   cb_slc_wrack_t  [NumSlices-1:0]               rsp_wr;
   logic           [NumSlices-1:0]               rsp_wr_ready;
+  logic           [NumSlices-1:0][NumPorts-1:0] rsp_rd_dest;
+  logic           [NumSlices-1:0][NumPorts-1:0] rsp_wr_dest;
   logic           [NumSlices-1:0][NumParts-1:0] stall_full;
   logic           [NumSlices-1:0]               ecc_corr;
   logic           [NumSlices-1:0]               ecc_uncorr;
@@ -99,9 +101,11 @@ module tb_cb_arb;
       .rsp_rd_valid_i(rsp_rd_valid),
       .rsp_rd_i      (rsp_rd),
       .rsp_rd_ready_o(rsp_rd_ready),
+      .rsp_rd_dest_i (rsp_rd_dest),
       .rsp_wr_valid_i(rsp_wr_valid),
       .rsp_wr_i      (rsp_wr),
       .rsp_wr_ready_o(rsp_wr_ready),
+      .rsp_wr_dest_i (rsp_wr_dest),
       .stall_full_o  (stall_full),
       .ecc_corr_o    (ecc_corr),
       .ecc_uncorr_o  (ecc_uncorr),
@@ -1003,6 +1007,12 @@ module tb_cb_arb;
   endtask
 
   // RETURN PATH
+  // The model slice names exactly the queue it pushes to, from its registers.
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_dest
+    assign rsp_rd_dest[slice] = rsp_rd_valid[slice] ? NumPorts'(1) << rsp_rd[slice].port : '0;
+    assign rsp_wr_dest[slice] = rsp_wr_valid[slice] ? NumPorts'(1) << rsp_wr[slice].port : '0;
+  end
+
   task automatic return_path();
     for (int port = 0; port < NumPorts; port++) begin
       if (rdrsp_valid[port])

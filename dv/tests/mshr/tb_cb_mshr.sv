@@ -56,6 +56,8 @@ module tb_cb_mshr;
   logic rsp_wr_valid;
   cb_slc_wrack_t rsp_wr;
   logic rsp_wr_ready;
+  logic [NumPorts-1:0] rsp_rd_dest;
+  logic [NumPorts-1:0] rsp_wr_dest;
   cb_mem_rd_t mem_rd;
   logic mem_rd_ready;
   cb_mem_wr_t mem_wr;
@@ -118,9 +120,11 @@ module tb_cb_mshr;
       .rsp_rd_valid_o  (rsp_rd_valid),
       .rsp_rd_o        (rsp_rd),
       .rsp_rd_ready_i  (rsp_rd_ready),
+      .rsp_rd_dest_o   (rsp_rd_dest),
       .rsp_wr_valid_o  (rsp_wr_valid),
       .rsp_wr_o        (rsp_wr),
       .rsp_wr_ready_i  (rsp_wr_ready),
+      .rsp_wr_dest_o   (rsp_wr_dest),
       .mem_rd_o        (mem_rd),
       .mem_rd_ready_i  (mem_rd_ready),
       .mem_wr_o        (mem_wr),
@@ -550,8 +554,8 @@ module tb_cb_mshr;
   // RETURN QUEUES
   // One queue per port and response type, as in the crossbar. Ready says that
   // every queue of its type has a place in the next cycle, counting this
-  // cycle's pop and a push whether one comes or not. A push into a full queue
-  // is an error.
+  // cycle's pop and a push into each queue the slice names, whether one comes
+  // or not. A push into a full queue is an error.
   localparam int unsigned RetDepth = Cfg.RetQueueDepth;
   int unsigned rd_count[NumPorts];
   int unsigned wr_count[NumPorts];
@@ -579,8 +583,8 @@ module tb_cb_mshr;
     for (int port = 0; port < int'(NumPorts); port++) begin
       wr_pop[port] = !ret_stall && (!random_mode || noise[port%4]) && wr_count[port] != 0;
     end
-    rd_push = '1;
-    wr_push = '1;
+    rd_push = rsp_rd_dest;
+    wr_push = rsp_wr_dest;
     rd_room = 1'b1;
     wr_room = 1'b1;
     for (int port = 0; port < int'(NumPorts); port++) begin
