@@ -521,9 +521,23 @@ acknowledge per cycle into the return queues, at D3. A read that merges into
 an MSHR whose fill has arrived is answered by the MSHR's answer logic, which
 takes only cycles in which D3 sends nothing on the same output. The crossbar's
 ready for each response type says whether every queue of that type in the
-slice has a place in the next cycle, counting the pop of the current cycle
-and a push whether one comes or not, so the ready does not depend on the
-slice's outputs. ``cb_mshr`` keeps its own copies of the response flags of D1 to
+slice has a place in the next cycle. It counts the pop of the current cycle
+and a push into each queue that the slice names (``rsp_rd_dest``,
+``rsp_wr_dest``), whether the push comes or not. ``cb_mshr`` names them from
+registers, so the ready does not depend on ``hold_back``:
+
+- the port of the response that D3 holds, unless ``cb_mshr`` holds D3 in
+  this cycle (a bank hold can still stop it, and its place is then kept
+  free for a cycle),
+- the port of a read answer that waits with the ready of the cycle before,
+- every port while a write answer waits, because it is picked late.
+
+Counting a push into every queue instead would keep a place free in each of
+them. With two places per queue at the reduced size, a slice would then stop
+whenever any of its queues holds a response that is not taken in that cycle,
+which is most of the time when four slices answer one port.
+
+``cb_mshr`` keeps its own copies of the response flags and the port of D1 to
 D3, advanced with ``hold_back``, and registers the response hold for the next
 cycle from them:
 

@@ -225,9 +225,13 @@ A master that stops taking responses (``r_ready`` or ``b_ready`` held low)
 slows only its own port. The cache never waits for a port to take a response,
 because every read line request holds one of its port's ``RobEntries``
 reorder-buffer entries, and every write burst one of its ``RobEntries``
-write-tracker entries, before it reaches a slice. Once the reorder buffer or
-the write tracker is full, the stalled port accepts no further AR, or no
-further AW and W, and sends no further line request of that kind. The requests
+write-tracker entries, before it reaches a slice. A line leaves the reorder
+buffer as its beats enter the port's R output, which holds two beats, and a
+burst leaves the write tracker as its B enters the port's B register. Beyond
+these the port's AR and AW queues hold two bursts each. A stalled port
+therefore holds at most ``RobEntries`` + 4 single-beat reads and
+``RobEntries`` + 3 write bursts, then accepts no further AR, or no further AW
+and W, and sends no further line request of that kind. The requests
 it has already sent complete in the cache as usual. From the cycle in which the
 stalled port's last line request has been answered, every other port is served
 as if the stalled port were idle. Its rate of completed line requests must stay
