@@ -6,7 +6,7 @@ class cb_flow_tests extends cb_service_tests;
   // Lines of one slice by candidate sets under one index key, keyed by
   // set0 * TagSets + set1
   bit [41:0] by_sets[NumSlices][int][$];
-  longint    system_draws[NumSlices];  // system-stream draws taken since the last RAND_KEY load
+  longint    system_draws[NumSlices];  // next SAE victim draw of the system stream since the last RAND_KEY load
   bit [127:0] index_key[NumSlices];
 
   function new(cb_env env);
@@ -161,9 +161,10 @@ class cb_flow_tests extends cb_service_tests;
       fail($sformatf("%s: SAE_COUNT %0d after one SAE, %0d expected", what, value, saes_before + 1));
     end
 
-    // the SAE's rekey takes the next four system draws as its key
-    index_key[slice] = system_key(slice, system_draws[slice] + 1);
-    system_draws[slice] += 5;
+    // The tag stage refills its store of four draws before the rekey collects
+    // its key, so the key is draws n + 5 to n + 8 and the next victim takes n + 1.
+    index_key[slice] = system_key(slice, system_draws[slice] + 5);
+    system_draws[slice] += 1;
     foreach (lines[i]) resident.push_back(lines[i]);
   endtask
 
@@ -515,7 +516,7 @@ class cb_flow_tests extends cb_service_tests;
     logic [31:0] hits, misses;
     env.bring_up();
     env.program_part(1, clusters(0, 2));
-    resident_groups(cursor, groups, resident);
+    resident_groups(cursor, groups, resident, 1);
     fill(resident, 1, 16);
     cursor += 42'h1_0000;
     foreach (missing[s]) missing[s] = env.line_in_slice(s, cursor);

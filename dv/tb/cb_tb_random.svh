@@ -141,39 +141,6 @@ class cb_random_tests extends cb_store_tests;
     if (queue_full == 0) fail("no partition queue was ever full");
   endtask
 
-  // SET STORM
-  // Lines whose index sets under the reset key are sets 0 and 1 in both
-  // skews crowd sixteen tag entries, so with no reserve ways their installs
-  // take SAEs. Full-line stashes leave every victim dirty, and late memory
-  // writes keep the writeback buffer full.
-  function void hot_lines(int slice, int count, ref bit [41:0] cursor, ref bit [41:0] lines[$],
-                          input bit [127:0] key = '0, input int sets = 2);
-    bit [127:0] cipher;
-    bit [11:0]  mask = 12'(env.cfg.TagSets - 1);
-    int         found = 0;
-    while (found < count) begin
-      cursor = env.line_in_slice(slice, cursor);
-      cbm_aes128(key, {86'd0, cursor}, cipher);
-      if ((cipher[11:0] & mask) < 12'(sets) && (cipher[23:12] & mask) < 12'(sets)) begin
-        lines.push_back(cursor);
-        found++;
-      end
-    end
-  endfunction
-
-  task set_storm(int rounds, ref bit [41:0] storm[$]);
-    bit [41:0] cursor = 42'h2000_0000;
-    for (int s = 0; s < NumSlices; s++) hot_lines(s, 24, cursor, storm);
-    for (int round = 0; round < rounds; round++) begin
-      foreach (storm[i]) begin
-        int port = i % NumPorts;
-        while (env.up[port].outstanding >= 12) env.tick();
-        env.send(env.new_write(port, {storm[i], 6'd0}, 2, 0, 6, BurstIncr, i % 8, 1, 1));
-      end
-    end
-    env.wait_idle(400_000);
-  endtask
-
   // Each SAE starts a rekey that spreads later installs over other sets, so
   // SAE victims alone need not fill the writeback buffer. CLEAN of the whole
   // cache writes the dirty storm lines back through the same buffer.
