@@ -24,15 +24,22 @@ Not built
   16 only with 1-bit weights. ``slice_persist`` gave no answer within 1,100 s
   on the crossbar slice with one queue RAM, so eligibility persistence is
   checked in simulation only. See *Cutbank-SLC proofs*.
-- ``make pnr`` lays out cb_port, the crossbar as its two units and the slice
-  unit by unit at the reduced configuration (see the README). cb_cipher
-  (171,776 cells there) is not laid out, because its AES pipeline is written
-  in cb_cipher itself and only its key expansion is a unit under the
-  40,000-cell limit. The logic that cb_tag, cb_mshr, cb_data and cb_slice
-  hold around their units (32,573, 10,337, 14,588 and 571 cells) is not laid
-  out either, because no abstract of a laid-out unit is made to place it
-  with. Paths between units are timed only against the port delays of
-  ``pnr/block.sdc``.
+- ``make pnr`` lays out cb_port and the crossbar's two units at full size
+  and the slice unit by unit at the reduced configuration (see the README).
+  The blocks of the slice in its table were laid out on commit 15177fe and
+  have not been laid out again on the RTL of the free-running front. cb_tag,
+  cb_data, cb_mshr and cb_slice now only connect units (a few cells of glue
+  each), and a config for every new unit is in ``pnr/``, but those units
+  have not been laid out, except ``cb_aes_round`` (both variants clean on a
+  working copy of the change). cb_cipher keeps 37,232 cells of its own
+  (stream FIFOs, counters, refill rotation, key switch and round-key
+  registers) beside its 20 round units at the reduced configuration, which
+  ``make pnr`` cannot lay out as one flat block. ``make pnr-account`` lists
+  each part's own cells, and it was run only on commit 649491c, before the
+  split. The composed reduced slice of that working copy times at
+  -4,638 ps from ``u_tag.u_init.busy_q`` into every tag bank's RAM enables,
+  an unbuffered fan-out that a copy of the walk register in each
+  ``cb_tag_port`` would remove. That copy is not built.
 - Only the netlist of ``make synth`` has been simulated (``make gl-sim``, the
   reset check and ``d_read_miss_hit``), with zero delays. No routed netlist
   has been simulated, and no other top-level test has run on a netlist.
@@ -57,9 +64,17 @@ Tests not yet written or not run
   valid pointer naming that line's tag whatever the code. A pointer that
   names a free way, or a tag whose line is in another cluster, is not tested.
 - The full-size top-level tests in Verilator (``dv/tests/top_full.list``)
-  have not been run on the final RTL. ``r7_rekey_crowding`` among them ran
+  and ``s3_noninterference`` in the second simulator have not been run on
+  the RTL of the free-running front. ``r7_rekey_crowding`` among them ran
   802,091 cycles in Verilator with no SAE on the RTL of the relocation SAE,
   before the other changes of the same round were merged.
+- Review findings of the flow-control change without a test of their own
+  (*Cutbank-SLC design review*): an SAE landing on a ``RAND_KEY`` switch
+  (F5, ``f_sae_empty_stream`` loads the key just before the install but does
+  not time it into T1 to T3), hit latency after a pop stop at full rate
+  (F10), the queue depth against the buffer's occupancy (F11, only
+  ``m_drr_weights_reduced``), and a partition's install rate during a rekey
+  beside an idle and a saturating neighbour (finding 16).
 - The measurement tests ``m_hit_latency``, ``m_all_hit``,
   ``r9_port_bandwidth``, ``r12_write_hit_throughput``, ``s5_enqueue_fair``,
   ``m_rekey_lookups`` and ``r8_rekey_throughput`` run at the full size in CI
@@ -119,10 +134,9 @@ Tests not yet written or not run
   fill, which the MSHR or the poisoned line answers.
   ``e_mshr_merge_damaged`` covers a write merged over part and over all of a
   damaged word, and ``e_mshr_dropped_damaged`` a stash whose damaged written
-  word goes to memory when REASSIGN drops its install. The specification
-  does not give the B of a write that merges over part of a damaged word.
-  The test expects SLVERR, as for a partial write into an uncorrectable word
-  of a data line.
+  word goes to memory when REASSIGN drops its install. The B of a write
+  that merges over part of a damaged word is SLVERR, as the interface
+  specification now states under Errors.
 - The top-level tests of the crossbar's stores (``x_queue_ecc``,
   ``x_queue_routing``, ``x_wdata_ecc``, ``x_return_ecc``) hold a queued
   request by ``MSHR_MAX`` of 1 while the partition's one MSHR waits for a
@@ -136,6 +150,8 @@ Tests not yet written or not run
   write-arounds under a held AWREADY before a CLEAN sends its lines. It
   checks the counts, the log and the other words of each line, but not
   which bits of a codeword are data, which the specification leaves open.
+- ``x_stalled_master`` sends only 8 write bursts to the stalled port, so
+  its write bound of ``RobEntries`` + 3 bursts is not reached or checked.
 - ``x_stalled_master`` holds ports 1 to 3 within 3% of their rate with port
   0 idle. The two rates come from two stretches of random traffic, not from
   the same traffic, so the comparison carries their noise.
@@ -381,28 +397,24 @@ Targets not measured or not met
   The reduced crossbar was 39,922 cells before. Most of the growth is the
   encoders of every port's write data at every slice (32 per slice unit) and
   the decoders of the write data and the responses.
-- cb_xbar_slice, laid out on commit 15177fe (8,289 cells, before the check
-  bits of its stores), fails the layout with 681 violations in the router's DRC
-  report. In a layout with the same halo and utilisation and the first
-  router seed, 674 of the 681 lay at the M4 pins of two of its sixteen
-  128-entry RAM tiles (``fakeregfile_128x64``), whose power stripes end
-  24 nm from the pins. Timing is met (setup +286.4 ps and +892.9 ps, hold
-  +53.0 ps and +19.2 ps) and every net is routed. Six other layouts with
-  other halos, utilisations, router settings and seeds left 653 to 2,109
-  violations. A tile of another shape in the RAM wrapper, or a placement of
-  these tiles by hand, has not been tried.
-- An uncorrectable release word of the crossbar releases no write slot, so
-  the slot stays busy until reset and the port has one slot fewer at that
-  slice. An uncorrectable routing part of a partition-queue word leaves its
-  master's transaction unanswered until reset. Both are logged as XBAR and
-  interrupt.
-- The write-data check flag ``wd_rd_uncorr`` reaches the K1 decision of
-  cb_mshr behind the crossbar's eight decoders, in the cycle the data
-  arrives. In the composed timing of ``make synth`` on commit bfe6c17 it
-  runs from the crossbar's ``read_port_q`` through the decision into
-  ``cand_q`` of ``cb_data_free`` at -285 ps. A register on the flag would
-  refuse the write a cycle later than its data arrives, which the K stage
-  does not allow for. It has had no attempt.
+- The platform's 128-entry register-file tile (``fakeregfile_128x64``) is
+  not used. Its M4 power stripes end 24 nm from its pins, and seven layouts
+  of cb_xbar_slice with it left 653 to 2,109 router violations.
+  ``cb_ram_1r1w`` builds such RAMs from 64-entry tiles, at about 70% more
+  macro area, and cb_xbar_slice at full size then has no violation (commit
+  649491c). The whole-block synthesis figures of the known issues predate
+  this.
+- The crossbar keeps two copies of the routing part of every partition-queue
+  word and of every release word. A request whose two routing copies are
+  both lost stays unanswered until reset, and a write slot whose two release
+  copies are both lost stays busy until reset. Each is logged as LOST and
+  interrupts. ``x_queue_routing`` and ``x_release_loss`` damage one copy
+  only, so the loss of both is tested in the unit testbench alone.
+- A write or stash whose crossbar write data is uncorrectable is no longer
+  refused at K. K decides as usual, a write hit stores nothing at D3, an MSHR
+  merge, write-around or stash drops its bytes at D1, and the op is answered
+  SLVERR. It counts as the hit or miss that K found. The flag's path into
+  the free-line candidate is gone from the unit synthesis of cb_data.
 - Errors of two crossbar stores in one cycle are counted once, and only the
   first is logged, in the order routing part, request part, release word,
   write data, response.
@@ -435,17 +447,24 @@ Targets not measured or not met
 Mutants that survive
 --------------------
 
-No row of ``dv/mutants/mutants.tsv`` survives. Of the 30 rows, 26 are caught
-by a test, two are proved equivalent with eqy by scripts in
-``dv/mutants/equiv`` that ``make mutants`` runs on the faulty copy, and two are
-waived as equivalent by inspection. A proof that fails or does not end within
-the proof time-out (2,400 s) counts as a survivor. The units whose rows all
-close quickly (cb_port, cb_mem, cb_data, cb_mshr, cb_regs) run their mutants in
-CI. cb_tag does not, because its proof took 16 minutes with eqy running two
-jobs and about 40 with one. The seven cb_tag rows were not run again after
-cb_tag changed for its timing and the relocation SAE, so their results,
-M003's proof among them, belong to the earlier RTL. The ten rows that
-survived the first run were closed as follows.
+No row of ``dv/mutants/mutants.tsv`` survives on the runs listed here. Of
+the 30 rows, 26 are caught by a test, two are proved equivalent with eqy by
+scripts in ``dv/mutants/equiv`` that ``make mutants`` runs on the faulty copy,
+and two are waived as equivalent by inspection. A proof that fails or does
+not end within the proof time-out (2,400 s) counts as a survivor. Row M006
+left the table, because the ID compare of its line moved into a register of
+the port's order logic, and M034 was drawn in cb_port in its place
+(``draw.py --units cb_port --count 1 --seed 34``). It is killed by
+``cb_port.alt``. Rows whose text moved into the split units follow it, with
+the same faults. The units cb_port, cb_mem, cb_data, cb_mshr, cb_regs and
+cb_tag run their mutants in CI. cb_tag's proof row M003 runs only in
+``make mutants`` (``CI_MUTANT_DEFER``), because it took 16 to 40 minutes
+before. On the split cb_tag it ended proved in one run of
+``make mutants UNITS=cb_tag`` on a working copy of the change, and it was
+undecided after 2,400 s in a run on the earlier RTL with the machine loaded
+to about 30. ``make mutants UNITS=cb_tag MUTANT_DEFER=M003`` killed the
+other six rows on commit d0cbfb7. The ten rows that survived the first run
+were closed as follows.
 
 .. list-table::
    :header-rows: 1
@@ -535,24 +554,24 @@ Known weaknesses
 - A relocation breaks a placement tie with a bit of its next-key ciphertext,
   not with a drawn bit, because it belongs to no partition stream. The bit is
   secret under the key but fixed for the line.
-- Entering and leaving rekey mode drains the front of the pipeline, which
-  stops issue for about 20 cycles twice per rekey. Up to seven SAE-started
-  rekeys are queued per slice, and further ones are dropped.
+- Entering and leaving rekey mode stops issue and drains the front of the
+  pipeline, cipher stages and front buffer included, which the architecture
+  puts at 26 to 42 cycles each time, and up to about 136 more at the end of
+  a rekey. The drains were not measured. Up to seven SAE-started rekeys are
+  queued per slice, and further ones are dropped.
 - A REASSIGN waits for every MSHR that was valid in its first eight cycles,
   not only those holding a line of the cluster, so a slow fill of another
   partition delays the map change.
-- A maintenance op by address is sent again for as long as its line has an
-  MSHR or writeback entry in flight, so a steady stream of misses to that
-  line can hold ``MAINT_BUSY`` up.
+- A maintenance op by address that waits on a line makes new misses to that
+  line retry behind it, so it ends within the bound of the interface
+  specification (L + 192 cycles for a line that is not resident). The bound
+  comes from reasoning. ``f_maint_addr_stream`` measured 72 cycles against
+  about 252 under misses from two partitions.
 - The checks of the two-port RAM wrapper are held while the logic that drives
   it is in reset. Without that, some random start states fired the range
   check of the partition-queue RAMs at the first clock edge, because a reset
   synchronizer that starts low gives the logic behind it no reset edge.
-- ``cb_mshr.sv`` keeps the K0 match, the K registers and the error
-  reporting of the commit stage, and has 724 lines that are neither blank nor
-  comment after the decision, the entry file and the memory traffic moved to
-  files of their own. The registered commit added to it. That is past the
-  split guide of about 600.
+
 - The reference model knows which data line a miss takes only when a test
   fixes the commit order in each slice. The error-injection tests other than
   ``s4_rptr_mismatch`` do not, so they flip the same bits in every line of
@@ -589,20 +608,39 @@ Known weaknesses
   over every instance, so a branch taken in one slice or port counts as
   taken in all four.
 
+- The draw pop of an allocating miss stays in the K1 cycle, so
+  ``part_pop_o`` of cb_mshr still runs from ``hold_back`` into the stream
+  FIFO pop of cb_cipher in the same cycle. It is the one same-cycle path
+  from a hold into another unit that the flow control keeps.
+- The return-queue ready is one bit per kind (read or write) for all the
+  queues of a slice. The slice names the queues its responses may enter in
+  the next cycle, and the crossbar counts a push only into those, but D3 is
+  still held whenever a named queue may be full. In ``m_all_hit_reduced``
+  the response hold stood in 23% of the cycles of one slice (second
+  simulator). A ready per port, taken for the port that D3 will answer,
+  would remove most of these holds. It is not built.
+- During a rekey, installs taken in refill cycles are not charged to their
+  partition's issue share, and a refill cycle that the walker and
+  maintenance leave goes only to installs, never to queued requests.
+- The random-key generation is one bit per block. That suffices because two
+  key switches are at least 13 cycles apart while a block lives 11 cycles.
+  An assertion of cb_cipher checks it, and no proof covers it.
+- The pipeline protocol model (``make model``) has two credits and a
+  one-stage cipher, forms the holds in the cycle they act, and models
+  neither the response hold nor the two-read rekey case (see
+  *Cutbank-SLC protocol models*).
+
 Expected to fail
 ----------------
 
-These tests fail on the flow-control design and on the release before it.
-
-- ``f_sae_empty_stream``: the fifth SAE, in slice 0 under the key that the
-  slice's first SAE made from system draws 1 to 4, does not occur, so the
-  rekey takes other draws than the specification's Rekey section states. The
-  first four SAEs, one per slice, each evict the candidate that the model's
-  system draw names.
-- ``f_merge_return``: reads beside a full return queue count 8 misses for 4
-  missing lines, each fetched once.
-- ``x_stalled_master``: the stalled port accepts RobEntries + 4 reads, and the
-  specification allows RobEntries.
+No test is expected to fail, and ``dv/tests/known_fail.list`` is empty.
+``f_sae_empty_stream``, ``f_merge_return`` and ``x_stalled_master`` failed
+first. The first two had faults of their own (the model took the key of an
+SAE-started rekey from the wrong draws, and the merge test made no line
+resident), and the third checked a bound that the interface specification
+now gives as ``RobEntries`` + 4 reads. ``s1_sae_forced`` with seed 307 reached
+no SAE from its random traffic once the flow control changed, so it now runs
+a set storm beside that traffic, as ``c_sae_rekey`` does.
 
 ``s4_rptr_mismatch`` and ``s4_rptr_mismatch_full_write`` pass since a refused
 hit frees its line and every write hit is acknowledged after the pointer
