@@ -7,18 +7,8 @@
 OUT ?= build
 FORMAL_DIR ?= $(OUT)/formal/proofs
 FORMAL_LIMIT ?= 2400
-FORMAL_RTL := rtl/cb_pkg.sv rtl/common/cb_fifo.sv rtl/common/cb_rr_arb.sv \
-    rtl/common/cb_secded_enc.sv rtl/common/cb_secded_dec.sv \
-    rtl/common/cb_ram_sp.sv rtl/common/cb_ram_1r1w.sv \
-    rtl/cb_issue_arb.sv rtl/cb_part_queue.sv \
-    rtl/cb_mshr.sv rtl/cb_mshr_part.sv rtl/cb_mshr_rsp.sv rtl/cb_mshr_wb.sv rtl/cb_mshr_buf.sv \
-    rtl/cb_mshr_entry.sv rtl/cb_mshr_mem.sv rtl/cb_mshr_decide.sv \
-    rtl/cb_port_order.sv rtl/cb_port_rob.sv rtl/cb_port_wtrack.sv rtl/cb_port.sv \
-    rtl/cb_xbar_ret.sv rtl/cb_xbar_wbuf.sv rtl/cb_xbar_slice.sv \
-    rtl/cb_tag_bank.sv rtl/cb_tag_sel.sv rtl/cb_tag_wbuf.sv rtl/cb_tag.sv rtl/cb_rekey.sv \
-    rtl/cb_data_bank.sv rtl/cb_data_free.sv rtl/cb_data_resv.sv rtl/cb_data_track.sv \
-    rtl/cb_data_check.sv rtl/cb_data_merge.sv rtl/cb_data.sv \
-    rtl/cb_evict.sv rtl/cb_mem.sv rtl/cb_maint.sv rtl/cb_slice.sv
+# The RTL list follows the design's own file list, so split units are read too.
+FORMAL_RTL := $(shell cat rtl/cb_top.f)
 # The two whole-slice proofs take longest, so they start first and the short
 # proofs fill in behind them. An entry ci_<name> is the shorter run that CI
 # makes of <name>, and it is left out when <name> runs as well.

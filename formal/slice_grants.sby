@@ -17,9 +17,9 @@ parts4: abc pdr
 cover: abc bmc3
 
 [script]
-parts16: read_slang cb_pkg.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_slice.sv reach_goals.sv slice_grant_check.sv slice_grants.sv --top slice_grants
-parts4: read_slang cb_pkg_parts4.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_slice.sv reach_goals.sv slice_grant_check.sv slice_grants.sv --top slice_grants
-cover: read_slang cb_pkg_parts4.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_slice.sv reach_goals.sv slice_grant_check.sv slice_grants.sv --top slice_grants -G Reach=4
+parts16: read_slang cb_pkg.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv reach_goals.sv slice_grant_check.sv slice_grants.sv --top slice_grants
+parts4: read_slang cb_pkg_parts4.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv reach_goals.sv slice_grant_check.sv slice_grants.sv --top slice_grants
+cover: read_slang cb_pkg_parts4.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv reach_goals.sv slice_grant_check.sv slice_grants.sv --top slice_grants -G Reach=4
 prep -top slice_grants
 async2sync
 cover: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
@@ -35,6 +35,10 @@ rtl/cb_ram_1r1w.sv
 rtl/cb_part_queue.sv
 rtl/cb_issue_arb.sv
 rtl/cb_xbar_wbuf.sv
+rtl/cb_xbar_fifo.sv
+rtl/cb_xbar_ingress.sv
+rtl/cb_xbar_wdata.sv
+rtl/cb_xbar_issue.sv
 rtl/cb_xbar_slice.sv
 harness/reach_goals.sv
 harness/slice_grant_check.sv
