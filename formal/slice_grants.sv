@@ -11,7 +11,9 @@ module slice_grants
     input cb_lreq_t       [NumPorts-1:0]  lreq_i,
     input cb_part_cfg_t   [NumParts-1:0]  part_cfg_i,
     input logic           [  ShareW-1:0]  rekey_share_i,
-    input logic                           issue_ready_i,
+    input logic                           credit_i,
+    input logic                           issue_stop_i,
+    input logic                           rekey_mode_i,
     input cb_commit_t                     commit_i,
     input logic           [NumParts-1:0]  wake_i,
     input cb_inst_offer_t [NumParts-1:0]  inst_offer_i,
@@ -26,6 +28,7 @@ module slice_grants
     cfg.PartQueueDepth = QueueDepth;
     cfg.IngressDepth = 2;
     cfg.WdataSlots = 2;
+    cfg.FrontBufDepth = 2;  // credits run out often
     return cfg;
   endfunction
 
@@ -40,6 +43,12 @@ module slice_grants
   logic                 svc_take;
   line_t                wd_rd_data;
   logic  [NumParts-1:0] stall_full;
+  logic                 issue_refill;
+  logic  [NumPorts-1:0][NumParts-1:0] lreq_part;
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_lreq_part
+    assign lreq_part[port] = NumParts'(1) << lreq_i[port].pid;
+  end
 
   cb_xbar_slice #(
       .Cfg    (Cfg),
@@ -49,13 +58,17 @@ module slice_grants
       .rst_ni       (rst_ni),
       .lreq_valid_i (lreq_valid_i),
       .lreq_i       (lreq_i),
+      .lreq_part_i  (lreq_part),
       .lreq_data_i  ('0),
       .lreq_ready_o (lreq_ready),
       .part_cfg_i   (part_cfg_i),
       .rekey_share_i(rekey_share_i),
       .issue_valid_o(issue_valid),
       .issue_op_o   (issue_op),
-      .issue_ready_i(issue_ready_i),
+      .issue_refill_o(issue_refill),
+      .credit_i     (credit_i),
+      .issue_stop_i (issue_stop_i),
+      .rekey_mode_i (rekey_mode_i),
       .part_gen_o   (part_gen),
       .commit_i     (commit_i),
       .wake_i       (wake_i),
@@ -81,6 +94,8 @@ module slice_grants
   // Weights, share and the watched partition are set in reset and then hold.
   // Partition numbers stay below the package's count, which matters only when
   // the package is narrowed.
+  // A credit returns only for an op that is out, and the stop and the rekey
+  // mode are free.
   // Only the oldest issued request of a partition commits or retries, an
   // install offer stays until it is taken, and a line request stays until it
   // is accepted. Wakes, issue slots and service work are free.
@@ -109,6 +124,8 @@ module slice_grants
     assume (rekey_share_i < ShareW'(16));
     assume (32'(watch_i) < NumParts && 32'(commit_i.pid) < NumParts);
     assume (!commit_i.valid || issued_any[commit_i.pid]);
+    assume (!credit_i || issue_valid ||
+            32'(u_slice.u_issue.credit_q) < Cfg.FrontBufDepth);
     for (int unsigned part = 0; part < NumParts; part++) begin
       if (offer_q[part]) assume (inst_offer_i[part].valid);
     end
