@@ -8,9 +8,9 @@ module cb_cipher
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    input  logic                          hold_front_i,
     input  logic                          issue_valid_i,
     input  cb_op_t                        issue_op_i,
+    input  logic                          refill_slot_i,
     output cb_pipe_t                      c11_o,
     input  logic                          key_load_i,
     input  key_t                          key_i,
@@ -23,7 +23,9 @@ module cb_cipher
     input  cb_rand_pop_t                  rand_pop_i,
     output logic         [NumStreams-1:0] rand_avail_o,
     output rand_t        [NumStreams-1:0] rand_head_o,
-    input  logic                          rand_slot_i,
+    output logic         [$clog2(BlockW / RandW * Cfg.RandFifoBlocks + 1)-1:0] sys_draws_o,
+    output logic                          key_loaded_o,
+    output logic                          rand_switch_o,
     output logic                          empty_o,
     output logic                          key_busy_o
 );
@@ -84,7 +86,7 @@ module cb_cipher
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pipe_valid_q <= '0;
-    end else if (!hold_front_i) begin
+    end else begin
       pipe_valid_q[1] <= issue_valid_i;
       for (int unsigned stage = 2; stage <= Stages; stage++) begin
         pipe_valid_q[stage] <= pipe_valid_q[stage-1];
@@ -93,16 +95,14 @@ module cb_cipher
   end
 
   always_ff @(posedge clk_i) begin
-    if (!hold_front_i) begin
-      pipe_q[1] <= '0;
-      pipe_q[1].op <= issue_op_i;
-      for (int unsigned skew = 0; skew < NumSkews; skew++) begin
-        pipe_q[1].idx[skew] <= fold_index(key_current_q, issue_op_i.line, skew);
-        pipe_q[1].nidx[skew] <= rekey_mode_i ? fold_index(key_next_q, issue_op_i.line, skew) : '0;
-      end
-      for (int unsigned stage = 2; stage <= Stages; stage++) begin
-        pipe_q[stage] <= pipe_q[stage-1];
-      end
+    pipe_q[1] <= '0;
+    pipe_q[1].op <= issue_op_i;
+    for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+      pipe_q[1].idx[skew] <= fold_index(key_current_q, issue_op_i.line, skew);
+      pipe_q[1].nidx[skew] <= rekey_mode_i ? fold_index(key_next_q, issue_op_i.line, skew) : '0;
+    end
+    for (int unsigned stage = 2; stage <= Stages; stage++) begin
+      pipe_q[stage] <= pipe_q[stage-1];
     end
   end
 
@@ -155,6 +155,26 @@ module cb_cipher
     end
   end
 
+  // RANDOM KEY SWITCH
+  // The stand-in drops its draws in the cycle of the key write, so the switch
+  // pulse follows in the next cycle.
+  logic switched_q;
+  logic key_loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switched_q   <= 1'b0;
+      key_loaded_q <= 1'b0;
+    end else begin
+      switched_q <= rand_key_load_i;
+      if (rand_key_load_i) key_loaded_q <= 1'b1;
+    end
+  end
+
+  assign rand_switch_o = switched_q;
+  assign key_loaded_o  = key_loaded_q;
+  assign sys_draws_o   = $bits(sys_draws_o)'(stored_q[SysStream]);
+
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_head
     assign rand_avail_o[stream] = stored_q[stream];
     assign rand_head_o[stream] = key_rand_q[RandW*count_q[stream][1:0]+:RandW] ^
@@ -163,7 +183,7 @@ module cb_cipher
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused;
-  assign unused = rand_slot_i ^ SliceId[0];
+  assign unused = refill_slot_i ^ SliceId[0];
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

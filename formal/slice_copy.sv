@@ -39,7 +39,11 @@ module slice_copy
 
   logic                          issue_valid;
   cb_op_t                        issue_op;
-  logic                          issue_ready;
+  logic                          issue_refill;
+  logic                          credit;
+  logic                          issue_stop;
+  logic                          rekey_mode;
+  logic [NumPorts-1:0][NumParts-1:0] lreq_part;
   gen_t           [NumParts-1:0] part_gen;
   logic           [NumParts-1:0] wake;
   cb_inst_offer_t [NumParts-1:0] inst_offer;
@@ -59,6 +63,10 @@ module slice_copy
   logic                            queue_ecc_uncorr;
   // verilator lint_on UNUSEDSIGNAL
 
+  for (genvar port = 0; port < NumPorts; port++) begin : g_lreq_part
+    assign lreq_part[port] = NumParts'(1) << lreq_i[port].pid;
+  end
+
   cb_xbar_slice #(
       .Cfg    (Cfg),
       .SliceId(0)
@@ -67,13 +75,17 @@ module slice_copy
       .rst_ni       (rst_ni),
       .lreq_valid_i (lreq_valid_i),
       .lreq_i       (lreq_i),
+      .lreq_part_i  (lreq_part),
       .lreq_data_i  (lreq_data_i),
       .lreq_ready_o (lreq_ready_o),
       .part_cfg_i   (cfg_i.part),
       .rekey_share_i(cfg_i.rekey_share),
       .issue_valid_o(issue_valid),
       .issue_op_o   (issue_op),
-      .issue_ready_i(issue_ready),
+      .issue_refill_o(issue_refill),
+      .credit_i     (credit),
+      .issue_stop_i (issue_stop),
+      .rekey_mode_i (rekey_mode),
       .part_gen_o   (part_gen),
       .commit_i     (commit_o),
       .wake_i       (wake),
@@ -98,7 +110,10 @@ module slice_copy
       .rst_ni        (rst_ni),
       .issue_valid_i (issue_valid),
       .issue_op_i    (issue_op),
-      .issue_ready_o (issue_ready),
+      .issue_refill_i(issue_refill),
+      .credit_o      (credit),
+      .issue_stop_o  (issue_stop),
+      .rekey_mode_o  (rekey_mode),
       .part_gen_i    (part_gen),
       .commit_o      (commit_o),
       .wake_o        (wake),
