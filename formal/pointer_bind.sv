@@ -24,7 +24,8 @@ module pointer_taps
   // QUIET POINTS
   // Every stage from C1 to D3 is empty, no tag invalidation is between D3
   // and the tag write buffer, and the posted tag writes and reverse-pointer
-  // writes have drained.
+  // writes have drained. The invalidation leaves cb_data from a register a
+  // cycle after D3, when its reverse pointer is already cleared.
   logic [IdleW-1:0] idle_q;
   logic             quiet;
 
@@ -34,9 +35,10 @@ module pointer_taps
     else if (32'(idle_q) < Idle) idle_q <= idle_q + 1'b1;
   end
 
-  assign quiet = init_done_i && 32'(idle_q) == Idle && front_empty_i && !u_mshr.k1_valid_q &&
-      !k_valid_i && !u_data.d1_q.valid && !u_data.d2_q.valid && !d3_valid_i &&
-      !u_tag.tinv_q.valid && u_tag.wbuf_count == '0 && u_data.rptr_pending == '0;
+  assign quiet = init_done_i && 32'(idle_q) == Idle && front_empty_i && !u_mshr.k1_valid &&
+      !k_valid_i && !u_data.u_stage.d1_q.valid && !u_data.u_stage.d2_q.valid && !d3_valid_i &&
+      !u_data.tinv_req_o.valid && !u_tag.u_inv.tinv_q.valid && u_tag.wbuf_count == '0 &&
+      u_data.rptr_pending == '0;
 
   // STORED POINTERS
   logic [NumSkews-1:0][Cfg.TagSets-1:0][Ways-1:0][TagCodeW-1:0] tag_code;
@@ -80,7 +82,7 @@ bind cb_slice pointer_taps #(
 ) u_pointer_taps (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .issue_i      (issue_valid_i && issue_ready_o),
+    .issue_i      (issue_valid_i),
     .init_done_i  (status_o.init_done),
     .front_empty_i(cipher_empty && tag_empty),
     .k_valid_i    (k_stage.valid),
