@@ -260,9 +260,9 @@ module noninterference
       .send_i   (part_send),
       .commit_i (commit),
       .evt_i    (evt),
-      .rd_fire_i(rsp_rd_valid & rd_ready_i),
+      .rd_fire_i(rsp_rd_valid),
       .rd_i     (rsp_rd),
-      .wr_fire_i(rsp_wr_valid & wr_ready_i),
+      .wr_fire_i(rsp_wr_valid),
       .wr_i     (rsp_wr)
   );
 
@@ -314,8 +314,7 @@ module noninterference
   end
 
   assign other_miss = evt[0].miss && evt[0].miss_pid != part;
-  assign other_answer = rsp_rd_valid[0] && rd_ready_i[0] &&
-      rsp_rd[0].port != port_id_t'(PartPort);
+  assign other_answer = rsp_rd_valid[0] && rsp_rd[0].port != port_id_t'(PartPort);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) other_miss_q <= 1'b0;

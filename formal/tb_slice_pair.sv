@@ -211,10 +211,19 @@ module tb_slice_pair;
     memory_room_a :
     assert property (@(posedge clk) disable iff (!rst_n) !memory_full[copy]);
 
+    // A response is always taken. The ready only allows one in the next cycle.
+    rd_after_ready_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !rsp_rd_valid[copy] || $past(rd_ready[copy]));
+
+    wr_after_ready_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !rsp_wr_valid[copy] || $past(wr_ready[copy]));
+
     // Partition 0's lines are its own, so each read sees the list's earlier writes
     part_read_data_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(rsp_rd_valid[copy] && rd_ready[copy] && rsp_rd[copy].port == port_id_t'(PartPort)) ||
+        !(rsp_rd_valid[copy] && rsp_rd[copy].port == port_id_t'(PartPort)) ||
         rsp_rd[copy].data == expected[rsp_rd[copy].tag]);
 
     assign part_send[copy] = lreq_valid[copy][PartPort] && lreq_ready[copy][PartPort];
@@ -312,9 +321,9 @@ module tb_slice_pair;
       .send_i   (part_send),
       .commit_i (commit),
       .evt_i    (evt),
-      .rd_fire_i(rsp_rd_valid & rd_ready),
+      .rd_fire_i(rsp_rd_valid),
       .rd_i     (rsp_rd),
-      .wr_fire_i(rsp_wr_valid & wr_ready),
+      .wr_fire_i(rsp_wr_valid),
       .wr_i     (rsp_wr)
   );
 
@@ -382,6 +391,16 @@ module tb_slice_pair;
              cycle, quiet_checks, rekeys_done, u_check.clean_q);
     $display("tb_slice_pair: read latency %0d to %0d cycles on a hit, %0d to %0d on a miss",
              hit_latency[0], hit_latency[1], miss_latency[0], miss_latency[1]);
+    for (int unsigned copy = 0; copy < Copies; copy++) begin
+      for (int unsigned index = 0; index < Requests; index++) begin
+        if (!u_check.read_seen_q[copy][index] && !u_check.write_seen_q[copy][index]) begin
+          $display("tb_slice_pair: copy %0d sent %0d, first unanswered request %0d (%s line %h)",
+                   copy, sent[copy], index, request[index].write ? "write" : "read",
+                   request[index].line);
+          break;
+        end
+      end
+    end
     if (answered != '1) $error("FAIL tb_slice_pair: partition 0 answered %b of its requests",
                                answered);
     else if (!u_check.clean_q) $error("FAIL tb_slice_pair: an SAE stopped the comparison");
