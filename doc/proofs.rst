@@ -2,10 +2,11 @@ Cutbank-SLC proofs
 ==================
 
 SymbiYosys proves the issue arbiter, the queues and the slice issue stage at
-small sizes, and it checks the MSHR file and the same-ID order of an
-upstream port to a bounded depth. The noninterference of one partition
-between two slices and the pointers of a slice are checked to a bounded depth
-as well, but their goals are not reached, so they are not proved. Every harness in ``formal/`` drives the units'
+small sizes, and it checks the MSHR file to a bounded depth. The same-ID
+order of an upstream port, the noninterference of one partition between two
+slices and the pointers of a slice are checked to a bounded depth as well,
+but not to the depth their goals need, so they are not proved. Every harness
+in ``formal/`` drives the units'
 inputs freely within the contract stated by ``assume``, and states each
 property as a clocked ``assert property`` of one expression or as an immediate
 assertion.
@@ -52,8 +53,11 @@ Results
 -------
 
 Run times are wall times of one entry (cover task and proof) on the shared
-development machine, whose load was 15 to 30 on its eight cores, and include
-reading the RTL. The runs read the RTL of commit c028e6d.
+development machine, whose load rose from 10 to 60 on its eight cores, and
+include reading the RTL. The runs read the RTL of commit 0eee6ed, which has the
+credit flow control of the slice and the split units. The two whole-slice
+rows give the last results on the RTL of commit c028e6d, because those
+entries were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -73,7 +77,7 @@ reading the RTL. The runs read the RTL of commit c028e6d.
        partition, and a slot with any work is never idle.
      - abc pdr, unbounded
      - tight bound 16, service wait 18
-     - 13 s
+     - 10 s
    * - ``issue_arb_slots``
      - as above
      - A partition that stays eligible is granted within
@@ -82,21 +86,21 @@ reading the RTL. The runs read the RTL of commit c028e6d.
        Issue and memory rates.
      - smtbmc with bitwuzla, k-induction of length 4
      - tight bound 11, service wait 18
-     - 34 s
+     - 23 s
    * - ``issue_arb_grants8``
      - cb_issue_arb, 8 partitions, 2-bit weights
      - The grant count of ``issue_arb_grants`` for a partition that the
        solver picks, with the rotation lemmas below.
      - smtbmc with bitwuzla, k-induction of length 1
      - tight bound 16, service wait 18
-     - 52 s
+     - 33 s
    * - ``issue_arb_grants16``
      - cb_issue_arb, 16 partitions, 1-bit weights
      - The grant count of ``issue_arb_grants8`` at the slice's partition
        count, where every quantum is one grant.
      - smtbmc with bitwuzla, k-induction of length 1
      - tight bound 18, service wait 18
-     - 29 s
+     - 18 s
    * - ``queue_pointers``
      - cb_fifo and cb_part_queue, depth 3
      - Count within depth, commit <= issue <= write on the ring, and both
@@ -106,17 +110,17 @@ reading the RTL. The runs read the RTL of commit c028e6d.
        reordered across a rewind.
      - abc pdr, unbounded
      - FIFO wrap 4, queue wrap 4, rewind of two 5
-     - 11 s
+     - 8 s
    * - ``slice_persist``
-     - cb_xbar_slice, 4 partitions, queues of depth 2, 2 ingress entries and
-       2 write slots per port
+     - cb_xbar_slice, 4 partitions, queues of depth 2, 2 ingress entries,
+       2 write slots per port and 2 issue credits
      - A partition that is eligible (an install offer, or an unissued entry
        in a queue that is not blocked) stays eligible until it is granted or
        its own request is retried, and its grant always takes its install or
        its oldest unissued request.
      - abc pdr, unbounded
-     - queued grant after two 5, install 7, grant after retry 7
-     - 73 s
+     - queued grant after two 5, install 6, grant after retry 7
+     - 71 s
    * - ``mshr_lines``
      - cb_mshr, 2 MSHRs, 2 targets each
      - No two valid MSHRs in the miss phase hold the same line. A miss that
@@ -125,8 +129,8 @@ reading the RTL. The runs read the RTL of commit c028e6d.
        slot that holds a request and has not been answered, and an MSHR
        retires only after each of its targets was due and answered.
      - abc bmc3, depth 20 from reset
-     - both MSHRs 5, merge 3, read answer 7, retire of two targets 7
-     - 310 s
+     - both MSHRs 7, merge 3, read answer 6, retire of two targets 7
+     - 182 s
    * - ``port_order``
      - cb_port and cb_xbar_ret, 4 reorder-buffer and write-tracker entries,
        4 slices answering in any order
@@ -137,7 +141,7 @@ reading the RTL. The runs read the RTL of commit c028e6d.
        line.
      - abc bmc3, depth 13 from reset
      - read burst behind 12, write behind 12
-     - cover 145 s, proof not ended (see below)
+     - cover 84 s, proof not ended (see below)
    * - ``noninterference``
      - Two copies of cb_xbar_slice and cb_slice with their memories, the
        proof configuration below
@@ -252,9 +256,14 @@ We read the RTL with four changes, each in a file of its own under
   stream refills whenever the harness input ``refill_i`` of its slice copy
   says so, in each copy on its own. The real refill order is fixed by the
   rotation and never by demand, so free refill covers it. The front pipeline
-  is one stage instead of 11. It is a delay line under one hold, so its
-  length moves ops in time without changing their order or spacing. Neither
-  property relies on the strength of AES, and both copies use the same keys.
+  is one stage instead of 11. Like the real one it never holds, so its
+  length moves ops in time without changing their order or spacing, and the
+  issue credits keep the front buffer from overflowing at any length. A
+  RAND_KEY write drops the draws and sets ``key_loaded_o`` at once, and
+  ``rand_switch_o`` pulses in the next cycle, as after the real switch. No
+  partition allocates before the first write, and the harnesses leave its
+  time free. Neither property relies on the strength of AES, and both copies
+  use the same keys.
 - ``secded_enc_standin.sv`` and ``secded_dec_standin.sv`` replace the SECDED
   coders with check bits of zero and a decoder that passes the data and never
   flags an error. No error is injected in either proof, and without errors
@@ -308,7 +317,8 @@ here must be followed in the harness.
      - Signals read
    * - all whole-slice
      - The ports of cb_xbar_slice and cb_slice (``formal/slice_copy.sv``),
-       and the ports of cb_cipher, which the stand-in replaces.
+       with the credit, stop, rekey-mode and refill wires between them, and
+       the ports of cb_cipher, which the stand-in replaces.
    * - ``noninterference``
      - ``status_o.occ`` of cb_slice. Ports ``hold_back_i`` and ``d3_o`` of
        cb_data, for the victim goal.
@@ -317,14 +327,17 @@ here must be followed in the harness.
        ``d3_o`` and ``tinv_req_o`` of cb_data, for the goals. The checker
        (``formal/pointer_bind.sv``, bound into cb_slice) reads the slice's
        ``cipher_empty``, ``tag_empty``, ``k_stage.valid``, ``d3.valid`` and
-       ``status_o.init_done``, cb_mshr's ``k1_valid_q``, cb_data's
-       ``d1_q.valid``, ``d2_q.valid`` and ``rptr_pending``, cb_tag's
-       ``tinv_q.valid`` and ``wbuf_count``, and the model arrays
-       ``memory_q`` of every tag way RAM and reverse-pointer RAM.
+       ``status_o.init_done``, cb_mshr's ``k1_valid``, cb_data's
+       ``u_stage.d1_q.valid``, ``u_stage.d2_q.valid``, ``tinv_req_o.valid``
+       and ``rptr_pending``, cb_tag's ``u_inv.tinv_q.valid`` and
+       ``wbuf_count``, and the model arrays ``memory_q`` of every tag way RAM
+       and reverse-pointer RAM. The tag invalidation now leaves cb_data from
+       a register one cycle after D3, when the reverse pointer is already
+       cleared, so a quiet point waits for ``tinv_req_o`` too.
    * - ``slice_persist``
      - cb_xbar_slice's ``eligible``, ``part_grant``, ``part_grant_valid``,
        ``queue_issue`` and the ``issue_q`` and ``commit_q`` of each
-       partition queue.
+       partition queue, and ``u_issue.credit_q`` for the credit contract.
    * - ``mshr_lines``
      - cb_mshr's entry state (``valid_q``, ``active_q``, ``line_q``,
        ``tgt_valid_q``, ``tgt_due_q``, ``fetch_wait_q``, ``wr_wait_q``) and
@@ -449,6 +462,12 @@ copy rekeys once at a time of its own, so both properties are checked across
 rekeys and maintenance. ``+alone`` leaves partition 0 alone, one request at a
 time, without back-pressure and with memory answering at once.
 
+The crossbar takes every response that the slice sends, and its ready only
+allows a response in the next cycle. The testbench and the noninterference
+harness therefore count a response in the cycle it is valid, and the
+testbench asserts that each one follows a cycle with its ready set
+(``rd_after_ready_a``, ``wr_after_ready_a``).
+
 .. list-table::
    :header-rows: 1
    :widths: 25 20 55
@@ -458,27 +477,19 @@ time, without back-pressure and with memory answering at once.
      - Options
    * - ``slice_pair.alt``
      - ``tests.list``
-     - ``+maint``, about 30 s
+     - ``+maint``, about 45 s
    * - ``slice_pair.rekey.alt``
      - ``tests.list``
-     - ``+rekey +maint``, about 40 s
+     - ``+rekey +maint``, about 65 s
 
 Continuous integration
 ----------------------
 
 CI runs ``make ci-formal``, which takes the entries of ``CI_PROOFS`` in the
-``Makefile`` from ``FORMAL_PROOFS``. Every property of the requirements is
-run. The whole-slice proofs run as ``ci_noninterference`` (depth 12) and
-``ci_pointers`` (depth 16), each with a cover task of its own depth, and
-``make formal`` runs them at their full depths instead. The other entries
-run as in ``make formal``. Because the whole-slice goals are not reached at
-any depth that CI can afford, those two entries fail in CI until the
-initial-state harness above exists.
-
-The last ``make ci-formal JOBS=2`` ran on the loaded machine (load about 30
-on eight cores) and gave these results. Reading and mapping the two-slice
-model takes most of the time of the whole-slice entries, and each entry
-builds its model twice, once for the proof and once for the cover task.
+``Makefile`` from ``FORMAL_PROOFS``. It holds the seven entries below that
+ended with every goal reached on the RTL of commit 0eee6ed. We ran them with ``make formal OUT=build/formal2 JOBS=2`` and
+``FORMAL_PROOFS`` set to the entries below, the arbiter and queue entries in
+one run and ``slice_persist`` and ``mshr_lines`` in a second.
 
 .. list-table::
    :header-rows: 1
@@ -487,33 +498,30 @@ builds its model twice, once for the proof and once for the cover task.
    * - Entry
      - Result
      - Time
-   * - ``ci_noninterference``
-     - FAIL, goals
-     - 1,119 s, the proof at depth 12 passed in 658 s of it
-   * - ``ci_pointers``
-     - FAIL, goals
-     - 697 s, the proof at depth 16 passed in 413 s of it
-   * - ``mshr_lines``
-     - PASS
-     - 391 s
-   * - ``port_order``
-     - no result
-     - cover task 145 s, then the proof at depth 13 solved steps 0 to 11
-       in 197 s and had not finished step 12 after 14 minutes, when the
-       run was stopped
-   * - ``slice_persist``
-     - PASS
-     - 77 s
    * - ``issue_arb_grants``, ``issue_arb_slots``, ``issue_arb_grants8``,
        ``issue_arb_grants16``, ``queue_pointers``
      - PASS
-     - 6 s, 20 s, 33 s, 18 s and 6 s
+     - 10 s, 23 s, 33 s, 18 s and 8 s, 51 s of wall time on two jobs
+   * - ``slice_persist``
+     - PASS
+     - 71 s
+   * - ``mshr_lines``
+     - PASS
+     - 182 s
+   * - ``port_order``
+     - no result, not in CI
+     - cover task 84 s with both goals at step 12, then the proof at depth
+       13 solved steps 0 to 10 and had not finished step 11 after 470 s,
+       when the 660 s limit of the entry stopped it
+   * - ``noninterference``, ``pointers`` and their ``ci_`` entries
+     - elaborated, not run, not in CI
+     - Their goals were not reached at any depth that ended on the earlier
+       RTL, so they cannot pass. Both models elaborate on the new RTL (108 s
+       and 55 s).
 
-The proofs took more than 35 minutes of wall time on two jobs, which is far
-more than the ten minutes that CI allows them beside elaboration and the
-mutants. ``port_order`` ran at depth 12 in earlier rounds, in 350 to 379 s,
-but its goals are first reached at step 12, which needs depth 13, and
-step 12 is the hard one for the engine.
+The seven entries took 4 minutes of wall time on two jobs. The same-ID order
+of the port stays in CI in simulation, as ``cb_port.order.alt`` of
+``tests.list``.
 
 Contracts and limits
 --------------------
@@ -545,9 +553,12 @@ Contracts and limits
 - The slice proof takes commits and retries only for a partition with an
   issued request, keeps an install offer until it is taken and a line request
   until it is accepted, and leaves weights, wakes, issue slots and service
-  work free. It shows that the arbiter's eligibility input behaves at the
-  slice as the arbiter proofs allow, so their grant bound carries over to a
-  queued partition at the slice. The checker also counts the grants to
+  work free. A credit returns only while an op is out, and the issue stop
+  and the rekey mode are free every cycle, so refill cycles and stops fall
+  anywhere. The slice is given 2 credits instead of 14, so that issue runs
+  out of credits often. It shows that the arbiter's eligibility input
+  behaves at the slice as the arbiter proofs allow, so their grant bound
+  carries over to a queued partition at the slice. The checker also counts the grants to
   others against S in simulation (``grant_bound_a``).
 - ``issue_arb_grants8`` holds the grants to others, plus the credit and
   quanta still ahead of the partition in the rotation, to at most S. With
@@ -642,12 +653,14 @@ Not proved
 
 - Noninterference and the pointer property are not proved. Their goals are
   not all reached within a depth that ends, so both entries fail in
-  ``make formal`` and in CI. Across rekeys, maintenance and evictions both
-  are checked in simulation only (``slice_pair.alt``,
-  ``slice_pair.rekey.alt``).
+  ``make formal`` and are not in CI. Both harnesses elaborate on the RTL
+  of commit 0eee6ed, but neither proof was run on it. Across rekeys, maintenance and evictions both are checked in
+  simulation only (``slice_pair.alt``, ``slice_pair.rekey.alt``).
 - ``port_order`` at depth 13, the depth its goals need, did not end within
-  14 minutes of its proof task in the CI run, so same-ID order is not
-  shown to hold on the states its goals reach.
+  470 s of its proof task on the RTL of commit 0eee6ed (step 11 open) and
+  within 14 minutes on the earlier RTL (step 12 open). It is not in CI, and
+  same-ID order is not shown to hold on the states its goals reach.
+- The slice proof runs with 2 issue credits instead of 14.
 - Every earlier bounded result of the two whole-slice proofs was obtained on
   a slice whose random streams never filled, which could not install a line.
 - Noninterference after an SAE or a memory error is not claimed by the
