@@ -512,14 +512,19 @@ one run and ``slice_persist`` and ``mshr_lines`` in a second.
      - no result, not in CI
      - cover task 84 s with both goals at step 12, then the proof at depth
        13 solved steps 0 to 10 and had not finished step 11 after 470 s,
-       when the 660 s limit of the entry stopped it
+       when the 660 s limit of the entry stopped it. An unbounded try with
+       abc pdr on the same harness had no answer after 480 s.
    * - ``noninterference``, ``pointers`` and their ``ci_`` entries
      - elaborated, not run, not in CI
      - Their goals were not reached at any depth that ended on the earlier
        RTL, so they cannot pass. Both models elaborate on the new RTL (108 s
        and 55 s).
 
-The seven entries took 4 minutes of wall time on two jobs. The same-ID order
+The seven entries took 4 minutes of wall time on two jobs, and
+``make ci-formal OUT=build/formal2/ci JOBS=1`` passed all seven in 238 s.
+They passed as well on a copy of the RTL that adds the response
+destinations of cb_mshr and cb_xbar_ret to commit 0eee6ed, before that
+change was committed. The same-ID order
 of the port stays in CI in simulation, as ``cb_port.order.alt`` of
 ``tests.list``.
 
