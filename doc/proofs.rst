@@ -518,7 +518,11 @@ one run and ``slice_persist`` and ``mshr_lines`` in a second.
      - elaborated, not run, not in CI
      - Their goals were not reached at any depth that ended on the earlier
        RTL, so they cannot pass. Both models elaborate on the new RTL (108 s
-       and 55 s).
+       and 55 s). Reach tasks of single goals on the new RTL found no read
+       miss of p answered in both copies up to step 15 (367 s), an install
+       at step 22 (238 s), and no quiet point with a line resident up to
+       step 21 (202 s), so the first goal of each proof now lies beyond the
+       depth of its CI entry.
 
 The seven entries took 4 minutes of wall time on two jobs, and
 ``make ci-formal OUT=build/formal2/ci JOBS=1`` passed all seven in 238 s.
