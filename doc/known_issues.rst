@@ -11,19 +11,29 @@ Expected to fail are also listed, with the same reason, in
 Not built
 ---------
 
-- The noninterference proof of two slices and the pointer proof of one slice
-  are bounded at depths 16 and 32 from reset, at two partitions and 64-bit
-  lines, with stand-ins for the cipher and the SECDED coders. Their reach
-  tasks found no read miss of the watched partition answered in both copies
-  up to step 15 and no install up to step 32, so neither depth reaches an
-  answer of a miss of that partition or an install. Across rekeys and
+- The noninterference proof of two slices and the pointer proof of one
+  slice are bounded at depths 16 and 32 from reset, at two partitions and
+  64-bit lines, with stand-ins for the cipher and the SECDED coders. Their
+  goals are not all reached at any depth that ends, so neither is proved and
+  neither is in CI. On commit 0eee6ed both harnesses elaborate, but the
+  proofs were not run. Reach runs of single goals found no read miss of the
+  watched partition answered in both copies up to step 15, and no quiet
+  point with a line resident up to step 21. An install is reached at step
+  22. Every whole-slice result before this round was on a slice whose cipher
+  stand-in never filled its random streams, so no line was ever installed;
+  the stand-in is fixed and those results are withdrawn. Across rekeys and
   maintenance both properties are checked in simulation only
-  (``slice_pair.alt``, ``slice_pair.rekey.alt``). Same-ID order (depth 12)
-  and the MSHR properties (depth 20, tag misses only) are also bounded. The
-  arbiter's grant count is proved at 4 and 8 partitions, and at the slice's
-  16 only with 1-bit weights. ``slice_persist`` gave no answer within 1,100 s
-  on the crossbar slice with one queue RAM, so eligibility persistence is
-  checked in simulation only. See *Cutbank-SLC proofs*.
+  (``slice_pair.alt``, ``slice_pair.rekey.alt``). See *Cutbank-SLC proofs*.
+- ``port_order`` (same-ID order of cb_port and cb_xbar_ret) needs depth 13,
+  because its goals are first reached at step 12. On commit 0eee6ed its
+  proof solved steps 0 to 10 and did not finish step 11 within the 660 s
+  limit of the entry, and abc pdr gave no answer in 480 s. It is not in CI,
+  where its depth-12 proof ran before. Same-ID order is checked in CI in
+  simulation only (``cb_port.order.alt``, with the proof's checker bound in).
+- ``slice_persist`` is proved at 4 partitions with 2 issue credits instead
+  of 14. ``mshr_lines`` takes tag misses only and runs to depth 20. The grant
+  count at 16 partitions is proved with 1-bit weights only; with 8-bit
+  weights k-induction gave no answer within 900 s.
 - ``make pnr`` lays out cb_port and the crossbar's two units at full size
   and the slice unit by unit at the reduced configuration (see the README).
   The blocks of the slice in its table were laid out on commit 15177fe and
@@ -43,15 +53,12 @@ Not built
 - Only the netlist of ``make synth`` has been simulated (``make gl-sim``, the
   reset check and ``d_read_miss_hit``), with zero delays. No routed netlist
   has been simulated, and no other top-level test has run on a netlist.
-- CI runs six of the ten proofs. ``noninterference``, ``pointers``,
-  ``mshr_lines`` and ``slice_persist`` run only in ``make formal``. The six
-  of CI passed in ``make ci-formal JOBS=2`` before the crossbar's store
-  checks were merged, in 437 s on the loaded machine, 350 s of it for
-  ``port_order``. The last whole ``make formal JOBS=2`` run (10 proofs, 49 minutes, on commit ef7511f with the chain, xbar and wbuf
-  branches merged) passed 8. ``slice_persist`` failed as before, and
-  ``mshr_lines`` failed on requests refused or dropped after a lost queue
-  word, which its contract now excludes, and then passed alone on commit
-  56c84a2 (depth 20, 105 s).
+- CI runs seven of the ten proofs: ``slice_persist``, ``mshr_lines``,
+  ``issue_arb_grants``, ``issue_arb_slots``, ``issue_arb_grants8``,
+  ``issue_arb_grants16`` and ``queue_pointers``. They passed on commit
+  0eee6ed with every goal reached, and ``make ci-formal JOBS=1`` took 238 s.
+  ``noninterference``, ``pointers`` and ``port_order`` run only in
+  ``make formal``, where they fail.
 
 Tests not yet written or not run
 --------------------------------
