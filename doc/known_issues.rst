@@ -176,16 +176,26 @@ Tests not yet written or not run
 Targets not measured or not met
 -------------------------------
 
-- The 400 MHz clock is not met in every unit. ``make synth`` at full size
-  (commit bfe6c17) gives these worst slacks of each part's own
-  synthesis, with ideal clocks and wires by fan-out. The synthesis tool's own
-  layout estimate, which buffers large nets, is given beside each. A part's
-  synthesis applies the block's port delays (a fifth of the period) to its
-  own ports, which overstates paths that start at a neighbour's flop.
-  cb_port and cb_regs are built flat inside the ``cb_top`` part. cb_cipher
-  and cb_maint give the worst of their four builds. Each path moved by up to
-  300 ps between runs of nearly equal RTL. Every failing row has had two
-  attempts at its cause.
+- The 400 MHz clock is not met. ``make synth`` on commit 0eee6ed (the
+  free-running front, before the return-queue destinations of e4fd818)
+  composed the block from its parts into 7,194,238 cells and timed it with
+  pin loads alone at a worst slack of -176.8 ps, against -512 ps on commit
+  bfe6c17 and -1,685 ps on 15177fe. The run took 55 minutes on a machine
+  loaded to between 10 and 50, at a 6.7 GB peak. Every failing path of the
+  composed block runs from the walker's ``head_q`` in cb_rekey through the
+  slice's service select (``svc_op_o``, 182 loads), the crossbar's choice of
+  what may issue in a refill cycle and its install take (``inst_take_o``)
+  into ``inst_q`` of ``cb_mshr_entry``, at -105 to -177 ps in the four
+  slices. Registering the kind of the offered service op in the slice would
+  cut it. That has not been tried. Every other unit meets in the composed
+  block, the worst being cb_data at +22 ps (the K1 register into the
+  free-line candidate) and cb_mem at +80 ps. This is the third redesign of
+  the slice's stall paths, after the two attempts of the registered stall
+  and commit.
+- In their own synthesis, with the block's port delays (a fifth of the
+  period) on their ports and wires by fan-out, four parts miss on the same
+  commit. The synthesis tool's own layout estimate, which buffers large
+  nets, is given beside each.
 
   .. list-table::
      :header-rows: 1
@@ -195,194 +205,39 @@ Targets not measured or not met
        - Slack
        - Estimate
        - Worst path
-     * - ``cb_top``
-       - -86 ps
-       - +20 ps
-       - Inside cb_port, the AR queue's read pointer into the reorder
-         buffer's order registers. The reorder-buffer release, at -222 ps
-         before, is registered now.
-     * - ``cb_xbar``
-       - -262 ps
-       - +42 ps
-       - ``lreq_i`` through the slice hash and the enqueue arbiter into the
-         staged queue row. The port drives ``lreq_i`` from a flop. It was
-         -314 ps before the crossbar's stores took SECDED, -0.3 ps with one
-         enqueue per port, and -1,363 ps before the enqueue was staged.
      * - ``cb_tag``
-       - -195 ps
-       - +18 ps
-       - ``c11_i`` to ``hold_front_o``, between two ports. It was
-         ``tinv_q`` into the write buffer's ``loc_q`` at -196 ps before the
-         registered stall. The path from
-         ``tinv_req_i`` onto the address pins of a bank's 28 macro tiles,
-         at -1,503 ps and then -1,333 ps in the two attempts, is mostly the
-         unbuffered fan-out of the bank select and address, which the
-         estimate buffers. Closing it in the RTL needs a register on the RAM
-         address, a cycle more on every tag access.
+       - -362 ps
+       - +61 ps
+       - ``tinv_q`` of ``cb_tag_inv`` into the tag write buffer's entries,
+         a fan-out that the estimate buffers. In the composed block cb_tag
+         meets at +432 ps.
+     * - ``cb_top``
+       - -166 ps
+       - +10 ps
+       - Inside cb_port, the AR queue's read pointer into the order
+         registers ``same_id_q``. In the composed block the ports meet at
+         +471 ps or more.
      * - ``cb_data``
-       - -127 ps
-       - +14 ps
-       - ``usable_q`` into the free-line candidate ``cand_q`` of
-         ``cb_data_free``, through the pick of the next usable cluster (one
-         of 64), which the synthesis tool builds as a chain. The bank
-         address pins, at -2,138 ps before, are driven from registers of each
-         bank now.
-     * - ``cb_evict``
-       - -65 ps
-       - +3 ps
-       - ``alloc_req_i`` straight to ``alloc_rsp_o``, between two ports.
-     * - ``cb_mshr``
-       - -2 ps
-       - +17 ps
-       - ``mem_rret_i`` to the error report ``err_o``, between two ports. It
-         was at +40 ps before the crossbar's write-data check and the
-         writeback buffer's RAM, and at -684 ps before that. This row has
-         had no attempt. In the composed block the same ports are driven and
-         taken by registers, and cb_mshr meets at +73 ps.
-     * - ``cb_mem``
-       - +128 ps
-       - +342 ps
-       - ``part_cfg_i`` into the registered token flags.
-     * - ``cb_cipher``
-       - +389 ps
-       - +109 ps
-       - ``rand_key_load_i`` into the refill stream choice. It was at
-         -202 ps.
-     * - ``cb_rekey``
-       - +365 ps
-       - +117 ps
-       - ``head_q`` to ``svc_op_o``.
-     * - ``cb_maint``
-       - +1,104 ps
-       - +1,093 ps
-       - ``cmd_i`` into ``todo_q``.
+       - -59 ps
+       - +4 ps
+       - ``walk_cluster_i`` to ``walk_free_o``, port to port, whose ends are
+         registers of cb_maint.
+     * - ``cb_xbar``
+       - -5 ps
+       - +61 ps
+       - ``lreq_i`` into the ingress FIFO's pointers. It was -262 ps before
+         the enqueue was staged.
 
-- Across unit borders the block misses the clock by more. ``make synth``
-  times the composed netlist (about 6.49 million cells) with pin loads
-  alone, because a wire estimate from the area of the whole block (mostly
-  macros) does not fit the short nets inside a unit. The composed netlist
-  has no reset tree, and the reset synchronizer's output is cut from timing
-  in ``syn/cb_top.sdc`` for that reason. The K1 decision of cb_mshr used to
-  reach every unit in its own cycle through ``hold_back``, ``commit_o`` and
-  the front stall (review finding T7). Two attempts cut it (see Registered
-  stall and commit in the architecture). The worst of the four copies of
-  each unit, in ps, is:
-
-  .. list-table::
-     :header-rows: 1
-     :widths: 16 14 14 14 42
-
-     * - Unit
-       - Before
-       - Attempt 1
-       - Attempt 2
-       - Worst path of attempt 2
-     * - cb_cipher
-       - -1,245
-       - -868
-       - -1,179
-       - cb_mshr's target registers through its response hold,
-         ``hold_back``, cb_data's ``tinv_req``, cb_tag's front stall and
-         the refill counters (``carry_q``)
-     * - cb_evict
-       - -190
-       - -155
-       - -460
-       - the same hold into ``occ_q``
-     * - cb_tag
-       - -87
-       - -1
-       - -312
-       - the same hold into the write buffer's ``loc_q``
-     * - cb_mshr
-       - -1,685
-       - -32
-       - -32
-       - a writeback-buffer state bit through the install offer, the
-         crossbar's grant and ``inst_take`` into ``inst_q``
-     * - cb_xbar
-       - -841
-       - +3
-       - +3
-       - a port's request queue into the enqueue stage
-     * - cb_data
-       - -810
-       - -788
-       - +107
-       - ``k1_q`` through the claim into ``cand_q``
-     * - cb_rekey
-       - -978
-       - +202
-       - +254
-       - the hold into ``buf_q``
-     * - cb_regs
-       - -62
-       - +299
-       - +299
-       - ``apb_req_i`` into ``part_count_q``
-     * - cb_maint
-       - -714
-       - +723
-       - +723
-       - ``maint_cmd_q`` of cb_regs into ``todo_q``
-     * - cb_mem
-       - +89
-       - +70
-       - +70
-       - its own token flags
-     * - cb_port
-       - +461
-       - +461
-       - +461
-       - the reorder buffer's release
-
-  Before is commit 15177fe (worst -1,685 ps). Attempt 1 registered the
-  acknowledge hold, ``commit_o`` and ``wake_o``, added the issue skid and
-  searched the refill stream from both pointers (worst -868 ps). Attempt 2
-  formed the data hold from one-hot registers, took the claimed line from the
-  candidate and precomputed the free bitmaps without the claim (worst
-  -1,179 ps). The claim path of cb_data closed, and no path from the K1
-  decision into another unit fails any more. What fails is the hold chain:
-  a hold formed from registers (cb_mshr's response hold over its targets,
-  about 0.6 ns, or cb_data's bank hold) still runs through the ``hold_back``
-  fan-out in cb_data to ``tinv_req`` (0.5 to 0.8 ns), through cb_tag's front
-  stall (0.9 ns) and into the cipher's refill counters (1.2 ns), about 3.5 ns
-  in all. Attempt 2 is worse than attempt 1 on that chain because the data
-  hold no longer hides the deeper response hold, and the fan-out tree in
-  cb_data came out 300 ps slower in the new build. Closing it needs a
-  register on the chain itself, for example ``tinv_req`` registered in
-  cb_data (the invalidation a cycle later, with the SAE watchers and the
-  declaration tails one cycle longer), or the refill counters of cb_cipher
-  made independent of the same-cycle front stall. Neither has been tried.
-
-  With the crossbar's store checks, the writeback buffer's RAM and the
-  write-hit acknowledgement at D3 merged (commit bfe6c17), ``make synth``
-  gave 6,788,316 cells and a worst slack of -512 ps. The worst of the four
-  copies of each unit was cb_cipher -512 ps, cb_data -285 ps and cb_xbar
-  -64 ps, while cb_evict (+20 ps), cb_mem (+32 ps), cb_mshr (+73 ps),
-  cb_tag (+189 ps), cb_regs (+293 ps), cb_rekey (+352 ps), cb_port
-  (+511 ps) and cb_maint (+736 ps) met. Two chains fail.
-
-  - The hold chain above, from the MSHR targets ``tgt_q`` of
-    ``cb_mshr_entry`` through the response hold and ``hold_back`` into the
-    cipher's refill counters (-512 ps).
-  - The crossbar's write-data check flag ``wd_rd_uncorr`` from
-    ``read_port_q`` through the K1 decision into ``cand_q`` of
-    ``cb_data_free`` (-285 ps).
-
-  An earlier run on commit aec5eba, before the write-hit acknowledgement
-  moved, gave -918 ps, with ``rand_key_load_q`` of cb_regs driving 162
-  loads through one inverter into the cipher's stream blocks. That net met
-  in the later run, so paths between parts move by several hundred ps from
-  run to run.
-
+  The other parts meet: cb_mshr +19 ps, cb_evict +12 ps, cb_mem +128 ps,
+  cb_rekey +365 ps, cb_cipher's own logic +772 ps, ``cb_aes_round`` +39 ps
+  (last round) and +101 ps, ``cb_aes_keyexp`` +557 ps, cb_maint +1,087 ps,
+  and cb_slice, which only connects units, +1,226 ps.
 - The crossbar is above the 40,000-cell limit of ``make pnr`` for a block
-  laid out whole, since its stores took SECDED, so its layout is taken unit
-  by unit. Both units were laid out only on the RTL before the check bits
-  (commit 15177fe, see the next item). The cells below count
+  laid out whole, so its layout is taken unit by unit. The cells below count
   every macro tile as one cell, and the slacks are with wires by fan-out and
   by the estimate (``make synth SYNTH_TOP=<unit>``, with
-  ``SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced`` for the reduced size).
+  ``SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced`` for the reduced size), on the
+  working tree of the flow-control change before its merge.
 
   .. list-table::
      :header-rows: 1
@@ -392,25 +247,22 @@ Targets not measured or not met
        - Reduced configuration
        - Full size
      * - ``cb_xbar_slice`` (one of four)
-       - 14,056 cells, -158 ps, +18 ps
-       - 22,327 cells, -231 ps, +1 ps
+       - 14,857 cells, +19.5 ps
+       - 22,671 cells, +207.5 ps
      * - ``cb_xbar_ret``
-       - 20,163 cells, +329 ps, +19 ps
-       - 22,519 cells, +314 ps, +5 ps
+       - 20,186 cells, +311.6 ps
+       - 22,507 cells, +368.7 ps
      * - ``cb_xbar`` whole
-       - 73,280 cells, -137 ps, +40 ps
-       - 107,466 cells, -262 ps, +42 ps
+       - 73,330 cells, +61.6 ps
+       - 109,716 cells, +6.0 ps
 
-  The reduced crossbar was 39,922 cells before. Most of the growth is the
-  encoders of every port's write data at every slice (32 per slice unit) and
-  the decoders of the write data and the responses.
 - The platform's 128-entry register-file tile (``fakeregfile_128x64``) is
   not used. Its M4 power stripes end 24 nm from its pins, and seven layouts
   of cb_xbar_slice with it left 653 to 2,109 router violations.
   ``cb_ram_1r1w`` builds such RAMs from 64-entry tiles, at about 70% more
   macro area, and cb_xbar_slice at full size then has no violation (commit
-  649491c). The whole-block synthesis figures of the known issues predate
-  this.
+  649491c). The whole-block synthesis of commit 0eee6ed includes this
+  change.
 - The crossbar keeps two copies of the routing part of every partition-queue
   word and of every release word. A request whose two routing copies are
   both lost stays unanswered until reset, and a write slot whose two release

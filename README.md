@@ -61,7 +61,7 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 `make test`, the coverage check, `make elab`, the short proofs and the mutants of the units whose own tests
 pass, and ends with a line `N passed, N failed`. Single steps: `make lint`, `make test`, `make elab`,
 `make model`, `make formal`, `make coverage`, `make mutants UNITS="..."`, and `make sim TB=... FLIST=...`
-for one testbench. `make synth` synthesizes the block (about 15 minutes and 6.3 GB on two cores), and
+for one testbench. `make synth` synthesizes the block (55 minutes and 6.7 GB on two jobs on a loaded machine), and
 `make pnr` synthesizes, lays out and checks the blocks of the place-and-route table below
 (`make pnr PNR_BLOCKS=cb_port` for one). `make gl-sim` runs two tests on the netlist of the block at the
 reduced configuration. Which tool runs each step is
@@ -109,13 +109,13 @@ at a lower priority, on a loaded machine, three of them ran out of time. The out
 shown once all have ended, and a stage that ends in error without a failed check of its own counts as one
 failure.
 
-CI runs the proofs that end within a few minutes on two jobs: `issue_arb_grants`, `issue_arb_slots`,
-`issue_arb_grants8`, `issue_arb_grants16`, `queue_pointers` and `port_order` (`CI_PROOFS` in the
-`Makefile`). `noninterference`, `pointers`, `mshr_lines` and `slice_persist` take ten minutes or more each
-and run only in `make formal`.
+CI runs the seven proofs that reach their goals and end within a few minutes on two jobs: `slice_persist`,
+`mshr_lines`, `issue_arb_grants`, `issue_arb_slots`, `issue_arb_grants8`, `issue_arb_grants16` and
+`queue_pointers` (`CI_PROOFS` in the `Makefile`). `noninterference`, `pointers` and `port_order` run only in
+`make formal`, where they do not yet reach their goals within a depth that ends (see
+[doc/proofs.rst](doc/proofs.rst) and the known issues).
 
-A clean-clone `.ci/run` pinned to two cores took 69 minutes, and 33 minutes on six cores, on a machine that
-was running other jobs (see the known issues).
+CI_TIME_PLACEHOLDER
 
 ## Measured results
 
@@ -132,11 +132,11 @@ by fan-out, and the block's slack counts pin loads alone.
 | The same stream during a rekey (0.75) | 0.772 to 0.773 | `m_rekey_lookups` |
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights.alt` of `dv/tests/top_full.list`, and `m_drr_weights_reduced` in `make test` |
-| Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.76 | `chisq_victims` |
-| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | crossbar -262 ps, cb_top with ports and registers -86 ps, cb_mem +128 ps, cb_evict -65 ps, cb_cipher +389 ps, cb_tag -195 ps, cb_mshr -2 ps, cb_data -127 ps, cb_rekey +365 ps, cb_maint +1,104 ps, on commit bfe6c17 | `make synth` |
-| 400 MHz clock, worst slack of the whole block of 6,788,316 cells (0 ps or more) | -512 ps, from the MSHR targets through the response hold into the cipher's refill counters, on commit bfe6c17 | `make synth` |
+| Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.47 in slice 0 and 0.65 in slice 1 | `chisq_victims` |
+| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_tag -362 ps, cb_top with ports and registers -166 ps, cb_data -59 ps, crossbar -5 ps; cb_mshr +19 ps, cb_evict +12 ps, cb_mem +128 ps, cb_rekey +365 ps, cb_cipher +772 ps, cb_aes_round +39 ps, cb_maint +1,087 ps, on commit 0eee6ed | `make synth` |
+| 400 MHz clock, worst slack of the whole block of 7,194,238 cells (0 ps or more) | -176.8 ps, from the walker's `head_q` through the slice's service select and the crossbar's install take into cb_mshr, on commit 0eee6ed (-512 ps on bfe6c17) | `make synth` |
 | Crossbar units at full size under the layout limit (40,000 cells each) | `cb_xbar_slice` 22,861 cells, `cb_xbar_ret` 22,519 cells, on commit 649491c | `make pnr-synth PNR_TOP=cb_xbar_slice`, and the same for `cb_xbar_ret` |
-| Blocks laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | 25 of 25 blocks pass (see the place-and-route table) | `make pnr` |
+| Blocks laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | the 25 blocks of the place-and-route table pass, on commits 15177fe and 649491c; the units split for the free-running front are not laid out yet (see the known issues) | `make pnr` |
 | Slice at the reduced configuration under the layout limit (40,000 cells) | 463,084 cells on commit 15177fe, so laid out unit by unit | `make synth SYNTH_TOP=cb_slice SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced` |
 | Synthesis netlist of the whole block at the reduced configuration (1,998,671 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset, on commit 15177fe | `reset_x.gl` of `make gl-sim` |
 | The same netlist passes a top-level test | `d_read_miss_hit` passes in 505 cycles, on commit 15177fe | `d_read_miss_hit.gl` of `make gl-sim` |
