@@ -115,12 +115,14 @@ CI runs the seven proofs that reach their goals and end within a few minutes on 
 `make formal`, where they do not yet reach their goals within a depth that ends (see
 [doc/proofs.rst](doc/proofs.rst) and the known issues).
 
-CI_TIME_PLACEHOLDER
+A clean-clone `.ci/run` of commit 890289d with an empty `HOME` took 24 minutes on eight cores and ended
+with `159 passed, 0 failed`, on a machine whose load fell from about 28 to 1 during the run. A clean-clone
+run pinned to two cores was not completed on the final RTL (see the known issues).
 
 ## Measured results
 
-Measured by the tests of `make test` at the full-size configuration, in the second simulator, and
-by `make synth` at the slow ASAP7 corner. `make synth` synthesizes each unit once for every parameter set it
+Measured by the tests of `make test` at the full-size configuration, in the second simulator, in the CI run of
+commit 890289d unless a row names another commit, and by `make synth` at the slow ASAP7 corner. `make synth` synthesizes each unit once for every parameter set it
 is used with, composes the netlist of the whole block from them and times it whole with ideal clocks
 ([tools/README.rst](tools/README.rst) gives the steps). A unit's own slack is that of its synthesis, with wires
 by fan-out, and the block's slack counts pin loads alone.
@@ -129,7 +131,7 @@ by fan-out, and the block's slack counts pin loads alone.
 |---|---|---|
 | Hit latency, AR acceptance to first R beat (28 cycles) | 27 cycles | `m_hit_latency` |
 | All-hit four-port stream (0.9 lookups per cycle per slice) | 1.000 | `m_all_hit` |
-| The same stream during a rekey (0.75) | 0.772 to 0.773 | `m_rekey_lookups` |
+| The same stream during a rekey (0.75) | 0.797 to 0.798 | `m_rekey_lookups` |
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights.alt` of `dv/tests/top_full.list`, and `m_drr_weights_reduced` in `make test` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.47 in slice 0 and 0.65 in slice 1 | `chisq_victims` |
@@ -141,8 +143,8 @@ by fan-out, and the block's slack counts pin loads alone.
 | Synthesis netlist of the whole block at the reduced configuration (1,998,671 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset, on commit 15177fe | `reset_x.gl` of `make gl-sim` |
 | The same netlist passes a top-level test | `d_read_miss_hit` passes in 505 cycles, on commit 15177fe | `d_read_miss_hit.gl` of `make gl-sim` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
-| Lines of `rtl/` hit by the Verilator runs of `make test` (90%) | 99.30% (3,416 of 3,440), on commit bfe6c17 | `make ci-coverage` after `make test COVERAGE=1` |
-| Branches of `rtl/` hit by the same runs (90%) | 98.76% (1,114 of 1,128), on commit bfe6c17 | `make ci-coverage` after `make test COVERAGE=1` |
+| Lines of `rtl/` hit by the Verilator runs of `make test` (90%) | 99.46% (3,717 of 3,737) | `make ci-coverage` after `make test COVERAGE=1` |
+| Branches of `rtl/` hit by the same runs (90%) | 98.95% (1,229 of 1,242) | `make ci-coverage` after `make test COVERAGE=1` |
 | Cover points of the top-level testbench hit (every one) | 16 of 16 | `make ci-coverage` after `make test COVERAGE=1` |
 
 The clock is missed in several units and on paths across their borders; see the known issues.
