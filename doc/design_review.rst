@@ -775,7 +775,7 @@ these five faults.
 Flow-control review
 -------------------
 
-A second reviewer worked cases through the flow-control design from the
+A second review worked cases through the flow-control design from the
 requirements and *Cutbank-SLC architecture* alone, without simulation. Its
 open rules are settled in the architecture's Flow control section. The
 top-level tests named ``f_`` were written for this change. The results quoted

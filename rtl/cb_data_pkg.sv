@@ -16,7 +16,7 @@ package cb_data_pkg;
     logic hit_op;     // read hit, write hit or moving relocation
   } d3_flags_t;
 
-  // The helpers read a few fields of a whole line index or pipe struct.
+  // These functions read a few fields of a whole line index or pipe struct.
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [ClusterW-1:0] cluster_of(line_idx_t line);
     return line[LineInClusterW+:ClusterW];
