@@ -59,6 +59,11 @@ Not built
   0eee6ed with every goal reached, and ``make ci-formal JOBS=1`` took 238 s.
   ``noninterference``, ``pointers`` and ``port_order`` run only in
   ``make formal``, where they fail.
+  In the clean-clone CI run of commit 92b7692 three of the arbiter proofs
+  ended with no result, because entries of one ``.sby`` file ran in parallel
+  in one folder and shared sby's status database. Each entry now runs its
+  own copy of the file. ``make ci-formal JOBS=8`` then passed all seven in
+  126 s, but the whole ``.ci/run`` was not repeated after that change.
 
 Tests not yet written or not run
 --------------------------------

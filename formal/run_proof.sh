@@ -11,6 +11,13 @@ file=${rest%%:*}
 tasks=${rest#*:}
 log=$dir/$name.log
 
+# Entries that share a .sby file run in parallel, and sby keeps one status
+# database per file and folder, so each entry runs its own copy.
+if [[ $name != "$file" ]]; then
+  cp "$dir/$file.sby" "$dir/$name.sby"
+  file=$name
+fi
+
 start=$(date +%s)
 : >"$log"
 verdict=""
