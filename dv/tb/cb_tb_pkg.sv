@@ -1027,5 +1027,6 @@ package cb_tb_pkg;
   `include "cb_tb_random.svh"
   `include "cb_tb_service.svh"
   `include "cb_tb_flow.svh"
+  `include "cb_tb_review.svh"
 
 endpackage
