@@ -88,19 +88,19 @@ SYNTH_UNITS ?= $(if $(filter cb_top,$(SYNTH_TOP)),$(TOP_UNITS),$(SYNTH_TOP)=)
 # the reduced configuration, so its units are laid out one by one with the
 # parameters they have there, and cb_tag, cb_mshr and cb_data, which are past it
 # too, by their own units.
-SLICE_BLOCKS := cb_rekey cb_maint cb_mem cb_evict \
+# Units of cb_cipher.
+CIPHER_BLOCKS := cb_aes_round cb_aes_round_last cb_aes_keyexp
+# cb_tag, cb_data, cb_mshr and cb_slice only connect these units. cb_tag_wbuf,
+# cb_tag_sel and cb_data_check are laid out within cb_tag_post, cb_tag_pick and
+# cb_data_read, which instantiate them.
+SLICE_BLOCKS = cb_rekey cb_maint cb_mem cb_evict cb_slice_ctl cb_slice_evt \
+  cb_front_buf cb_tag_init cb_tag_port cb_tag_port_0_1 cb_tag_port_1_0 cb_tag_port_1_1 cb_tag_inv \
+  cb_tag_post cb_tag_probe cb_tag_decode cb_tag_victim cb_tag_pick cb_tag_evt cb_tag_bank \
+  cb_data_track cb_data_merge cb_data_bank cb_data_bank_rptr cb_data_free cb_data_resv \
+  cb_data_stage cb_data_access cb_data_read cb_data_release cb_data_inval cb_data_resp \
   cb_mshr_entry cb_mshr_decide cb_mshr_mem cb_mshr_wb cb_mshr_rsp cb_mshr_buf cb_mshr_part \
-  cb_data_track cb_data_check cb_data_merge cb_data_bank cb_data_bank_rptr cb_data_free \
-  cb_data_resv cb_tag_wbuf cb_tag_bank cb_tag_sel cb_aes_keyexp
+  cb_mshr_k cb_mshr_stat $(CIPHER_BLOCKS)
 PNR_BLOCKS ?= cb_port cb_xbar_slice cb_xbar_ret $(SLICE_BLOCKS)
-# Blocks of the units split from cb_slice, cb_tag, cb_data, cb_mshr and cb_cipher.
-# They join SLICE_BLOCKS when their RTL is in, and make pnr-account then tells
-# which blocks they replace and which parents are left with cells of their own.
-SPLIT_BLOCKS := cb_slice_ctl cb_slice_evt cb_front_buf cb_tag_init cb_tag_port cb_tag_port_0_1 \
-  cb_tag_port_1_0 cb_tag_port_1_1 cb_tag_inv \
-  cb_tag_post cb_tag_probe cb_tag_decode cb_tag_victim cb_tag_pick cb_tag_evt cb_data_stage \
-  cb_data_access cb_data_read cb_data_release cb_data_inval cb_data_resp cb_mshr_k cb_mshr_stat \
-  cb_aes_round cb_aes_round_last
 PNR_TOP ?= cb_port
 PNR_MODULE = $(or $(PNR_MODULE_$(PNR_TOP)),$(PNR_TOP))
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
@@ -108,7 +108,7 @@ PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))
 $(foreach block,cb_rekey cb_maint cb_mem cb_evict cb_mshr_entry \
   cb_mshr_decide cb_mshr_mem cb_mshr_wb cb_mshr_rsp cb_mshr_buf cb_mshr_part cb_data_free \
   cb_data_resv,$(eval PNR_PARAMS_$(block) := Cfg=cb_pkg::CbCfgReduced))
-PNR_PARAMS_cb_data_track := Watchers=4
+PNR_PARAMS_cb_data_track := Watchers=5
 PNR_PARAMS_cb_data_bank := Depth=32 Width=576 Copies=9
 PNR_MODULE_cb_data_bank_rptr := cb_data_bank
 PNR_PARAMS_cb_data_bank_rptr := Depth=32 Width=25
@@ -130,13 +130,13 @@ PNR_PARAMS_cb_aes_round_last := Last=1
 
 # LAYOUT ACCOUNT
 # make pnr-account synthesizes the reduced slice with each module of SLICE_BLOCKS
-# and SPLIT_BLOCKS and each parent of ACCOUNT_PARENTS as a part, and lists the
+# and each parent of ACCOUNT_PARENTS as a part, and lists the
 # cells of every part less those of the parts it instantiates. A part with cells
 # of its own must be a block of PNR_BLOCKS, and a parent that only connects its
 # units has none.
 ACCOUNT_PARENTS ?= cb_slice cb_tag cb_data cb_mshr cb_cipher
 module_of = $(sort $(foreach block,$(1),$(or $(PNR_MODULE_$(block)),$(block))))
-ACCOUNT_MODULES = $(call module_of,$(SLICE_BLOCKS) $(SPLIT_BLOCKS))
+ACCOUNT_MODULES = $(call module_of,$(SLICE_BLOCKS))
 ACCOUNT_OUT = $(OUT)/synth/cb_slice_account
 
 .PHONY: pnr-account
