@@ -22,3 +22,7 @@ export HOLD_SLACK_MARGIN ?= 20
 # buffers than the flow's repair allows, and then misses hold at the fast
 # corner by a few picoseconds. Such a block sets POST_CTS_TCL to this script.
 HOLD_REPAIR_TCL = $(abspath $(dir $(DESIGN_CONFIG))../hold_repair.tcl)
+
+# A block with ports wired straight through sets POST_GLOBAL_PLACE_TCL to this
+# script, because the flow removes the buffers of such nets before placement.
+FEEDTHROUGH_BUFFERS_TCL = $(abspath $(dir $(DESIGN_CONFIG))../feedthrough_buffers.tcl)

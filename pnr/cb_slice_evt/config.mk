@@ -1,5 +1,11 @@
 export DESIGN_NAME = cb_slice_evt
 include $(dir $(DESIGN_CONFIG))../block.mk
 
-export CORE_UTILIZATION = 40
+# The die is sized for the 890 port pins rather than the cells.
+export CORE_UTILIZATION = 7
 export POST_CTS_TCL = $(HOLD_REPAIR_TCL)
+# Its 416 cells take several hundred hold buffers on the inputs that reach
+# registers directly.
+export HOLD_BUFFER_PERCENT = 100
+# Several status outputs are its inputs wired through.
+export POST_GLOBAL_PLACE_TCL = $(FEEDTHROUGH_BUFFERS_TCL)
