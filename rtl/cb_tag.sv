@@ -74,7 +74,6 @@ module cb_tag
   logic init_busy;
   logic rekey_mode;
   logic epoch;
-  logic [RowWidth-1:0] init_row;
   logic [NumSkews-1:0][Banks-1:0][Ways-1:0][CodeWidth-1:0] bank_rdata;
   logic tinv_read;
   logic wbuf_head_valid;
@@ -93,7 +92,6 @@ module cb_tag
       .rst_ni      (rst_ni),
       .busy_o      (init_busy),
       .done_o      (init_done_o),
-      .row_o       (init_row),
       .rekey_mode_i(rekey_mode_i),
       .epoch_i     (epoch_i),
       .rekey_mode_o(rekey_mode),
@@ -106,6 +104,7 @@ module cb_tag
       logic we;
       logic [Ways-1:0] way_en;
       logic [RowWidth-1:0] row;
+      logic [CodeWidth-1:0] wdata;
 
       cb_tag_port #(
           .Cfg (Cfg),
@@ -114,8 +113,6 @@ module cb_tag
       ) u_port (
           .clk_i        (clk_i),
           .rst_ni       (rst_ni),
-          .init_busy_i  (init_busy),
-          .init_row_i   (init_row),
           .tinv_read_i  (tinv_read),
           .tinv_loc_i   (tinv_req_i.loc),
           .head_valid_i (wbuf_head_valid),
@@ -125,10 +122,12 @@ module cb_tag
           .bank_access_i(bank_access),
           .probe_read_i ({probe_read[1][skew], probe_read[0][skew]}),
           .probe_set_i  ({probe_set[1][skew], probe_set[0][skew]}),
+          .write_code_i (write_code),
           .req_o        (req),
           .we_o         (we),
           .way_en_o     (way_en),
-          .row_o        (row)
+          .row_o        (row),
+          .wdata_o      (wdata)
       );
 
       cb_tag_bank #(
@@ -141,7 +140,7 @@ module cb_tag
           .we_i    (we),
           .way_en_i(way_en),
           .row_i   (row),
-          .wdata_i (write_code),
+          .wdata_i (wdata),
           .rdata_o (bank_rdata[skew][bank])
       );
     end

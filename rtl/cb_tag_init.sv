@@ -1,17 +1,16 @@
-// Init walk of the tag banks after reset, and the key mode seen by the tag stages.
+// Init walk flag of the tag stages after reset, and the key mode they see.
 module cb_tag_init #(
     parameter int unsigned Rows = 256,
     localparam int unsigned RowWidth = $clog2(Rows)
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    output logic                busy_o,
-    output logic                done_o,
-    output logic [RowWidth-1:0] row_o,
-    input  logic                rekey_mode_i,
-    input  logic                epoch_i,
-    output logic                rekey_mode_o,
-    output logic                epoch_o
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic busy_o,
+    output logic done_o,
+    input  logic rekey_mode_i,
+    input  logic epoch_i,
+    output logic rekey_mode_o,
+    output logic epoch_o
 );
 
   logic busy_q;
@@ -31,7 +30,6 @@ module cb_tag_init #(
 
   assign busy_o = busy_q;
   assign done_o = !busy_q;
-  assign row_o  = row_q;
 
   // KEY MODE
   // The mode and the epoch change only while nothing is between issue and

@@ -7,27 +7,33 @@ module cb_tag_port
     parameter int unsigned Bank = 0,
     localparam int unsigned Ways = Cfg.BaseWays + Cfg.ReserveWays,
     localparam int unsigned RowWidth = $clog2(Cfg.TagSets / Cfg.TagBanks),
+    localparam int unsigned CodeWidth = $bits(
+        cb_tag_entry_t
+    ) + secded_check_width(
+        $bits(cb_tag_entry_t)
+    ),
     localparam int unsigned Groups = 2
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       init_busy_i,
-    input  logic        [RowWidth-1:0] init_row_i,
-    input  logic                       tinv_read_i,
-    input  cb_tag_loc_t                tinv_loc_i,
-    input  logic                       head_valid_i,   // posted write at the buffer head
-    input  cb_tag_loc_t                head_loc_i,
-    input  logic                       wbuf_pop_i,
-    input  logic                       bank_try_i,
-    input  logic                       bank_access_i,
-    input  logic        [  Groups-1:0] probe_read_i,   // this skew's probes
-    input  set_t        [  Groups-1:0] probe_set_i,
-    output logic                       req_o,
-    output logic                       we_o,
-    output logic        [    Ways-1:0] way_en_o,
-    output logic        [RowWidth-1:0] row_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        tinv_read_i,
+    input  cb_tag_loc_t                 tinv_loc_i,
+    input  logic                        head_valid_i,   // posted write at the buffer head
+    input  cb_tag_loc_t                 head_loc_i,
+    input  logic                        wbuf_pop_i,
+    input  logic                        bank_try_i,
+    input  logic                        bank_access_i,
+    input  logic        [   Groups-1:0] probe_read_i,   // this skew's probes
+    input  set_t        [   Groups-1:0] probe_set_i,
+    input  logic        [CodeWidth-1:0] write_code_i,
+    output logic                        req_o,
+    output logic                        we_o,
+    output logic        [     Ways-1:0] way_en_o,
+    output logic        [ RowWidth-1:0] row_o,
+    output logic        [CodeWidth-1:0] wdata_o
 );
 
+  localparam int unsigned Rows = Cfg.TagSets / Cfg.TagBanks;
   localparam int unsigned BankWidth = $clog2(Cfg.TagBanks);
   localparam int unsigned GroupOld = 0;
   localparam int unsigned GroupNew = 1;
@@ -41,6 +47,25 @@ module cb_tag_port
     return set[BankWidth-1:0];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // INIT WALK
+  // Every bank walks its rows from its own copy of the walk register, in step
+  // with cb_tag_init, so that no single register drives the enables of every
+  // tag RAM.
+  logic init_busy_q;
+  logic [RowWidth-1:0] init_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b1;
+      init_row_q  <= '0;
+    end else if (init_busy_q) begin
+      init_row_q <= init_row_q + 1'b1;
+      if (init_row_q == RowWidth'(Rows - 1)) begin
+        init_busy_q <= 1'b0;
+      end
+    end
+  end
 
   // USERS
   logic tinv_here;
@@ -79,11 +104,11 @@ module cb_tag_port
     other_we     = 1'b0;
     other_way_en = '0;
     other_row    = read_old ? row_of(probe_set_i[GroupOld]) : row_of(probe_set_i[GroupNew]);
-    if (init_busy_i) begin
+    if (init_busy_q) begin
       other_req    = 1'b1;
       other_we     = 1'b1;
       other_way_en = '1;
-      other_row    = init_row_i;
+      other_row    = init_row_q;
     end else if (head_here) begin
       other_req    = 1'b1;
       other_we     = 1'b1;
@@ -100,6 +125,12 @@ module cb_tag_port
   assign way_en_o = tinv_here ? Ways'(1) << tinv_loc_i.way : other_way_en;
   assign row_o    = tinv_here ? row_of(tinv_loc_i.set) : other_row;
 
+  // WRITE DATA
+  // The walk writes the code of an empty entry, which is all zeros. It is
+  // forced here from the bank's own walk register, so that the write code of
+  // cb_tag_post drives one select per bank rather than every RAM input.
+  assign wdata_o  = init_busy_q ? '0 : write_code_i;
+
   // ASSERTIONS
   access_names_ways_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_o |-> way_en_o != '0);
@@ -115,6 +146,6 @@ module cb_tag_port
   one_access_per_bank_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {tinv_here, drain_here, read_here && bank_access_i}
-  ) && !(init_busy_i && (tinv_here || read_here)));
+  ) && !(init_busy_q && (tinv_here || read_here)));
 
 endmodule
