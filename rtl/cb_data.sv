@@ -60,9 +60,7 @@ module cb_data
   typedef logic [LineCodeW-1:0] line_code_t;
   typedef logic [RptrCodeW-1:0] rptr_code_t;
 
-  logic advance;
-
-  assign advance = !hold_back_i;
+  logic                        advance;
 
   // STAGES
   cb_pipe_t                    d1;
@@ -79,7 +77,8 @@ module cb_data
   ) u_stage (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .advance_i  (advance),
+      .hold_back_i(hold_back_i),
+      .advance_o  (advance),
       .k_i        (k_i),
       .part_cfg_i (part_cfg_i),
       .d1_o       (d1),

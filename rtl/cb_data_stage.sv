@@ -8,7 +8,8 @@ module cb_data_stage
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    input  logic                           advance_i,
+    input  logic                           hold_back_i,
+    output logic                           advance_o,    // the stages move at the next edge
     input  cb_pipe_t                       k_i,
     input  cb_part_cfg_t [   NumParts-1:0] part_cfg_i,
     output cb_pipe_t                       d1_o,
@@ -25,6 +26,11 @@ module cb_data_stage
   localparam int unsigned Lines = Cfg.LinesPerCluster;
 
   // STAGES
+  logic advance;
+
+  assign advance   = !hold_back_i;
+  assign advance_o = advance;
+
   cb_pipe_t d1_q;
   cb_pipe_t d2_q;
   cb_pipe_t d3_q;
@@ -34,7 +40,7 @@ module cb_data_stage
       d1_q <= '0;
       d2_q <= '0;
       d3_q <= '0;
-    end else if (advance_i) begin
+    end else if (advance) begin
       d1_q <= k_i;
       d2_q <= d1_q;
       d3_q <= d2_q;

@@ -228,15 +228,9 @@ module cb_mshr
   logic [IdxW-1:0] wr_clear_idx;
   logic [TgtW-1:0] wr_clear_tgt;
   logic r_here;
-  logic b_here;
-
-  for (genvar i = 0; i < Entries; i++) begin : gen_vic_flags
-    assign vic_send[i] = vic_q[i] == VicSend;
-    assign vic_none[i] = vic_q[i] == VicNone;
-  end
-
-  assign r_here = mem_rret_i.valid && (mem_rret_i.id < MemIdW'(Entries));
-  assign b_here = mem_bret_i.valid && (mem_bret_i.id < MemIdW'(Entries));
+  logic victim_we;
+  strb_t ans_mask;
+  strb_t mw_mask;
 
   // K0, K1 AND THE K REGISTER
   cb_mshr_k #(
@@ -307,6 +301,8 @@ module cb_mshr
       .sae_commit_o    (sae_commit),
       .wake_i          (wake),
       .commit_o        (commit_o),
+      .hit_pid_o       (hit_pid_o),
+      .miss_pid_o      (miss_pid_o),
       .wake_o          (wake_o),
       .hit_o           (hit_q),
       .miss_o          (miss_o),
@@ -321,12 +317,9 @@ module cb_mshr
   );
 
   assign hit_o = hit_q;
-  assign hit_pid_o = commit_o.pid;
-  assign miss_pid_o = commit_o.pid;
   assign part_pop_pid_o = k1_q.op.pid;
   assign wb_free_any_o = wb_free_any;
   assign wb_free_id_o = wb_free_id;
-  assign mshr_valid_o = MaxMshr'(valid_q);
 
   cb_mshr_decide #(
       .Cfg(Cfg)
@@ -432,12 +425,12 @@ module cb_mshr
   ) u_buf (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .advance_i     (!hold_back_i),
+      .hold_back_i   (hold_back_i),
       .k1_wbuf_read_i(k1_wbuf_read),
       .k1_fill_read_i(k1_fill_read),
       .k1_idx_i      (k1_buf_idx),
       .k1_write_i    (k1_write),
-      .k1_merge_i    (!alloc_new),
+      .k1_alloc_i    (alloc_new),
       .k1_write_idx_i(k1_write_idx),
       .k1_mask_i     (k1_q.op.mask),
       .k1_held_mask_i(k1_held_mask),
@@ -453,13 +446,13 @@ module cb_mshr
       .fill_we_i     (r_here),
       .fill_idx_i    (IdxW'(mem_rret_i.id)),
       .fill_data_i   (mem_rret_i.data),
-      .victim_we_i   (victim_i.valid && victim_i.kind == VictimMiss),
+      .victim_we_i   (victim_we),
       .victim_idx_i  (IdxW'(victim_i.mshr)),
       .victim_data_i (victim_i.data),
       .ans_req_i     (ans_req),
       .ans_idx_i     (ans_idx),
       .ans_gnt_o     (ans_gnt),
-      .ans_mask_i    (mask_q[ans_stage_idx]),
+      .ans_mask_i    (ans_mask),
       .ans_line_o    (ans_line),
       .ans_bad_o     (ans_bad),
       .ans_corr_o    (ans_corr),
@@ -467,7 +460,7 @@ module cb_mshr
       .mw_victim_i   (mw_victim),
       .mw_idx_i      (mw_idx),
       .mw_gnt_o      (mw_gnt),
-      .mw_mask_i     (mask_q[wr_offer_idx]),
+      .mw_mask_i     (mw_mask),
       .mw_line_o     (mw_line),
       .mw_bad_o      (mw_bad),
       .mw_corr_o     (mw_corr)
@@ -484,7 +477,7 @@ module cb_mshr
       .rd_resp_i      (resp_q),
       .wr_resp_i      (wr_resp_q),
       .tgt_lost_i     (tgt_lost_q),
-      .line_ready_i   (~line_busy),
+      .line_busy_i    (line_busy),
       .ans_req_o      (ans_req),
       .ans_idx_o      (ans_idx),
       .ans_gnt_i      (ans_gnt),
@@ -530,13 +523,14 @@ module cb_mshr
       .new_idx_i       (new_idx),
       .alloc_line_i    (alloc_rsp_i.line),
       .alloc_victim_i  (alloc_rsp_i.victim),
-      .alloc_tie_i     (rand_head_i[$clog2(NumStreams)'(k1_q.op.pid)][DrawTieBit]),
+      .rand_head_i     (rand_head_i),
       .merge_read_i    (merge_read),
       .merge_write_i   (merge_write),
       .match_idx_i     (match_idx),
       .next_target_i   (next_target),
       .inst_idx_i      (inst_idx),
-      .ahead_alloc_i   (k_o.valid && k_o.act == ActAlloc),
+      .ahead_valid_i   (k_o.valid),
+      .ahead_act_i     (k_o.act),
       .ahead_line_i    (k_o.aline),
       .ahead_mshr_i    (k_o.kmshr),
       .d1_lost_i       (d1_lost),
@@ -545,12 +539,9 @@ module cb_mshr
       .d1_idx_i        (d1_idx),
       .d1_tgt_i        (d1_tgt),
       .d1_new_bytes_i  (d1_new_bytes),
-      .r_here_i        (r_here),
-      .r_idx_i         (IdxW'(mem_rret_i.id)),
-      .r_resp_i        (mem_rret_i.resp),
-      .b_here_i        (b_here),
-      .b_idx_i         (IdxW'(mem_bret_i.id)),
-      .b_resp_i        (mem_bret_i.resp),
+      .mem_rret_i      (mem_rret_i),
+      .mem_bret_i      (mem_bret_i),
+      .r_here_o        (r_here),
       .rd_take_i       (rd_take),
       .rd_idx_i        (rd_idx),
       .wr_take_i       (wr_take),
@@ -558,6 +549,7 @@ module cb_mshr
       .wr_victim_i     (wr_offer_victim),
       .wr_idx_i        (wr_offer_idx),
       .victim_i        (victim_i),
+      .victim_we_o     (victim_we),
       .line_busy_i     (line_busy),
       .fill_fail_o     (fill_fail_o),
       .fill_fail_mshr_o(fill_fail_mshr_o),
@@ -572,6 +564,12 @@ module cb_mshr
       .wr_clear_i      (wr_clear),
       .wr_clear_idx_i  (wr_clear_idx),
       .wr_clear_tgt_i  (wr_clear_tgt),
+      .ans_idx_i       (ans_stage_idx),
+      .ans_mask_o      (ans_mask),
+      .mw_mask_o       (mw_mask),
+      .vic_send_o      (vic_send),
+      .vic_none_o      (vic_none),
+      .mshr_valid_o    (mshr_valid_o),
       .valid_o         (valid_q),
       .pid_o           (pid_q),
       .line_o          (line_q),

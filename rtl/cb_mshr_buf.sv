@@ -8,13 +8,13 @@ module cb_mshr_buf
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic advance_i,
+    input logic hold_back_i,
     // K1 reads and the write they lead to at D1
     input logic k1_wbuf_read_i,
     input logic k1_fill_read_i,
     input logic [IdxW-1:0] k1_idx_i,
     input logic k1_write_i,  // the op commits a write into the write buffer
-    input logic k1_merge_i,  // its bytes go over the old line
+    input logic k1_alloc_i,  // the op allocated its entry, else its bytes go over the old line
     input logic [IdxW-1:0] k1_write_idx_i,
     input strb_t k1_mask_i,
     input strb_t k1_held_mask_i,  // bytes the MSHR held before this write
@@ -58,6 +58,12 @@ module cb_mshr_buf
   localparam int unsigned WordCodeW = WordW + secded_check_width(WordW);
   localparam int unsigned LineCodeW = WordCodeW * WordsPerLine;
   localparam logic [WordCodeW-1:0] PoisonPattern = WordCodeW'(SecdedPoisonMask) << WordW;
+
+  logic advance;
+  logic k1_merge;
+
+  assign advance  = !hold_back_i;
+  assign k1_merge = !k1_alloc_i;
 
   function automatic line_t over(strb_t mask, line_t top, line_t bottom);
     line_t line;
@@ -179,7 +185,7 @@ module cb_mshr_buf
   assign old_held      = d1_merge_q ? over(d1_held_mask_q, old_line, '0) : '0;
   assign d1_mask       = d1_lost_i ? '0 : d1_mask_q;
   assign wbuf_wdata    = over(d1_mask, d1_wdata_i, old_held);
-  assign wbuf_we       = advance_i && d1_write_q;
+  assign wbuf_we       = advance && d1_write_q;
   assign d1_line_o     = over(d1_inst_mask_q, old_line, fill_line);
   assign d1_bad_o      = words_over(d1_inst_mask_q, old_bad, fill_line_bad);
   assign d1_first_o    = d1_first_q;
@@ -206,17 +212,17 @@ module cb_mshr_buf
       fwd_valid_q <= 1'b0;
       busy_q      <= '0;
     end else begin
-      d1_first_q  <= advance_i;
+      d1_first_q  <= advance;
       fwd_valid_q <= wbuf_we;
-      if (advance_i) d1_write_q <= k1_write_i;
+      if (advance) d1_write_q <= k1_write_i;
       if (wbuf_we) busy_q[d1_idx_q] <= 1'b0;
-      if (advance_i && k1_write_i) busy_q[k1_write_idx_i] <= 1'b1;
+      if (advance && k1_write_i) busy_q[k1_write_idx_i] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      d1_merge_q     <= k1_merge_i;
+    if (advance) begin
+      d1_merge_q     <= k1_merge;
       d1_idx_q       <= k1_write_i ? k1_write_idx_i : k1_idx_i;
       d1_mask_q      <= k1_mask_i;
       d1_held_mask_q <= k1_held_mask_i;

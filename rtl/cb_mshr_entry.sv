@@ -22,14 +22,18 @@ module cb_mshr_entry
     input logic [IdxW-1:0] new_idx_i,
     input line_idx_t alloc_line_i,
     input logic alloc_victim_i,
-    input logic alloc_tie_i,
+    // Only the tie bit of the requester's stream head is used.
+    // verilator lint_off UNUSEDSIGNAL
+    input rand_t [NumStreams-1:0] rand_head_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic merge_read_i,
     input logic merge_write_i,
     input logic [IdxW-1:0] match_idx_i,
     input logic [TgtW-1:0] next_target_i,
     input logic [IdxW-1:0] inst_idx_i,
     // the op in D1, which may take a line that an older miss reserved
-    input logic ahead_alloc_i,
+    input logic ahead_valid_i,
+    input k_act_e ahead_act_i,
     input line_idx_t ahead_line_i,
     input mshr_id_t ahead_mshr_i,
     // the op leaving D1 with its write bytes lost
@@ -40,12 +44,12 @@ module cb_mshr_entry
     input logic [TgtW-1:0] d1_tgt_i,
     input strb_t d1_new_bytes_i,  // bytes the op added to the written mask
     // memory
-    input logic r_here_i,
-    input logic [IdxW-1:0] r_idx_i,
-    input logic [1:0] r_resp_i,
-    input logic b_here_i,
-    input logic [IdxW-1:0] b_idx_i,
-    input logic [1:0] b_resp_i,
+    // The read data goes to the line buffers.
+    // verilator lint_off UNUSEDSIGNAL
+    input cb_mem_rret_t mem_rret_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input cb_mem_bret_t mem_bret_i,
+    output logic r_here_o,  // a read return for an entry of this unit
     input logic rd_take_i,
     input logic [IdxW-1:0] rd_idx_i,
     input logic wr_take_i,
@@ -57,6 +61,7 @@ module cb_mshr_entry
     // verilator lint_off UNUSEDSIGNAL
     input cb_victim_t victim_i,
     // verilator lint_on UNUSEDSIGNAL
+    output logic victim_we_o,
     input logic [Entries-1:0] line_busy_i,
     output logic fill_fail_o,
     output mshr_id_t fill_fail_mshr_o,
@@ -74,6 +79,12 @@ module cb_mshr_entry
     input logic [IdxW-1:0] wr_clear_idx_i,
     input logic [TgtW-1:0] wr_clear_tgt_i,
     // state
+    input logic [IdxW-1:0] ans_idx_i,
+    output strb_t ans_mask_o,  // written bytes of the answered entry
+    output strb_t mw_mask_o,  // written bytes of the entry offered to memory
+    output logic [Entries-1:0] vic_send_o,
+    output logic [Entries-1:0] vic_none_o,
+    output logic [MaxMshr-1:0] mshr_valid_o,
     output logic [Entries-1:0] valid_o,
     output pid_t [Entries-1:0] pid_o,
     output line_addr_t [Entries-1:0] line_o,
@@ -126,6 +137,27 @@ module cb_mshr_entry
   cb_mshr_target_t [Entries-1:0][Targets-1:0] tgt_q;
   logic [Entries-1:0][Targets-1:0] tgt_due_q;
   logic [Entries-1:0][Targets-1:0] tgt_lost_q;  // the write target is answered SLVERR
+
+  // INPUT DECODE
+  logic alloc_tie;
+  logic ahead_alloc;
+  logic r_here;
+  logic [IdxW-1:0] r_idx;
+  logic [1:0] r_resp;
+  logic b_here;
+  logic [IdxW-1:0] b_idx;
+  logic [1:0] b_resp;
+
+  assign alloc_tie = rand_head_i[$clog2(NumStreams)'(op_i.pid)][DrawTieBit];
+  assign ahead_alloc = ahead_valid_i && ahead_act_i == ActAlloc;
+  assign r_here = mem_rret_i.valid && (mem_rret_i.id < MemIdW'(Entries));
+  assign r_idx = IdxW'(mem_rret_i.id);
+  assign r_resp = mem_rret_i.resp;
+  assign b_here = mem_bret_i.valid && (mem_bret_i.id < MemIdW'(Entries));
+  assign b_idx = IdxW'(mem_bret_i.id);
+  assign b_resp = mem_bret_i.resp;
+  assign r_here_o = r_here;
+  assign victim_we_o = victim_i.valid && victim_i.kind == VictimMiss;
 
   // INSTALL OFFERS
   // An entry is not offered while its allocating op is in D1, because a
@@ -220,7 +252,7 @@ module cb_mshr_entry
 
   for (genvar i = 0; i < Entries; i++) begin : gen_take_over
     assign take_over[i] = valid_q[i] && kind_q[i] == KindInstall && inst_q[i] != InstDone &&
-        ahead_alloc_i && ahead_line_i == dline_q[i] && mshr_id_t'(i) != ahead_mshr_i;
+        ahead_alloc && ahead_line_i == dline_q[i] && mshr_id_t'(i) != ahead_mshr_i;
   end
 
   // UPDATE
@@ -262,16 +294,16 @@ module cb_mshr_entry
       if (give_back_any) give_back_q[give_back_idx] <= 1'b0;
 
       // fills
-      if (r_here_i) begin
-        if (r_resp_i != RespOkay && kind_q[r_idx_i] == KindInstall) begin
-          give_back_q[r_idx_i] <= 1'b1;
+      if (r_here) begin
+        if (r_resp != RespOkay && kind_q[r_idx] == KindInstall) begin
+          give_back_q[r_idx] <= 1'b1;
         end
-        fetch_wait_q[r_idx_i] <= 1'b0;
-        filled_q[r_idx_i] <= 1'b1;
+        fetch_wait_q[r_idx] <= 1'b0;
+        filled_q[r_idx] <= 1'b1;
         for (int t = 0; t < Targets; t++) begin
           // read targets are answered now; write targets too when the fill failed
-          if (tgt_valid_q[r_idx_i][t] && (!tgt_q[r_idx_i][t].write || r_resp_i != RespOkay)) begin
-            tgt_due_q[r_idx_i][t] <= 1'b1;
+          if (tgt_valid_q[r_idx][t] && (!tgt_q[r_idx][t].write || r_resp != RespOkay)) begin
+            tgt_due_q[r_idx][t] <= 1'b1;
           end
         end
       end
@@ -288,13 +320,13 @@ module cb_mshr_entry
           wr_wait_q[wr_idx_i] <= 1'b1;
         end
       end
-      if (b_here_i) begin
-        if (vic_q[b_idx_i] == VicWaitB) begin
-          vic_q[b_idx_i] <= VicNone;
+      if (b_here) begin
+        if (vic_q[b_idx] == VicWaitB) begin
+          vic_q[b_idx] <= VicNone;
         end else begin
-          wr_wait_q[b_idx_i] <= 1'b0;
+          wr_wait_q[b_idx] <= 1'b0;
           for (int t = 0; t < Targets; t++) begin
-            if (tgt_valid_q[b_idx_i][t] && tgt_q[b_idx_i][t].write) tgt_due_q[b_idx_i][t] <= 1'b1;
+            if (tgt_valid_q[b_idx][t] && tgt_q[b_idx][t].write) tgt_due_q[b_idx][t] <= 1'b1;
           end
         end
       end
@@ -344,8 +376,8 @@ module cb_mshr_entry
           tgt_lost_q[match_idx_i][next_target_i] <= 1'b0;
           // A merge in the cycle its fill arrives counts as filled, since the
           // fill's own pass over the targets does not see the new one.
-          if ((merge_read_i && (filled_q[match_idx_i] || (r_here_i && r_idx_i == match_idx_i))) ||
-              (merge_write_i && r_here_i && r_idx_i == match_idx_i && r_resp_i != RespOkay)) begin
+          if ((merge_read_i && (filled_q[match_idx_i] || (r_here && r_idx == match_idx_i))) ||
+              (merge_write_i && r_here && r_idx == match_idx_i && r_resp != RespOkay)) begin
             tgt_due_q[match_idx_i][next_target_i] <= 1'b1;
           end
         end
@@ -392,12 +424,12 @@ module cb_mshr_entry
   // A write sent with an uncorrectable word is answered SLVERR unless
   // memory's own B is worse.
   always_ff @(posedge clk_i) begin
-    if (r_here_i) resp_q[r_idx_i] <= r_resp_i;
+    if (r_here) resp_q[r_idx] <= r_resp;
     if (wr_take_i && !wr_victim_i && wr_take_bad_i) wr_resp_q[wr_idx_i] <= RespSlvErr;
-    if (b_here_i && vic_q[b_idx_i] != VicWaitB && b_resp_i != RespOkay) begin
-      wr_resp_q[b_idx_i] <= b_resp_i;
+    if (b_here && vic_q[b_idx] != VicWaitB && b_resp != RespOkay) begin
+      wr_resp_q[b_idx] <= b_resp;
     end
-    if (r_here_i && r_resp_i != RespOkay) wr_resp_q[r_idx_i] <= RespSlvErr;
+    if (r_here && r_resp != RespOkay) wr_resp_q[r_idx] <= RespSlvErr;
     if (victim_i.valid && victim_i.kind == VictimMiss) begin
       vic_line_q[IdxW'(victim_i.mshr)]   <= victim_i.line;
       vic_poison_q[IdxW'(victim_i.mshr)] <= victim_i.uncorr;
@@ -416,7 +448,7 @@ module cb_mshr_entry
       line_q[new_idx_i] <= op_i.line;
       kind_q[new_idx_i] <= alloc_kind_i;
       dline_q[new_idx_i] <= alloc_line_i;
-      tie_q[new_idx_i] <= alloc_tie_i;
+      tie_q[new_idx_i] <= alloc_tie;
       resp_q[new_idx_i] <= RespOkay;
       wr_resp_q[new_idx_i] <= RespOkay;
       tgt_q[new_idx_i][0] <= '{write: op_i.kind != OpRead, port: op_i.port, tag: op_i.tag};
@@ -426,6 +458,14 @@ module cb_mshr_entry
 
   // OUTPUTS
   assign valid_o = valid_q;
+  assign mshr_valid_o = MaxMshr'(valid_q);
+  assign ans_mask_o = mask_q[ans_idx_i];
+  assign mw_mask_o = mask_q[wr_idx_i];
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_vic_flags
+    assign vic_send_o[i] = vic_q[i] == VicSend;
+    assign vic_none_o[i] = vic_q[i] == VicNone;
+  end
   assign pid_o = pid_q;
   assign line_o = line_q;
   assign kind_o = kind_q;
@@ -453,11 +493,11 @@ module cb_mshr_entry
   // ASSERTIONS
   fill_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r_here_i |-> valid_q[r_idx_i] && fetch_wait_q[r_idx_i]);
+      r_here |-> valid_q[r_idx] && fetch_wait_q[r_idx]);
 
   b_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_here_i |-> valid_q[b_idx_i] && (vic_q[b_idx_i] == VicWaitB || wr_wait_q[b_idx_i]));
+      b_here |-> valid_q[b_idx] && (vic_q[b_idx] == VicWaitB || wr_wait_q[b_idx]));
 
   victim_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -471,7 +511,7 @@ module cb_mshr_entry
       take_any |-> inst_offer_o[take_pid].valid);
 
   give_back_once_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_here_i |-> !give_back_q[r_idx_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_here |-> !give_back_q[r_idx]);
 
   lost_write_entry_valid_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -82,6 +82,8 @@ module cb_mshr_k
     // commit message and wake, one cycle after K1
     input  logic                [NumParts-1:0] wake_i,
     output cb_commit_t                         commit_o,
+    output pid_t                               hit_pid_o,
+    output pid_t                               miss_pid_o,
     output logic                [NumParts-1:0] wake_o,
     output logic                               hit_o,
     output logic                               miss_o,
@@ -269,6 +271,8 @@ module cb_mshr_k
   end
 
   assign commit_o = commit_q;
+  assign hit_pid_o = commit_q.pid;
+  assign miss_pid_o = commit_q.pid;
   assign retry_ahead_o = commit_q.valid && commit_q.retry;
   assign retry_pid_o = commit_q.pid;
 

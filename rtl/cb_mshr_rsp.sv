@@ -16,7 +16,7 @@ module cb_mshr_rsp
     input logic [Entries-1:0][1:0] rd_resp_i,
     input logic [Entries-1:0][1:0] wr_resp_i,
     input logic [Entries-1:0][Targets-1:0] tgt_lost_i,  // the write's bytes were lost
-    input logic [Entries-1:0] line_ready_i,  // no write into the line pending
+    input logic [Entries-1:0] line_busy_i,  // a write into the line is pending
     // reads of the answer line, which arrives in the next cycle
     output logic ans_req_o,
     output logic [IdxW-1:0] ans_idx_o,
@@ -80,7 +80,7 @@ module cb_mshr_rsp
       assign rd_due[i][t] = due_i[i][t] && !target_i[i][t].write;
       assign wr_due[i][t] = due_i[i][t] && target_i[i][t].write;
     end
-    assign rd_due_any[i] = (|rd_due[i]) && line_ready_i[i] && !ans_vec_q[i];
+    assign rd_due_any[i] = (|rd_due[i]) && !line_busy_i[i] && !ans_vec_q[i];
     assign wr_due_any[i] = |wr_due[i];
   end
 
