@@ -743,6 +743,224 @@ class cb_review_tests extends cb_flow_tests;
                        accepted, bound + extra, bound, (hits - hits_before) + (misses - misses_before));
   endtask
 
+  // WRITE-SLOT RELEASE
+  // Port 1 fills its write-data slots at slice 1 with write-arounds of
+  // partition 2, which its one MSHR holds in the queue. In each round one
+  // copy of every release word or of every routing part of the partition is
+  // made uncorrectable, so each slot is released from the other copy or, for
+  // a write refused by its first routing copy, at commit. The port must then
+  // still have exactly WdataSlots slots there: with one slot free a write of
+  // another partition passes the held ones, and with none it waits for them.
+  localparam int unsigned SlotRounds = 8;
+  localparam int unsigned IrqLost = 5;
+  localparam int unsigned ProbeId = 64;
+  localparam bit [63:0] SlotStrobes = 64'h0000_0000_00ff_ff00;
+
+  task held_writes(int count, ref bit [41:0] cursor, output cb_burst holder, output cb_burst writes[$]);
+    writes.delete();
+    hold_partition(2, 1, 1, cursor, holder);
+    for (int i = 0; i < count; i++) begin
+      cb_burst b = env.new_write(1, {env.line_in_slice(1, cursor), 6'd0}, 2, 0, 6, BurstIncr, i);
+      b.wstrb[0] = SlotStrobes;
+      env.send(b);
+      writes.push_back(b);
+    end
+    foreach (writes[i]) while (!writes[i].w_sent) env.tick();
+    env.tick(40);
+  endtask
+
+  task x_slot_release();
+    bit [41:0]   cursor = 42'ha000_0000;
+    int          slots = int'(env.cfg.WdataSlots);
+    int          lsbs[4] = '{2, 14, RoutingLsb, RoutingLsb + 20};
+    int          stores[4] = '{StoreRelease, StoreRelease, StoreRouting, StoreRouting};
+    string       names[4] = '{"first release copy", "second release copy", "first routing copy",
+                              "second routing copy"};
+    int          refused = 0;
+    logic [31:0] uncorr_before, uncorr_after, irq;
+    cb_burst     holder, probe;
+    cb_burst     writes[$];
+    bit          passed[2];
+    env.bring_up();
+    env.reg_write(RegIrqEnable, 32'h1 << IrqUncorr);
+
+    for (int r = 0; r < SlotRounds; r++) begin
+      int  kind = r % 4;
+      bit  lost_routing = kind == 2;
+      read_global(RegEccUncorrCount, uncorr_before);
+      held_writes(slots, cursor, holder, writes);
+      if (lost_routing) foreach (writes[i]) expect_uncorr[writes[i].lines[0]] = 1;
+      inject_partition_rows(kind < 2 ? release_ram(1) : queue_ram(1), 2, lsbs[kind], 2);
+      inject_settle();
+      env.wait_done(holder, 4000);
+      foreach (writes[i]) begin
+        env.wait_done(writes[i]);
+        if (writes[i].resp_seen != (lost_routing ? RespSlvErr : RespOkay)) begin
+          fail($sformatf("round %0d, %s lost: write-around %0d answered %0d, %s expected", r, names[kind],
+                         i, writes[i].resp_seen, lost_routing ? "SLVERR" : "OKAY"));
+        end
+        if (lost_routing && env.mem[1].line_writes.exists(writes[i].lines[0])) begin
+          fail($sformatf("round %0d: write-around %0d refused for its routing part wrote memory", r, i));
+        end
+        if (!lost_routing && !env.mem[1].line_writes.exists(writes[i].lines[0])) begin
+          fail($sformatf("round %0d, %s lost: write-around %0d not written to memory", r, names[kind], i));
+        end
+      end
+      if (lost_routing) begin
+        refused += writes.size();
+        foreach (writes[i]) expect_uncorr.delete(writes[i].lines[0]);
+      end
+      expect_xbar_log(1, stores[kind], 32'h2 << 8, 32'h0000_0f00, $sformatf("round %0d, %s lost", r, names[kind]));
+      read_global(RegEccUncorrCount, uncorr_after);
+      if (uncorr_after - uncorr_before < 32'(slots)) begin
+        fail($sformatf("round %0d, %s lost: ECC_UNCORR_COUNT rose by %0d for %0d damaged words", r,
+                       names[kind], uncorr_after - uncorr_before, slots));
+      end
+      env.reg_read(RegIrqStatus, irq);
+      if (irq[IrqLost]) fail($sformatf("round %0d, %s lost: IRQ_STATUS.LOST set with one copy readable", r,
+                                       names[kind]));
+      clear_log();
+      if (failure != "") return;
+    end
+
+    // exactly WdataSlots slots left
+    env.program_part(5, clusters(2, 1));
+    for (int full = 0; full < 2; full++) begin
+      held_writes(slots - 1 + full, cursor, holder, writes);
+      probe = env.new_write(1, {env.line_in_slice(1, cursor), 6'd0}, 5, 0, 6, BurstIncr, ProbeId);
+      probe.wstrb[0] = SlotStrobes;
+      env.send(probe);
+      while (!probe.done && !holder.done) env.tick();
+      passed[full] = probe.done && !holder.done;
+      env.wait_done(holder, 4000);
+      foreach (writes[i]) env.wait_done(writes[i]);
+      env.wait_done(probe);
+    end
+    if (!passed[0]) begin
+      fail($sformatf("with %0d of port 1's write slots at slice 1 held, a write of another partition waited for them, so a slot was lost",
+                     slots - 1));
+    end
+    if (passed[1]) begin
+      fail($sformatf("with all %0d write slots held, a write of another partition passed them", slots));
+    end
+    env.reg_read(RegIrqStatus, irq);
+    if (irq[IrqLost]) fail("IRQ_STATUS.LOST set after the slot check");
+    env.check_request_counts();
+    figure = $sformatf("%0d damaged release words and %0d damaged routing parts over %0d rounds, %0d writes refused SLVERR; a write of partition 5 passed %0d held writes and waited behind %0d",
+                       SlotRounds / 2 * slots, SlotRounds / 2 * slots, SlotRounds, refused, slots - 1,
+                       slots);
+  endtask
+
+  // STALLED PORT UNDER THE SAME TRAFFIC
+  // Ports 1 to 3 play one script of four-line reads and writes of resident
+  // groups twice, keeping up to 8 bursts outstanding each, first with port 0
+  // idle and then with port 0 stalled, its reads and writes to the bound and
+  // every request it sent answered in the cache. The rate of the two plays,
+  // in completed line requests per cycle from the first burst to the last
+  // response, must agree within 3 percent.
+  localparam int unsigned ScriptBursts = 600;
+  localparam int unsigned ScriptOutstanding = 8;
+
+  typedef struct {
+    bit [41:0] group;
+    bit        write;
+    int        id;
+  } script_step_t;
+
+  task play_script(script_step_t script[NumPorts][$], output real rate, output longint cycles);
+    int     next[NumPorts];
+    longint baseline = lines_returned(1);
+    longint start = env.now;
+    bit     more;
+    foreach (next[port]) next[port] = 0;
+    do begin
+      more = 0;
+      for (int port = 1; port < NumPorts; port++) begin
+        if (next[port] < script[port].size() && env.up[port].outstanding < int'(ScriptOutstanding)) begin
+          script_step_t step = script[port][next[port]];
+          if (step.write) env.send(env.new_write(port, {step.group, 6'd0}, 0, 3, 6, BurstIncr, step.id));
+          else env.send(env.new_read(port, {step.group, 6'd0}, 0, 3, 6, BurstIncr, step.id));
+          next[port]++;
+        end
+        if (next[port] < script[port].size() || !env.up[port].idle()) more = 1;
+      end
+      env.tick();
+      if (env.now - start > 200_000) begin
+        fail("the script did not complete within 200000 cycles");
+        return;
+      end
+    end while (more);
+    cycles = env.now - start;
+    rate = real'(lines_returned(1) - baseline) / real'(cycles);
+  endtask
+
+  task x_stalled_replay();
+    bit [41:0]    cursor = 42'ha400_0000;
+    bit [41:0]    groups[$];
+    bit [41:0]    resident[$];
+    script_step_t script[NumPorts][$];
+    int           stalled_reads = int'(env.cfg.RobEntries) + 16;
+    int           stalled_writes = int'(env.cfg.RobEntries) + 8;
+    int           accepted_reads = 0, accepted_writes = 0;
+    real          idle_rate, stalled_rate;
+    longint       idle_cycles, stalled_cycles, port0_beats;
+    env.bring_up();
+    env.program_part(0, clusters(0, clusters_up_to(16)));
+    resident_groups(cursor, groups, resident);
+    fill(resident, 0, 16);
+    for (int port = 1; port < NumPorts; port++) begin
+      for (int i = 0; i < int'(ScriptBursts); i++) begin
+        script_step_t step;
+        step.group = groups[$urandom_range(groups.size() - 1)];
+        step.write = $urandom_range(1);
+        step.id = $urandom_range(3);
+        script[port].push_back(step);
+      end
+    end
+
+    // port 0 idle
+    env.tick(QuiesceCycles);
+    play_script(script, idle_rate, idle_cycles);
+    if (failure != "") return;
+
+    // port 0 stalled with its bounds reached
+    env.up[0].rready_pct = 0;
+    env.up[0].bready_pct = 0;
+    for (int i = 0; i < stalled_reads; i++) begin
+      env.send(env.new_read(0, {resident[$urandom_range(resident.size() - 1)], 6'd0}, 0, 0, 6,
+                            BurstIncr, i % 4));
+    end
+    for (int i = 0; i < stalled_writes; i++) begin
+      env.send(env.new_write(0, {resident[$urandom_range(resident.size() - 1)], 6'd0}, 0, 0, 6,
+                             BurstIncr, i % 4));
+    end
+    env.tick(2000);
+    foreach (env.up[0].reads_out[id]) accepted_reads += env.up[0].reads_out[id].size();
+    foreach (env.up[0].writes_out[id]) accepted_writes += env.up[0].writes_out[id].size();
+    if (accepted_reads > int'(env.cfg.RobEntries) + 4 || accepted_writes > int'(env.cfg.RobEntries) + 3) begin
+      fail($sformatf("stalled port 0 accepted %0d reads and %0d writes, bounds %0d and %0d",
+                     accepted_reads, accepted_writes, env.cfg.RobEntries + 4, env.cfg.RobEntries + 3));
+    end
+    port0_beats = env.up[0].r_beats;
+    play_script(script, stalled_rate, stalled_cycles);
+    if (failure != "") return;
+    if (env.up[0].r_beats != port0_beats) fail("port 0 took R beats with RREADY low");
+
+    // port 0 takes its responses again
+    env.up[0].rready_pct = 100;
+    env.up[0].bready_pct = 100;
+    env.wait_idle();
+    env.read_back(resident, 0);
+    env.check_request_counts();
+    figure = $sformatf("ports 1 to 3 played %0d bursts each: %.4f lines per cycle in %0d cycles with port 0 idle, %.4f in %0d cycles with port 0 stalled at %0d reads and %0d writes (bound 97%%)",
+                       ScriptBursts, idle_rate, idle_cycles, stalled_rate, stalled_cycles, accepted_reads,
+                       accepted_writes);
+    if (stalled_rate < 0.97 * idle_rate) begin
+      fail($sformatf("ports 1 to 3 fell to %.4f lines per cycle with port 0 stalled, %.4f with it idle",
+                     stalled_rate, idle_rate));
+    end
+  endtask
+
   virtual task run(string name);
     case (name)
       "f_sae_key_switch": f_sae_key_switch();
@@ -750,6 +968,8 @@ class cb_review_tests extends cb_flow_tests;
       "f_queue_buffer": f_queue_buffer();
       "f_rekey_install_rate": f_rekey_install_rate();
       "x_stalled_writes": x_stalled_writes();
+      "x_slot_release": x_slot_release();
+      "x_stalled_replay": x_stalled_replay();
       default: super.run(name);
     endcase
   endtask
