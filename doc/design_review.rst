@@ -496,7 +496,10 @@ stores in RAM, before the RTL was built.
        response. The description now states the condition.
      - ``rnd_backpressure_s3``, and ``x_stalled_master`` in both simulators
        (ports 1 to 3 at 2.704 lines per cycle with port 0 stalled, 2.723 with
-       it idle)
+       it idle). ``x_stalled_writes`` checks that a stalled port takes exactly
+       ``RobEntries`` + 3 write bursts and sends ``RobEntries`` + 1 of them
+       on, and ``x_stalled_replay`` plays one script on ports 1 to 3 with
+       port 0 idle and then stalled at its bounds.
    * - X8
      - With one enqueue per slice, a single port arbiter served every
        partition. When a neighbour's load delayed a partition's enqueue, two
@@ -742,9 +745,11 @@ these five faults.
        line and installs issue in them.
      - ``f_sae_empty_stream`` (five SAEs at ``RSV_WAYS`` 0 with the system
        stream emptied by a ``RAND_KEY`` load before each, every rekey waited
-       for) and ``tb_cipher`` (every op kind allowed in a refill cycle). The
-       install rate of a partition during a rekey beside an idle and a
-       saturating neighbour is not measured.
+       for), ``tb_cipher`` (every op kind allowed in a refill cycle) and
+       ``f_rekey_install_rate``. There a partition missing at full rate
+       during rekeys allocated 84 and 86 lines per 900 cycles, against 90
+       offered by its stream, beside an idle neighbour, and 71 to 80 beside
+       one saturating the slice (Verilator, commit 051373b).
    * - 17
      - A refill that runs from reset fills the system FIFO under the
        all-zero reset key, which anyone can compute, and a key written
@@ -837,8 +842,8 @@ epoch), which the unit tests alone cover.
        available, by the same level rule. Before the first ``RAND_KEY`` load
        no miss takes a draw, because every miss is a read-through.
      - ``f_rand_key`` (misses in flight at a load all answered) and
-       ``cb_mshr`` case ``rand``. A partition missing at full rate during a
-       rekey is not tested.
+       ``cb_mshr`` case ``rand``. ``f_rekey_install_rate`` keeps a partition
+       missing at full rate through six rekeys.
    * - F5
      - A ``RAND_KEY`` switch drops the system FIFO while an install in T1 to
        T3 holds a reserved draw, so its SAE finds none.
@@ -896,7 +901,10 @@ epoch), which the unit tests alone cover.
      - ``FrontBufDepth`` is 14, exactly the credit loop, so an op standing in
        the buffer costs one issue bubble and the buffer drains.
      - ``m_hit_latency_reduced`` measures 27 cycles on the combined tree.
-       The latency after a pop stop under full-rate issue is not measured.
+       ``f_pop_stop_latency`` keeps slice 0 issuing in every cycle and
+       measured lone hits of another partition at 27 cycles before and after
+       16 installs stopped the pop, against a bound of 30 (Verilator, commit
+       051373b).
    * - F11
      - The rekey drain (26 to 42 cycles) and the issue-to-commit latency
        (18 + b with b ops in the buffer) were stated without the buffer, and
@@ -904,8 +912,12 @@ epoch), which the unit tests alone cover.
      - Low
      - Both figures are restated with b in Flow control and Budgets, and the
        partition queue holds 32 entries.
-     - ``m_drr_weights_reduced`` and ``m_rekey_lookups_reduced``. The drain
-       length is not logged by a test.
+     - ``m_drr_weights_reduced``, ``m_rekey_lookups_reduced`` and
+       ``f_queue_buffer``, which keeps the heaviest partition's queue full
+       and ops standing in the front buffer. It measured shares of 0.5000,
+       0.2500 and 0.2500 for weights 8:4:4 outside rekeys and 0.5000, 0.2510
+       and 0.2490 inside them (Verilator, commit 051373b). The drain length
+       is not logged by a test.
    * - F12
      - A ``RAND_KEY`` switch cuts every stream at one moment, and how far a
        partition had drawn by then depends on its neighbours' stalls, so two

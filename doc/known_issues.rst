@@ -80,13 +80,17 @@ Tests not yet written or not run
   the RTL of the free-running front. ``r7_rekey_crowding`` among them ran
   802,091 cycles in Verilator with no SAE on the RTL of the relocation SAE,
   before the other changes of the same round were merged.
-- Review findings of the flow-control change without a test of their own
-  (*Cutbank-SLC design review*): an SAE landing on a ``RAND_KEY`` switch
-  (F5, ``f_sae_empty_stream`` loads the key just before the install but does
-  not time it into T1 to T3), hit latency after a pop stop at full rate
-  (F10), the queue depth against the buffer's occupancy (F11, only
-  ``m_drr_weights_reduced``), and a partition's install rate during a rekey
-  beside an idle and a saturating neighbour (finding 16).
+- Review finding F5 of the flow-control change (*Cutbank-SLC design
+  review*), an SAE landing on a ``RAND_KEY`` switch, has its test
+  ``f_sae_key_switch``, which sweeps the switch across the install's T1 to
+  T3. It passed in the second simulator at the reduced size on commits
+  cfab2ac and 4cdab51, where the victim changed from the new key's draw to
+  the old key's between offsets 17 and 18 of 34 points. Its Verilator run
+  on commit 051373b has not ended. Findings
+  F10, F11 and 16 are covered by ``f_pop_stop_latency``, ``f_queue_buffer``
+  and ``f_rekey_install_rate``, and the write bound of a stalled port by
+  ``x_stalled_writes``. All four passed in Verilator on commit 051373b and
+  in the second simulator at the reduced size.
 - The measurement tests ``m_hit_latency``, ``m_all_hit``,
   ``r9_port_bandwidth``, ``r12_write_hit_throughput``, ``s5_enqueue_fair``,
   ``m_rekey_lookups`` and ``r8_rekey_throughput`` run at the full size in CI
@@ -150,8 +154,6 @@ Tests not yet written or not run
   write-arounds under a held AWREADY before a CLEAN sends its lines. It
   checks the counts, the log and the other words of each line, but not
   which bits of a codeword are data, which the specification leaves open.
-- ``x_stalled_master`` sends only 8 write bursts to the stalled port, so
-  its write bound of ``RobEntries`` + 3 bursts is not reached or checked.
 - ``x_stalled_master`` holds ports 1 to 3 within 3% of their rate with port
   0 idle. The two rates come from two stretches of random traffic, not from
   the same traffic, so the comparison carries their noise.
