@@ -852,8 +852,12 @@ epoch), which the unit tests alone cover.
        FIFO. At the switch pulse the store keeps the draws owed to installs
        in T1 and T2 (at most two) and drops the rest, including a draw
        popped in the cycle before the pulse.
-     - ``tb_cipher`` checks that no old block survives the switch. The SAE
-       during a switch is not covered by a test.
+     - ``tb_cipher`` checks that no old block survives the switch.
+       ``f_sae_key_switch`` moves the switch across an SAE install's T1 to T3,
+       in steps of one cycle near the change, and checks each victim against
+       draw 0 of the old and of the new key. Over 34 points the victim changed once, from the new
+       key's draw to the old key's, between offsets 17 and 18, 32 and 33
+       cycles after the stash's AW (Verilator, commit 051373b).
    * - F6
      - Two sections still held C11, for the two-read case of a rekey and in
        the list of what ``hold_back`` stops. An implementer following either

@@ -80,17 +80,12 @@ Tests not yet written or not run
   the RTL of the free-running front. ``r7_rekey_crowding`` among them ran
   802,091 cycles in Verilator with no SAE on the RTL of the relocation SAE,
   before the other changes of the same round were merged.
-- Review finding F5 of the flow-control change (*Cutbank-SLC design
-  review*), an SAE landing on a ``RAND_KEY`` switch, has its test
-  ``f_sae_key_switch``, which sweeps the switch across the install's T1 to
-  T3. It passed in the second simulator at the reduced size on commits
-  cfab2ac and 4cdab51, where the victim changed from the new key's draw to
-  the old key's between offsets 17 and 18 of 34 points. Its Verilator run
-  on commit 051373b has not ended. Findings
-  F10, F11 and 16 are covered by ``f_pop_stop_latency``, ``f_queue_buffer``
-  and ``f_rekey_install_rate``, and the write bound of a stalled port by
-  ``x_stalled_writes``. All four passed in Verilator on commit 051373b and
-  in the second simulator at the reduced size.
+- Review findings F5, F10, F11 and 16 of the flow-control change
+  (*Cutbank-SLC design review*) are covered by ``f_sae_key_switch``,
+  ``f_pop_stop_latency``, ``f_queue_buffer`` and ``f_rekey_install_rate``,
+  and the write bound of a stalled port by ``x_stalled_writes``. All five
+  passed in Verilator on commit 051373b and in the second simulator at the
+  reduced size on commits cfab2ac and 4cdab51.
 - The measurement tests ``m_hit_latency``, ``m_all_hit``,
   ``r9_port_bandwidth``, ``r12_write_hit_throughput``, ``s5_enqueue_fair``,
   ``m_rekey_lookups`` and ``r8_rekey_throughput`` run at the full size in CI
@@ -161,10 +156,6 @@ Tests not yet written or not run
   the line and cluster fields of its draws choose. Its skew choices are not
   seen at the ports unless an SAE occurs, so only ``f_sae_empty_stream``
   checks tie bits against the model.
-- ``f_sae_empty_stream`` loads ``RAND_KEY`` just before the install that takes
-  the SAE, so the system stream is empty when the install needs its draw. It
-  does not time the load into the cycles in which the install is between T1
-  and T3.
 - ``f_maint_addr_stream`` finds the fall of ``MAINT_BUSY`` by reading
   ``STATUS``, which lags the fall by up to 4 cycles, and allows them.
 
