@@ -152,6 +152,15 @@ Tests not yet written or not run
 - ``x_stalled_master`` holds ports 1 to 3 within 3% of their rate with port
   0 idle. The two rates come from two stretches of random traffic, not from
   the same traffic, so the comparison carries their noise.
+  ``x_stalled_replay`` compares one script played twice, with port 0 idle
+  and then stalled at its bounds. It passed in the second simulator on
+  commit 4cdab51 and has not run in Verilator.
+- ``x_release_loss`` completes a window of twice ``WdataSlots`` writes
+  after its lost release copies, which shows that the port kept a write
+  slot at the slice but not that it kept all of them. ``x_slot_release``
+  releases every slot through a damaged release or routing copy and then
+  counts the slots exactly. It passed in the second simulator on commit
+  4cdab51 and has not run in Verilator.
 - ``f_draws_neighbour`` compares the victims of a partition at capacity, which
   the line and cluster fields of its draws choose. Its skew choices are not
   seen at the ports unless an SAE occurs, so only ``f_sae_empty_stream``
@@ -253,8 +262,9 @@ Targets not measured or not met
   word and of every release word. A request whose two routing copies are
   both lost stays unanswered until reset, and a write slot whose two release
   copies are both lost stays busy until reset. Each is logged as LOST and
-  interrupts. ``x_queue_routing`` and ``x_release_loss`` damage one copy
-  only, so the loss of both is tested in the unit testbench alone.
+  interrupts. ``x_queue_routing``, ``x_release_loss`` and ``x_slot_release``
+  damage one copy only, so the loss of both is tested in the unit testbench
+  alone.
 - A write or stash whose crossbar write data is uncorrectable is no longer
   refused at K. K decides as usual, a write hit stores nothing at D3, an MSHR
   merge, write-around or stash drops its bytes at D1, and the op is answered
