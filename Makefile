@@ -101,6 +101,12 @@ SPLIT_BLOCKS := cb_slice_ctl cb_slice_evt cb_front_buf cb_tag_init cb_tag_port c
   cb_tag_post cb_tag_probe cb_tag_decode cb_tag_victim cb_tag_pick cb_tag_evt cb_data_stage \
   cb_data_access cb_data_read cb_data_release cb_data_inval cb_data_resp cb_mshr_k cb_mshr_stat \
   cb_aes_round cb_aes_round_last
+# Units of cb_cipher, which only connects them. cb_cipher_round_key and
+# cb_cipher_key take no parameters.
+CIPHER_BLOCKS := cb_cipher_key cb_cipher_round_key cb_cipher_stream cb_cipher_pipe cb_aes_round \
+  cb_aes_round_last cb_aes_keyexp
+PNR_PARAMS_cb_cipher_stream := Cfg=cb_pkg::CbCfgReduced
+PNR_PARAMS_cb_cipher_pipe := Cfg=cb_pkg::CbCfgReduced
 PNR_TOP ?= cb_port
 PNR_MODULE = $(or $(PNR_MODULE_$(PNR_TOP)),$(PNR_TOP))
 PNR_PARAMS = $(PNR_PARAMS_$(PNR_TOP))

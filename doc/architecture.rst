@@ -1155,8 +1155,40 @@ round key after that register. A path from one round unit into the next is
 then about half a round on each side of the border. The round keys of every
 key in use are expanded by ``cb_aes_keyexp`` and held in registers. Each
 stage carries a key select (current, next or random, with the random key's
-generation), and ``cb_cipher`` registers the selected round key one stage
-ahead, so the select is not on the path between round units.
+generation), and the selected round key is registered one stage ahead, so
+the select is not on the path between round units.
+
+``cb_cipher`` only connects units, so that each can be laid out on its own
+under the layout limit. The units are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Unit
+     - Copies
+     - Contains
+   * - ``cb_aes_keyexp``
+     - 4
+     - Schedules of the current and next index keys and of both random key
+       generations
+   * - ``cb_cipher_key``
+     - 1
+     - Random key switch: generation in effect, pending shadow expansion,
+       switch pulse and ``key_loaded_o``
+   * - ``cb_cipher_pipe``
+     - 1
+     - Datapath inputs up to C1, stage information of both datapaths, the op
+       pipe and the assembly of ``c11_o``
+   * - ``cb_cipher_round_key``
+     - 10
+     - Round-key registers of one round for both datapaths
+   * - ``cb_aes_round``
+     - 20
+     - One round of one datapath
+   * - ``cb_cipher_stream``
+     - 1
+     - Refill rotation, block counters, stream FIFOs and draw counts
 
 Refill
 ~~~~~~

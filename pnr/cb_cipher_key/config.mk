@@ -1,0 +1,6 @@
+export DESIGN_NAME = cb_cipher_key
+include $(dir $(DESIGN_CONFIG))../block.mk
+
+# The die is sized for the 400 port pins rather than the cells.
+export CORE_UTILIZATION = 10
+export POST_CTS_TCL = $(HOLD_REPAIR_TCL)
