@@ -16,6 +16,11 @@ rtl/cb_xbar_issue.sv
 rtl/cb_xbar_slice.sv
 rtl/cb_aes_keyexp.sv
 rtl/cb_aes_round.sv
+rtl/cb_cipher_pkg.sv
+rtl/cb_cipher_key.sv
+rtl/cb_cipher_round_key.sv
+rtl/cb_cipher_stream.sv
+rtl/cb_cipher_pipe.sv
 rtl/cb_cipher.sv
 rtl/cb_tag_bank.sv
 rtl/cb_tag_sel.sv
