@@ -41,15 +41,14 @@ Not built
   cb_data, cb_mshr and cb_slice now only connect units (a few cells of glue
   each), and a config for every new unit is in ``pnr/``, but those units
   have not been laid out, except ``cb_aes_round`` (both variants clean on a
-  working copy of the change). cb_cipher keeps 37,232 cells of its own
-  (stream FIFOs, counters, refill rotation, key switch and round-key
-  registers) beside its 20 round units at the reduced configuration, which
-  ``make pnr`` cannot lay out as one flat block. ``make pnr-account`` lists
-  each part's own cells, and it was run only on commit 649491c, before the
-  split. The composed reduced slice of that working copy times at
-  -4,638 ps from ``u_tag.u_init.busy_q`` into every tag bank's RAM enables,
-  an unbuffered fan-out that a copy of the walk register in each
+  working copy of the change). The composed reduced slice of that working
+  copy times at -4,638 ps from ``u_tag.u_init.busy_q`` into every tag bank's
+  RAM enables, an unbuffered fan-out that a copy of the walk register in each
   ``cb_tag_port`` would remove. That copy is not built.
+- cb_cipher only connects its units too. On commit fa18df7,
+  ``make pnr-account`` gives cb_cipher no cells of its own, and its largest
+  unit, ``cb_cipher_stream``, has 21,565 cells. The cipher's units have not
+  been laid out at the time of that count.
 - Only the netlist of ``make synth`` has been simulated (``make gl-sim``, the
   reset check and ``d_read_miss_hit``), with zero delays. No routed netlist
   has been simulated, and no other top-level test has run on a netlist.
