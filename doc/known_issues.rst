@@ -149,18 +149,11 @@ Tests not yet written or not run
   write-arounds under a held AWREADY before a CLEAN sends its lines. It
   checks the counts, the log and the other words of each line, but not
   which bits of a codeword are data, which the specification leaves open.
-- ``x_stalled_master`` holds ports 1 to 3 within 3% of their rate with port
-  0 idle. The two rates come from two stretches of random traffic, not from
-  the same traffic, so the comparison carries their noise.
-  ``x_stalled_replay`` compares one script played twice, with port 0 idle
-  and then stalled at its bounds. It passed in the second simulator on
-  commit 4cdab51 and has not run in Verilator.
-- ``x_release_loss`` completes a window of twice ``WdataSlots`` writes
-  after its lost release copies, which shows that the port kept a write
-  slot at the slice but not that it kept all of them. ``x_slot_release``
-  releases every slot through a damaged release or routing copy and then
-  counts the slots exactly. It passed in the second simulator on commit
-  4cdab51 and has not run in Verilator.
+- ``x_stalled_master`` compares two stretches of different random traffic,
+  so its 3% comparison carries their noise. ``x_stalled_replay`` plays one
+  script on ports 1 to 3 twice, with port 0 idle and then stalled at its
+  bounds, and measured 2.1628 and 2.1512 lines per cycle (Verilator, commit
+  4cdab51). It passed in the second simulator too.
 - ``f_draws_neighbour`` compares the victims of a partition at capacity, which
   the line and cluster fields of its draws choose. Its skew choices are not
   seen at the ports unless an SAE occurs, so only ``f_sae_empty_stream``
@@ -275,8 +268,12 @@ Targets not measured or not met
   write data, response.
 - The crossbar's store errors are tested in the unit testbench (the store
   phase of ``cb_xbar.arb.reduced`` and ``cb_xbar.arb.alt``) and at the top
-  by ``x_queue_ecc``, ``x_queue_routing``, ``x_wdata_ecc`` and
-  ``x_return_ecc`` in both simulators.
+  by ``x_queue_ecc``, ``x_queue_routing``, ``x_release_loss``,
+  ``x_slot_release``, ``x_wdata_ecc`` and ``x_return_ecc`` in both
+  simulators. ``x_slot_release`` releases every write slot of a port at a
+  slice through a damaged release or routing copy, 128 damaged words in all,
+  and then finds exactly ``WdataSlots`` slots: a write of another partition
+  passes 15 held writes and waits behind 16 (commit 4cdab51).
 - The maintenance walk's free-bitmap word select (one of 2,048 words at full
   size) was timed in a netlist of ``make synth SYNTH_TOP=cb_data`` taken
   before the last candidate changes, at +18 ps from port to port with the
