@@ -70,10 +70,13 @@ and a slow slice never blocks a fast one's responses. The reorder buffer and
 the write tracker keep their entries of one ID in a list, and the entries that
 hold the ID of the next allocation are found a cycle ahead, from a copy of the
 address queue's IDs, so the ID compare is not on the path from the address
-queue into the lists. The port computes the slice hash and a one-hot
-partition of each line request before its output register. The reorder buffer takes
-one write and one read per cycle, because each read line is written once and
-read once and a single-port array would cap the port at half a line per
+queue into the lists. The compare is made for both heads that the queue can
+show in the next cycle, with and without a pop, and the pop, which comes late
+from the burst split, only chooses between them. The port computes the slice
+hash and a one-hot partition of each line request before its output register.
+The reorder buffer takes one write and one read per cycle, because each read
+line is written once and read once and a single-port array would cap the port
+at half a line per
 cycle. A write burst is tracked until every line has been acknowledged, and
 its B carries the worst response. Reserved or malformed bursts are answered
 SLVERR inside the port.

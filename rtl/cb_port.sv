@@ -121,20 +121,22 @@ module cb_port #(
 
   // NEXT HEAD IDS
   // The order lists compare the ID of the next allocation a cycle ahead, so
-  // each address queue's IDs are kept again here, where the head of the next
-  // cycle is known.
+  // each address queue's IDs are kept again here. Both possible heads of the
+  // next cycle are offered, because the pop is known late.
   logic       [QueueDepth-1:0][UpIdW-1:0] ar_id_q;
   logic       [QueueDepth-1:0][UpIdW-1:0] aw_id_q;
   queue_ptr_t                             ar_write_q;
   queue_ptr_t                             ar_read_q;
   queue_ptr_t                             aw_write_q;
   queue_ptr_t                             aw_read_q;
-  queue_ptr_t                             ar_read_next;
-  queue_ptr_t                             aw_read_next;
+  queue_ptr_t                             ar_read_after;
+  queue_ptr_t                             aw_read_after;
   logic                                   ar_push;
   logic                                   aw_push;
-  logic       [     UpIdW-1:0]            ar_next_id;
-  logic       [     UpIdW-1:0]            aw_next_id;
+  logic       [     UpIdW-1:0]            ar_stay_id;
+  logic       [     UpIdW-1:0]            ar_pop_id;
+  logic       [     UpIdW-1:0]            aw_stay_id;
+  logic       [     UpIdW-1:0]            aw_pop_id;
 
   function automatic queue_ptr_t next_ptr(queue_ptr_t ptr);
     return (ptr == queue_ptr_t'(QueueDepth - 1)) ? '0 : ptr + 1'b1;
@@ -142,12 +144,14 @@ module cb_port #(
 
   assign ar_push = axi_req_i.ar_valid && ar_ready;
   assign aw_push = axi_req_i.aw_valid && aw_ready;
-  assign ar_read_next = ar_pop ? next_ptr(ar_read_q) : ar_read_q;
-  assign aw_read_next = aw_pop ? next_ptr(aw_read_q) : aw_read_q;
-  assign ar_next_id = (ar_push && (ar_write_q == ar_read_next)) ? axi_req_i.ar.id :
-      ar_id_q[ar_read_next];
-  assign aw_next_id = (aw_push && (aw_write_q == aw_read_next)) ? axi_req_i.aw.id :
-      aw_id_q[aw_read_next];
+  assign ar_read_after = next_ptr(ar_read_q);
+  assign aw_read_after = next_ptr(aw_read_q);
+  assign ar_stay_id = (ar_push && (ar_write_q == ar_read_q)) ? axi_req_i.ar.id : ar_id_q[ar_read_q];
+  assign ar_pop_id = (ar_push && (ar_write_q == ar_read_after)) ? axi_req_i.ar.id :
+      ar_id_q[ar_read_after];
+  assign aw_stay_id = (aw_push && (aw_write_q == aw_read_q)) ? axi_req_i.aw.id : aw_id_q[aw_read_q];
+  assign aw_pop_id = (aw_push && (aw_write_q == aw_read_after)) ? axi_req_i.aw.id :
+      aw_id_q[aw_read_after];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,8 +162,8 @@ module cb_port #(
     end else begin
       if (ar_push) ar_write_q <= next_ptr(ar_write_q);
       if (aw_push) aw_write_q <= next_ptr(aw_write_q);
-      ar_read_q <= ar_read_next;
-      aw_read_q <= aw_read_next;
+      if (ar_pop) ar_read_q <= ar_read_after;
+      if (aw_pop) aw_read_q <= aw_read_after;
     end
   end
 
@@ -393,7 +397,9 @@ module cb_port #(
       .rst_ni       (rst_ni),
       .alloc_i      (rd_go),
       .alloc_id_i   (ar_head.id),
-      .next_id_i    (ar_next_id),
+      .stay_id_i    (ar_stay_id),
+      .pop_id_i     (ar_pop_id),
+      .pop_i        (ar_pop),
       .alloc_beats_i(8'(rd_beats - 1'b1)),
       .alloc_last_i (rd_last_line),
       .alloc_err_i  (rd_bad),
@@ -413,7 +419,9 @@ module cb_port #(
       .rst_ni       (rst_ni),
       .alloc_i      (w_take && !wr_started_q),
       .alloc_id_i   (aw_head.id),
-      .next_id_i    (aw_next_id),
+      .stay_id_i    (aw_stay_id),
+      .pop_id_i     (aw_pop_id),
+      .pop_i        (aw_pop),
       .alloc_err_i  (wr_bad),
       .alloc_ready_o(wtrack_ready),
       .alloc_tag_o  (wtrack_tag),

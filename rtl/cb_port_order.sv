@@ -8,7 +8,9 @@ module cb_port_order #(
     input  logic                             rst_ni,
     input  logic                             alloc_i,
     input  logic [ IdWidth-1:0]              alloc_id_i,
-    input  logic [ IdWidth-1:0]              next_id_i,      // alloc_id_i of the next cycle
+    input  logic [ IdWidth-1:0]              stay_id_i,      // alloc_id_i of the next cycle
+    input  logic [ IdWidth-1:0]              pop_id_i,       // the same after a pop
+    input  logic                             pop_i,          // the address queue pops its head
     output logic                             free_o,
     output logic [IdxWidth-1:0]              alloc_idx_o,
     input  logic                             release_i,
@@ -64,9 +66,22 @@ module cb_port_order #(
 
   // SAME ID
   // Which entries hold the ID of the next allocation is registered a cycle
-  // ahead, so the ID compare is not on the path from the address queue into
-  // the lists.
+  // ahead. The compares are made for both next heads of the address queue,
+  // and the late pop and allocation only choose among them.
   logic [Entries-1:0] same_id_q;
+  logic [Entries-1:0] stay_match;
+  logic [Entries-1:0] pop_match;
+  logic               alloc_stay_match;
+  logic               alloc_pop_match;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      stay_match[entry] = id_q[entry] == stay_id_i;
+      pop_match[entry]  = id_q[entry] == pop_id_i;
+    end
+    alloc_stay_match = alloc_id_i == stay_id_i;
+    alloc_pop_match  = alloc_id_i == pop_id_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,9 +89,9 @@ module cb_port_order #(
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         if (alloc_i && (alloc_idx_o == IdxWidth'(entry))) begin
-          same_id_q[entry] <= (alloc_id_i == next_id_i);
+          same_id_q[entry] <= pop_i ? alloc_pop_match : alloc_stay_match;
         end else begin
-          same_id_q[entry] <= (id_q[entry] == next_id_i);
+          same_id_q[entry] <= pop_i ? pop_match[entry] : stay_match[entry];
         end
       end
     end

@@ -9,7 +9,9 @@ module cb_port_rob #(
     // allocation, one line of a burst
     input  logic                                  alloc_i,
     input  logic              [cb_pkg::UpIdW-1:0] alloc_id_i,
-    input  logic              [cb_pkg::UpIdW-1:0] next_id_i,
+    input  logic              [cb_pkg::UpIdW-1:0] stay_id_i,      // alloc_id_i of the next cycle
+    input  logic              [cb_pkg::UpIdW-1:0] pop_id_i,       // the same after a pop
+    input  logic                                  pop_i,          // the address queue pops
     input  logic              [              7:0] alloc_beats_i,  // beats of the line minus one
     input  logic                                  alloc_last_i,   // last line of its burst
     input  logic                                  alloc_err_i,    // answered SLVERR, never sent
@@ -47,7 +49,9 @@ module cb_port_rob #(
       .rst_ni       (rst_ni),
       .alloc_i      (alloc_i),
       .alloc_id_i   (alloc_id_i),
-      .next_id_i    (next_id_i),
+      .stay_id_i    (stay_id_i),
+      .pop_id_i     (pop_id_i),
+      .pop_i        (pop_i),
       .free_o       (alloc_ready_o),
       .alloc_idx_o  (alloc_idx),
       .release_i    (release_valid),
