@@ -1379,11 +1379,14 @@ every slice is neither busy nor waiting on a writeback.
 
 ADDR scope runs in the one slice that the hash names, as one op by address
 (``OpMaintAddr``) that finds its line at T3. PARTITION, ALL and REASSIGN walk
-the clusters in scope in ascending order. The engine fetches one 32-bit word
-of the free bitmap per cycle and sends one op by data line (``OpMaintLine``)
-per used line of the word, lowest first, one op per service slot. Empty words
-cost one cycle each and empty lines cost nothing, so no search of a whole
-cluster is made in one cycle. The service slots are shared with the rekey
+the clusters in scope in ascending order. The engine reads the free bitmap
+one 32-bit word at a time and sends one op by data line (``OpMaintLine``)
+per used line of the word, lowest first, one op per service slot. ``cb_data``
+registers the word it selects, so the engine loads a word only after its
+address has stood in the fetch registers for a cycle. The next word is
+fetched while the ops of the current one are sent. Empty words cost two
+cycles each and empty lines cost nothing, so no search of a whole cluster is
+made in one cycle. The service slots are shared with the rekey
 walker by a round robin in ``cb_slice``.
 
 Each op follows the hazard rules of a line it evicts.

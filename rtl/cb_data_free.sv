@@ -395,12 +395,23 @@ module cb_data_free
   assign free_any_o  = any_q;
 
   // WORD READ FOR MAINTENANCE
-  always_comb begin
-    walk_free_o = '1;
-    if (32'(walk_cluster_i) < Clusters && 32'(walk_word_i) < Words) begin
-      walk_free_o[WordBits-1:0] = free_q[walk_cluster_i][32'(walk_word_i)*WordBits+:WordBits];
+  // The word is registered, because its select spans every bitmap and its
+  // address comes from registers of cb_maint. The engine therefore loads a
+  // word only after its address has stood for a cycle.
+  logic [31:0] walk_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_free_q <= '1;
+    end else begin
+      walk_free_q <= '1;
+      if (32'(walk_cluster_i) < Clusters && 32'(walk_word_i) < Words) begin
+        walk_free_q[WordBits-1:0] <= free_q[walk_cluster_i][32'(walk_word_i)*WordBits+:WordBits];
+      end
     end
   end
+
+  assign walk_free_o = walk_free_q;
 
   // ASSERTIONS
   // verilator lint_off SYNCASYNCNET

@@ -88,8 +88,11 @@ module cb_maint
 
   // WALK
   // A word of the free bitmap is fetched while its cluster and word are in the
-  // fetch registers, and its used lines are issued lowest first.
+  // fetch registers, and its used lines are issued lowest first. cb_data
+  // registers the word, so it is loaded only once the fetch registers have
+  // held its address for a cycle.
   logic                    fetch_valid_q;
+  logic                    fetch_ready_q;
   cluster_t                fetch_cluster_q;
   word_t                   fetch_word_q;
   logic     [WordBits-1:0] bits_q;
@@ -118,7 +121,7 @@ module cb_maint
 
   assign walk_cluster_o = fetch_cluster_q;
   assign walk_word_o    = fetch_word_q;
-  assign load           = mode_q == MaintWalk && fetch_valid_q && bits_q == '0;
+  assign load           = mode_q == MaintWalk && fetch_valid_q && fetch_ready_q && bits_q == '0;
 
   // SERVICE OP
   logic needs_wb;
@@ -179,6 +182,7 @@ module cb_maint
       pending_q       <= '0;
       arm_q           <= '0;
       fetch_valid_q   <= 1'b0;
+      fetch_ready_q   <= 1'b0;
       fetch_cluster_q <= '0;
       fetch_word_q    <= '0;
       bits_q          <= '0;
@@ -186,6 +190,7 @@ module cb_maint
       cur_word_q      <= '0;
     end else begin
       inflight_q <= inflight_q + InflightW'(svc_take_i) - InflightW'(maint_exit);
+      fetch_ready_q <= fetch_valid_q && !load;
 
       // reassign: wait for the MSHRs that may hold a line of the cluster
       if (arm_q != '0) begin
@@ -270,6 +275,11 @@ module cb_maint
 
   start_when_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_i.start |-> mode_q == MaintIdle);
+
+  word_address_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> $stable(
+      {fetch_cluster_q, fetch_word_q}
+  ));
 
   walk_ops_never_retry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !exit_line);

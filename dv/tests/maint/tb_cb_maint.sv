@@ -70,13 +70,14 @@ module tb_cb_maint;
   endfunction
 
   // FREE BITMAP
+  // The word is registered from the fetch address, as cb_data gives it.
   bit free_map[Clusters][Lines];
 
-  always_comb begin
-    walk_free = '1;
+  always @(posedge clk) begin
+    walk_free <= '1;
     if (32'(walk_cluster) < Clusters && 32'(walk_word) * WordBits < Lines) begin
       for (int b = 0; b < WordBits; b++) begin
-        walk_free[b] = free_map[walk_cluster][32'(walk_word)*WordBits+b];
+        walk_free[b] <= free_map[walk_cluster][32'(walk_word)*WordBits+b];
       end
     end
   end
