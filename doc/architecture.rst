@@ -1444,7 +1444,11 @@ rules. ``cb_regs_ctrl`` holds the configuration, keys and commands and drives
 registers the four slices' per-cycle event structs once and adds them into
 32-bit counters (up to four events per counter per cycle). Occupancy is summed from the slices' levels when it is
 read. Read data is formed in the setup phase and registered, so the access
-phase drives ``PRDATA`` from a flop. ``PREADY`` is held low until the cycle
+phase drives ``PRDATA`` from a flop. A write's address, data and strobes are
+registered in the setup phase too, which APB holds through the access, and
+the write is decoded and checked from those flops against the state of the
+access cycle. The port's input delay is therefore not on the path into the
+owner map. ``PREADY`` is held low until the cycle
 after every slice has finished its init walk.
 
 Errors and reset

@@ -180,24 +180,40 @@ module cb_regs_apb
   assign access_phase = apb_req_i.psel && apb_req_i.penable && alive_q;
   assign write_fire   = access_phase && apb_req_i.pwrite && !write_error;
 
-  // ADDRESS DECODE
+  // READ DECODE
+  logic [ApbAddrW-1:0] rd_addr;
+  logic rd_part_cfg;
+  logic rd_part_cnt;
+  pid_t rd_cfg_pid;
+  logic [2:0] rd_cfg_reg;
+  pid_t cnt_pid;
+  logic [3:0] cnt_reg;
+
+  assign rd_addr = {apb_req_i.paddr[ApbAddrW-1:2], 2'b00};
+  assign rd_part_cfg = rd_addr[ApbAddrW-1:9] == PartCfgRegion;
+  assign rd_part_cnt = rd_addr[ApbAddrW-1:10] == PartCntRegion;
+  assign rd_cfg_pid = rd_addr[8:5];
+  assign rd_cfg_reg = rd_addr[4:2];
+  assign cnt_pid = rd_addr[9:6];
+  assign cnt_reg = rd_addr[5:2];
+
+  // WRITE DECODE
+  logic [ApbAddrW-1:0] write_addr_q;
+  logic [ApbDataW-1:0] write_data_q;
+  logic strobes_full_q;
   logic [ApbAddrW-1:0] addr;
   logic [ApbDataW-1:0] wdata;
   logic in_part_cfg;
   logic in_part_cnt;
   pid_t cfg_pid;
   logic [2:0] cfg_reg;
-  pid_t cnt_pid;
-  logic [3:0] cnt_reg;
 
-  assign addr = {apb_req_i.paddr[ApbAddrW-1:2], 2'b00};
-  assign wdata = apb_req_i.pwdata;
+  assign addr = write_addr_q;
+  assign wdata = write_data_q;
   assign in_part_cfg = addr[ApbAddrW-1:9] == PartCfgRegion;
   assign in_part_cnt = addr[ApbAddrW-1:10] == PartCntRegion;
   assign cfg_pid = addr[8:5];
   assign cfg_reg = addr[4:2];
-  assign cnt_pid = addr[9:6];
-  assign cnt_reg = addr[5:2];
 
   // READ DATA
   // Read data is formed in the setup phase, and again in each wait cycle, and
@@ -210,22 +226,22 @@ module cb_regs_apb
   always_comb begin
     rdata = '0;
     rd_error = 1'b0;
-    if (in_part_cfg) begin
-      unique case (cfg_reg)
-        CfgClustersLo: rdata = part_clusters_i[cfg_pid][31:0];
-        CfgClustersHi: rdata = part_clusters_i[cfg_pid][63:32];
-        CfgWeight: rdata = ApbDataW'(weight_i[cfg_pid]);
+    if (rd_part_cfg) begin
+      unique case (rd_cfg_reg)
+        CfgClustersLo: rdata = part_clusters_i[rd_cfg_pid][31:0];
+        CfgClustersHi: rdata = part_clusters_i[rd_cfg_pid][63:32];
+        CfgWeight: rdata = ApbDataW'(weight_i[rd_cfg_pid]);
         CfgMshr: begin
-          rdata[MshrCountW-1:0] = mshr_min_i[cfg_pid];
-          rdata[MshrMaxLsb+:MshrCountW] = mshr_max_i[cfg_pid];
+          rdata[MshrCountW-1:0] = mshr_min_i[rd_cfg_pid];
+          rdata[MshrMaxLsb+:MshrCountW] = mshr_max_i[rd_cfg_pid];
         end
         CfgTokens: begin
-          rdata[TokenW-1:0] = rd_tokens_i[cfg_pid];
-          rdata[WrTokensLsb+:TokenW] = wr_tokens_i[cfg_pid];
+          rdata[TokenW-1:0] = rd_tokens_i[rd_cfg_pid];
+          rdata[WrTokensLsb+:TokenW] = wr_tokens_i[rd_cfg_pid];
         end
         default: rd_error = 1'b1;
       endcase
-    end else if (in_part_cnt) begin
+    end else if (rd_part_cnt) begin
       unique case (cnt_reg)
         CntRegHits: rdata = part_count_i[cnt_pid][PcHits];
         CntRegMisses: rdata = part_count_i[cnt_pid][PcMisses];
@@ -239,7 +255,7 @@ module cb_regs_apb
         default: rd_error = 1'b1;
       endcase
     end else begin
-      unique case (addr)
+      unique case (rd_addr)
         AddrCtrl: rdata[CtrlRsvLsb+:WayW] = rsv_ways_i;
         AddrStatus: rdata[2:0] = {ready_i, maint_active_i, rekey_busy_i};
         AddrIrqStatus: rdata[NumIrq-1:0] = irq_status_i;
@@ -345,7 +361,7 @@ module cb_regs_apb
 
   always_comb begin
     write_error = 1'b0;
-    if (apb_req_i.pstrb != 4'hF) begin
+    if (!strobes_full_q) begin
       write_error = 1'b1;
     end else if (in_part_cfg) begin
       unique case (cfg_reg)
@@ -371,6 +387,22 @@ module cb_regs_apb
         AddrErrInfo: write_error = 1'b0;
         default: write_error = 1'b1;
       endcase
+    end
+  end
+
+  // WRITE FIELDS
+  // A write is decoded and checked from its address, data and strobes as
+  // registered in the setup phase, which APB holds through the access. The
+  // port's input delay is then kept off the checks and the owner map.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_addr_q   <= '0;
+      write_data_q   <= '0;
+      strobes_full_q <= 1'b0;
+    end else if (setup_phase) begin
+      write_addr_q   <= rd_addr;
+      write_data_q   <= apb_req_i.pwdata;
+      strobes_full_q <= apb_req_i.pstrb == 4'hF;
     end
   end
 
