@@ -164,10 +164,12 @@ arbiter does not drive the RAM pins. Every port's head is registered with the
 one-hot port grant, and the granted head is selected after the register, so
 the grant reaches only a few flops in its own cycle. An ingress FIFO stores an
 accepted request before it is known whether the enqueue takes it at once, and
-only its pointers wait for the grant. In that cycle the partition may already
-be granted the new entry. Such a grant takes the staged word in place of the
-RAM's read data, and whether a partition's issue row is the staged row is
-known before the grant, so the bypass adds nothing to the grant path. Apart
+only its pointers wait for the grant. Its count is formed from the arrival
+alone, both with and without a take, and the grant only chooses between the
+two. In that cycle the partition may already be granted the new entry. Such a
+grant takes the staged word in place of the RAM's read data, and whether a
+partition's issue row is the staged row is known before the grant, so the
+bypass adds nothing to the grant path. Apart
 from that case a row is never read and written in the same cycle, because an
 entry's position is not reused before its request commits.
 

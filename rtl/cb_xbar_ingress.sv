@@ -121,10 +121,9 @@ module cb_xbar_ingress
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
           .write_i(accepted[port]),
-          .push_i (accepted[port] && !(ingress_empty && enqueued[port])),
           .data_i (ingress_in[port]),
           .full_o (ingress_full),
-          .pop_i  (enqueued[port] && !ingress_empty),
+          .take_i (enqueued[port]),
           .data_o (ingress_head),
           .empty_o(ingress_empty)
       );
