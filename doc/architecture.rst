@@ -240,6 +240,17 @@ maintenance op by address needs both cipher datapaths and takes the ordinary
 service share. The refill flag leaves with the issue register as
 ``issue_refill_o``.
 
+The slice offers its service op from a register (``svc_valid``, ``svc_op``),
+so the refill choice, which reads the op's kind, and the install take that
+follows it start from flops. The walker and maintenance share that register
+by a round robin in ``cb_slice_ctl``. The winner's op is loaded when the
+register is empty or its op is taken, and counts as taken by its source from
+then on, so a service op waits one cycle more than it would without the
+register. A relocation or maintenance op that needs a writeback entry is
+offered only while an entry is free, and it takes the entry, whose number
+it carries, when the crossbar takes the op. The entry is not taken at the
+load, because an install may take the same free entry in that cycle.
+
 A retry rewinds the partition's issue pointer to its commit row. The entries
 between commit and write pointers are still in the RAM, so the next grant
 simply reads the commit row again. The crossbar takes the retry one cycle
@@ -650,6 +661,14 @@ leaves the crossbar's issue register.
      - 1
      - This cycle is a refill cycle of a rekey. Passed to the cipher as its
        refill slot.
+   * - ``svc_valid``, ``svc_op``
+     - slice, crossbar
+     - 1, op
+     - The service op of the walker or maintenance, held until the crossbar
+       takes it (``svc_take``, which is not a flop). For an op that needs a
+       writeback entry the valid also waits for a free entry, and the op's
+       entry number is the free one. Both are decoded from the entries'
+       state flops.
    * - ``credit``
      - slice, crossbar
      - 1
@@ -1389,7 +1408,8 @@ address has stood in the fetch registers for a cycle. The next word is
 fetched while the ops of the current one are sent. Empty words cost two
 cycles each and empty lines cost nothing, so no search of a whole cluster is
 made in one cycle. The service slots are shared with the rekey
-walker by a round robin in ``cb_slice``.
+walker by a round robin in ``cb_slice``, in front of the slice's service
+register (see Issue).
 
 Each op follows the hazard rules of a line it evicts.
 

@@ -79,6 +79,10 @@ module cb_slice
   logic                              maint_svc_valid;
   cb_op_t                            maint_svc_op;
   logic                              maint_svc_take;
+  logic                              wb_free_any;
+  wb_id_t                            wb_free_id;
+  logic                              reloc_wb_take;
+  logic                              maint_wb_take;
   cb_rekey_ctl_t                     rekey_ctl;
   logic                              rekey_issue_hold;
   logic                              cipher_empty;
@@ -109,6 +113,10 @@ module cb_slice
       .svc_valid_o       (svc_valid_o),
       .svc_op_o          (svc_op_o),
       .svc_take_i        (svc_take_i),
+      .wb_free_any_i     (wb_free_any),
+      .wb_free_id_i      (wb_free_id),
+      .reloc_wb_take_o   (reloc_wb_take),
+      .maint_wb_take_o   (maint_wb_take),
       .rekey_issue_hold_i(rekey_issue_hold),
       .rekey_mode_i      (rekey_ctl.rekey_mode),
       .tag_init_done_i   (tag_init_done),
@@ -141,9 +149,6 @@ module cb_slice
   logic         rekey_busy;
   logic         rekey_done;
   logic         tag_sae;
-  logic         wb_free_any;
-  wb_id_t       wb_free_id;
-  logic         reloc_wb_take;
 
   cb_rekey #(
       .Cfg(Cfg)
@@ -166,7 +171,10 @@ module cb_slice
       .walk_rsp_i   (walk_rsp),
       .wb_free_any_i(wb_free_any),
       .wb_free_id_i (wb_free_id),
-      .wb_take_o    (reloc_wb_take),
+      // verilator lint_off PINCONNECTEMPTY
+      // The slice's service register takes the writeback entry instead.
+      .wb_take_o    (),
+      // verilator lint_on PINCONNECTEMPTY
       .op_done_i    (walker_op_done),
       .ctl_o        (rekey_ctl),
       .busy_o       (rekey_busy),
@@ -174,7 +182,6 @@ module cb_slice
   );
 
   // MAINTENANCE
-  logic                maint_wb_take;
   logic                maint_wb_idle;
   logic [ MaxMshr-1:0] mshr_valid;
   logic [ClusterW-1:0] walk_cluster;
@@ -195,7 +202,10 @@ module cb_slice
       .svc_take_i    (maint_svc_take),
       .wb_free_any_i (wb_free_any),
       .wb_free_id_i  (wb_free_id),
-      .wb_take_o     (maint_wb_take),
+      // verilator lint_off PINCONNECTEMPTY
+      // The slice's service register takes the writeback entry instead.
+      .wb_take_o     (),
+      // verilator lint_on PINCONNECTEMPTY
       .walk_cluster_o(walk_cluster),
       .walk_word_o   (walk_word),
       .walk_free_i   (walk_free),

@@ -19,6 +19,11 @@ module cb_slice_ctl
     output logic                         svc_valid_o,
     output cb_op_t                       svc_op_o,
     input  logic                         svc_take_i,
+    // writeback entry of a service op, taken with the op at issue
+    input  logic                         wb_free_any_i,
+    input  wb_id_t                       wb_free_id_i,
+    output logic                         reloc_wb_take_o,
+    output logic                         maint_wb_take_o,
     // issue stop and rekey mode for the crossbar
     input  logic                         rekey_issue_hold_i,
     input  logic                         rekey_mode_i,
@@ -76,21 +81,54 @@ module cb_slice_ctl
   assign svc_req[SvcRekey] = rekey_svc_valid_i;
   assign svc_req[SvcMaint] = maint_svc_valid_i;
 
+  logic   svc_any;
+  logic   svc_load;
+  logic   svc_valid_q;
+  cb_op_t svc_op_q;
+
   cb_rr_arb #(
       .N(2)
   ) u_svc_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (svc_req),
-      .take_i   (svc_take_i),
+      .take_i   (svc_load),
       .gnt_o    (svc_gnt),
       .gnt_idx_o(svc_idx),
-      .valid_o  (svc_valid_o)
+      .valid_o  (svc_any)
   );
 
-  assign svc_op_o = (svc_idx == 1'(SvcMaint)) ? maint_svc_op_i : rekey_svc_op_i;
-  assign rekey_svc_take_o = svc_gnt[SvcRekey] && svc_take_i;
-  assign maint_svc_take_o = svc_gnt[SvcMaint] && svc_take_i;
+  // SERVICE REGISTER
+  // The offered op leaves from flops, because the crossbar picks the ops of a
+  // refill cycle and its install take from the op's kind in the same cycle.
+  // The walker or maintenance sees its op taken when it enters the register,
+  // which it then keeps until the crossbar takes it. The writeback entry is
+  // taken only at issue, because an install may take the free entry in the
+  // cycle the register loads.
+  assign svc_load = !svc_valid_q || svc_take_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      svc_valid_q <= 1'b0;
+      svc_op_q    <= '0;
+    end else if (svc_load) begin
+      svc_valid_q <= svc_any;
+      if (svc_any) begin
+        svc_op_q <= (svc_idx == 1'(SvcMaint)) ? maint_svc_op_i : rekey_svc_op_i;
+      end
+    end
+  end
+
+  always_comb begin
+    svc_op_o    = svc_op_q;
+    svc_op_o.wb = wb_free_id_i;
+  end
+
+  assign svc_valid_o      = svc_valid_q && (wb_free_any_i || !svc_op_q.wb_valid);
+  assign reloc_wb_take_o  = svc_take_i && svc_op_q.wb_valid && svc_op_q.kind == OpReloc;
+  assign maint_wb_take_o  = svc_take_i && svc_op_q.wb_valid && svc_op_q.kind != OpReloc;
+  assign rekey_svc_take_o = svc_gnt[SvcRekey] && svc_load;
+  assign maint_svc_take_o = svc_gnt[SvcMaint] && svc_load;
 
   // ISSUE STOP
   // The crossbar grants from these flops in the cycle it sees them. The op it
@@ -161,6 +199,19 @@ module cb_slice_ctl
   // ASSERTIONS
   service_take_granted_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) svc_take_i |-> svc_valid_o);
+
+  service_offer_kept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) svc_valid_q && !svc_take_i |=>
+      svc_valid_q && $stable(
+      svc_op_q
+  ));
+
+  service_entry_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reloc_wb_take_o || maint_wb_take_o |-> wb_free_any_i);
+
+  service_source_take_one_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rekey_svc_take_o && maint_svc_take_o));
 
   claim_is_free_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim_o |-> !alloc_rsp_i.no_cluster);
