@@ -482,6 +482,25 @@ testbench asserts that each one follows a cycle with its ready set
      - ``tests.list``
      - ``+rekey +maint``, about 65 s
 
+Split of the cipher
+-------------------
+
+``dv/tests/cipher/split_equiv.sh COMMIT`` proves cb_cipher, which only
+connects its units, equal to the flat cb_cipher of an earlier commit at
+``CbCfgReduced``, with EQY. The AES round and key-expansion units are the same
+in both designs, so they are left as boxes and their outputs are free inputs.
+Every register is paired with its counterpart in a unit, so each partition
+needs one step of induction. The three widest partitions (the stream FIFOs,
+the op pipe and the round-key registers) feed back into themselves. Yosys's
+SAT pass ran out of memory or did not finish on them, and ABC's PDR had not
+finished after 35 minutes, so they are proved by Bitwuzla through
+SymbiYosys.
+
+The RTL of commit 7b461a0 against the flat cb_cipher of commit dbbcea7 was
+proved in all 20 partitions, in 1,190 s of wall time with three jobs at once
+(``JOBS=3``) on a loaded machine. The script is not in a test list, because
+the split is a one-time change.
+
 Continuous integration
 ----------------------
 

@@ -46,16 +46,17 @@ group rotation_q,slot_stream,rand_gen_q,shadow_pending_q,switch_q,switched_q,key
 group rand_block
 group round_out
 
-# The SAT pass of Yosys does not finish the three widest partitions (one of
-# them runs out of memory), so they are given to ABC's PDR.
+# The SAT pass of Yosys and ABC's PDR do not finish the three widest
+# partitions (the first runs out of memory), whose registers feed back into
+# themselves. Bitwuzla's word-level induction takes them.
 [strategy sat]
 use sat
 depth 1
 
-[strategy pdr]
+[strategy bitwuzla]
 use sby
 depth 1
-engine abc pdr
+engine smtbmc bitwuzla
 pin cb_cipher.blocks_q
 pin cb_cipher.pipe_q
 pin cb_cipher.round_key_q
