@@ -36,8 +36,8 @@ Not built
   weights k-induction gave no answer within 900 s.
 - ``make pnr`` lays out cb_port and the crossbar's two units at full size
   and the slice unit by unit at the reduced configuration (see the README).
-  The blocks of the slice in its table were laid out on commit 15177fe and
-  have not been laid out again on the RTL of the free-running front. cb_tag,
+  The blocks of the slice in its table, but for the units of cb_cipher, were
+  laid out on commit 15177fe and have not been laid out again on the RTL of the free-running front. cb_tag,
   cb_data, cb_mshr and cb_slice now only connect units (a few cells of glue
   each), and a config for every new unit is in ``pnr/``, but those units
   have not been laid out, except ``cb_aes_round`` (both variants clean on a
@@ -47,8 +47,8 @@ Not built
   ``cb_tag_port`` would remove. That copy is not built.
 - cb_cipher only connects its units too. On commit fa18df7,
   ``make pnr-account`` gives cb_cipher no cells of its own, and its largest
-  unit, ``cb_cipher_stream``, has 21,565 cells. The cipher's units have not
-  been laid out at the time of that count.
+  unit, ``cb_cipher_stream``, has 21,565 cells. Its units, the AES units
+  included, met every layout figure on commit 7b461a0 (see the README).
 - Only the netlist of ``make synth`` has been simulated (``make gl-sim``, the
   reset check and ``d_read_miss_hit``), with zero delays. No routed netlist
   has been simulated, and no other top-level test has run on a netlist.

@@ -168,18 +168,17 @@ cb_port and the crossbar are laid out at full size, the crossbar as its two unit
 cb_xbar_ret, each under the layout limit of 40,000 cells. The slice has 463,084 cells at the reduced
 configuration, mostly in cb_cipher (171,776), cb_tag (146,399), cb_data (60,479) and cb_mshr (59,641), so we
 lay it out unit by unit at that configuration. cb_rekey, cb_maint, cb_mem and cb_evict are laid out whole, and
-cb_tag, cb_data and cb_mshr by their own units, each with the parameters it has in the reduced slice. Only the
-key expansion of cb_cipher is laid out (see the known issues). A unit without a clock input is timed port to
-port on a virtual clock of the same period, and where a block's config names `pnr/hold_repair.tcl` hold is
-repaired a second time with room for more buffers.
+cb_tag, cb_data, cb_mshr and cb_cipher by their own units, each with the parameters it has in the reduced
+slice. A unit without a clock input is timed port to port on a virtual clock of the same period, and where a
+block's config names `pnr/hold_repair.tcl` hold is repaired a second time with room for more buffers.
 
 cb_ram_1r1w builds a RAM of 128 entries or more from 64-entry tiles (`fakeregfile_64x64`) rather than the
 platform's 128-entry tile. The M4 power stripes of that tile end 24 nm from its pins, and in seven layouts of
 cb_xbar_slice with it the router left 653 to 2,109 violations, nearly all at those pins.
 
 The figures of cb_port, cb_xbar_slice and cb_xbar_ret were measured at full size on commit 649491c, and the
-others at the reduced configuration on commit 15177fe, by `make pnr-block PNR_TOP=<block>` (synthesis,
-layout and equivalence). Slacks are in ps.
+units of cb_cipher at the reduced configuration on commit 7b461a0, and the others at that configuration on
+commit 15177fe, by `make pnr-block PNR_TOP=<block>` (synthesis, layout and equivalence). Slacks are in ps.
 
 | Block | Cells in synthesis | Setup WC, BC | Hold WC, BC | Signal nets routed | Router DRC | Equivalence |
 |---|---|---|---|---|---|---|
@@ -208,12 +207,18 @@ layout and equivalence). Slacks are in ps.
 | cb_tag_bank | 24,264 | +1,332.7, +1,647.0 | +39.5, +15.6 | 41,000 of 41,000 | 0 | proved |
 | cb_tag_sel | 1,283 | +647.5, +1,064.1 | +81.7, +26.9 | 3,005 of 3,005 | 0 | proved |
 | cb_aes_keyexp | 6,442 | +1,114.4, +1,346.7 | +53.8, +16.7 | 11,849 of 11,849 | 0 | proved |
+| cb_aes_round | 5,437 | +301.2, +1,147.7 | +71.3, +24.7 | 6,317 of 6,317 | 0 | proved |
+| cb_aes_round_last | 5,019 | +313.3, +1,158.6 | +61.0, +16.7 | 5,992 of 5,992 | 0 | proved |
+| cb_cipher_key | 150 | +1,306.1, +1,382.8 | +50.4, +19.5 | 846 of 846 | 0 | proved |
+| cb_cipher_round_key | 1,042 | +1,548.8, +1,754.5 | +46.8, +18.7 | 3,359 of 3,359 | 0 | proved |
+| cb_cipher_stream | 21,565 | +935.0, +1,261.2 | +54.7, +18.3 | 36,196 of 36,196 | 0 | proved |
+| cb_cipher_pipe | 6,122 | +1,265.4, +1,363.0 | +39.7, +7.3 | 16,340 of 16,340 | 0 | proved |
 
 `make pnr-account` checks that these blocks hold every cell of the reduced slice. It synthesizes the slice
 with every laid-out unit and every parent (cb_slice, cb_tag, cb_data, cb_mshr and cb_cipher) as a part of its
 own, and lists the cells of each part less the parts it instantiates. Every part with cells of its own must
-be a block of the table, and a parent that only connects its units has none. On commit 649491c the slice comes
-to 475,549 cells this way, and five parents still hold logic that no block lays out:
+be a block of the table, and a parent that only connects its units has none. On commit 649491c the slice
+came to 475,549 cells this way, and five parents still held logic that no block laid out:
 
 | Parent | Cells of its own |
 |---|---|
@@ -223,9 +228,9 @@ to 475,549 cells this way, and five parents still hold logic that no block lays 
 | cb_mshr | 10,499 |
 | cb_cipher | 152,159 |
 
-The units split from these parents (`SPLIT_BLOCKS` in the `Makefile`, each with its config in `pnr/`) take
-that logic, so that cb_slice, cb_tag, cb_data and cb_mshr only connect their units. They join the table with
-their RTL, and `make pnr-account` must then list 0 cells of its own for each of these parents.
+The units split from these parents, each with its config in `pnr/`, take that logic. On commit fa18df7 the
+slice comes to 496,740 cells, and `make pnr-account` lists no cells of their own for cb_slice, cb_tag, cb_data,
+cb_mshr and cb_cipher.
 
 
 ## Known issues
