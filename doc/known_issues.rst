@@ -79,13 +79,12 @@ Tests not yet written or not run
   the RTL of the free-running front. ``r7_rekey_crowding`` among them ran
   802,091 cycles in Verilator with no SAE on the RTL of the relocation SAE,
   before the other changes of the same round were merged.
-- Review findings of the flow-control change without a test of their own
-  (*Cutbank-SLC design review*): an SAE landing on a ``RAND_KEY`` switch
-  (F5, ``f_sae_empty_stream`` loads the key just before the install but does
-  not time it into T1 to T3), hit latency after a pop stop at full rate
-  (F10), the queue depth against the buffer's occupancy (F11, only
-  ``m_drr_weights_reduced``), and a partition's install rate during a rekey
-  beside an idle and a saturating neighbour (finding 16).
+- Review findings F5, F10, F11 and 16 of the flow-control change
+  (*Cutbank-SLC design review*) are covered by ``f_sae_key_switch``,
+  ``f_pop_stop_latency``, ``f_queue_buffer`` and ``f_rekey_install_rate``,
+  and the write bound of a stalled port by ``x_stalled_writes``. All five
+  passed in Verilator on commit 051373b and in the second simulator at the
+  reduced size on commits cfab2ac and 4cdab51.
 - The measurement tests ``m_hit_latency``, ``m_all_hit``,
   ``r9_port_bandwidth``, ``r12_write_hit_throughput``, ``s5_enqueue_fair``,
   ``m_rekey_lookups`` and ``r8_rekey_throughput`` run at the full size in CI
@@ -149,19 +148,22 @@ Tests not yet written or not run
   write-arounds under a held AWREADY before a CLEAN sends its lines. It
   checks the counts, the log and the other words of each line, but not
   which bits of a codeword are data, which the specification leaves open.
-- ``x_stalled_master`` sends only 8 write bursts to the stalled port, so
-  its write bound of ``RobEntries`` + 3 bursts is not reached or checked.
 - ``x_stalled_master`` holds ports 1 to 3 within 3% of their rate with port
   0 idle. The two rates come from two stretches of random traffic, not from
   the same traffic, so the comparison carries their noise.
+  ``x_stalled_replay`` compares one script played twice, with port 0 idle
+  and then stalled at its bounds. It passed in the second simulator on
+  commit 4cdab51 and has not run in Verilator.
+- ``x_release_loss`` completes a window of twice ``WdataSlots`` writes
+  after its lost release copies, which shows that the port kept a write
+  slot at the slice but not that it kept all of them. ``x_slot_release``
+  releases every slot through a damaged release or routing copy and then
+  counts the slots exactly. It passed in the second simulator on commit
+  4cdab51 and has not run in Verilator.
 - ``f_draws_neighbour`` compares the victims of a partition at capacity, which
   the line and cluster fields of its draws choose. Its skew choices are not
   seen at the ports unless an SAE occurs, so only ``f_sae_empty_stream``
   checks tie bits against the model.
-- ``f_sae_empty_stream`` loads ``RAND_KEY`` just before the install that takes
-  the SAE, so the system stream is empty when the install needs its draw. It
-  does not time the load into the cycles in which the install is between T1
-  and T3.
 - ``f_maint_addr_stream`` finds the fall of ``MAINT_BUSY`` by reading
   ``STATUS``, which lags the fall by up to 4 cycles, and allows them.
 
@@ -259,8 +261,9 @@ Targets not measured or not met
   word and of every release word. A request whose two routing copies are
   both lost stays unanswered until reset, and a write slot whose two release
   copies are both lost stays busy until reset. Each is logged as LOST and
-  interrupts. ``x_queue_routing`` and ``x_release_loss`` damage one copy
-  only, so the loss of both is tested in the unit testbench alone.
+  interrupts. ``x_queue_routing``, ``x_release_loss`` and ``x_slot_release``
+  damage one copy only, so the loss of both is tested in the unit testbench
+  alone.
 - A write or stash whose crossbar write data is uncorrectable is no longer
   refused at K. K decides as usual, a write hit stores nothing at D3, an MSHR
   merge, write-around or stash drops its bytes at D1, and the op is answered
