@@ -17,6 +17,16 @@ rm -rf "$work"
 mkdir -p "$work/in"
 cp "$netlist" "$work/in/net.v"
 
+# HINTS
+# The stages of the block's synthesis only guide the search, since the checker
+# believes nothing in them, so a block without them is still checked.
+if [[ -n ${EQ_HINTS:-} && -d $EQ_HINTS ]]; then
+  cp -r "$EQ_HINTS" "$work/in/stages"
+  echo "eqcheck: $top: hints from $EQ_HINTS"
+else
+  echo "eqcheck: $top: no synthesis stages, checked without hints"
+fi
+
 # REFERENCE
 # The RTL in its synthesis view, with the RAM macros as black boxes whose
 # pins the check compares.
@@ -54,6 +64,9 @@ fi
   # A unit of logic alone has no clock.
   if grep -qE '^\s*input\s.*\bclk_i\b' "$work/in/ref.v"; then
     echo "clock: ['clk_i']"
+  fi
+  if [[ -d $work/in/stages ]]; then
+    echo "hints: ['in/stages']"
   fi
   echo "threads: $EQ_THREADS"
   echo "budget_wall_s: $EQ_WALL"

@@ -63,7 +63,13 @@ if {$netlist eq ""} {
   set_layout_estimate -no_port_buffers -figures {pin_trees 8 hand_over 0}
 
   read_sdc [env_or SYN_SDC syn/cb_top.sdc]
-  synthesize
+
+  # The inner stages guide the equivalence check of a laid-out block.
+  set synth_args {}
+  if {[env_or SYN_STAGES ""] ne ""} {
+    lappend synth_args -stages $out/stages
+  }
+  synthesize {*}$synth_args
   write_netlist $out/$top.v
   report_cell_usage > $out/cells.txt
   report_memories > $out/memories.txt

@@ -151,6 +151,8 @@ SYNTH_OUT ?= $(OUT)/synth/$(SYNTH_TOP)
 SYNTH_TIMEOUT ?= 2400
 # Bound of the endpoint list, which a full list must stay under
 SYNTH_ENDPOINTS ?= 100000000
+# 1 writes the inner stages of every part build, for the equivalence check
+SYNTH_STAGES ?=
 
 .PHONY: synth
 synth:
@@ -161,7 +163,7 @@ synth:
 	@SYN_TOP=$(SYNTH_TOP) SYN_FLISTS="$(SYNTH_FLIST) $(MACRO_FLIST)" SYN_DEFINES=$(MACRO_DEFINE) \
 	  SYN_PARAMS="$(SYNTH_PARAMS)" SYN_PARTS="$(SYNTH_PARTS)" SYN_SDC=$(SYNTH_SDC) \
 	  SYN_OUT=$(SYNTH_OUT) SYN_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" \
-	  SYN_DONT_USE="$(ASAP7_DONT_USE)" SYN_THREADS=$(JOBS) \
+	  SYN_DONT_USE="$(ASAP7_DONT_USE)" SYN_THREADS=$(JOBS) SYN_STAGES=$(SYNTH_STAGES) \
 	  SYN_TIMEOUT=$(SYNTH_TIMEOUT) SYN_ENDPOINTS=$(SYNTH_ENDPOINTS) GATESYN=$(GATESYN) TMPDIR=/tmp \
 	  tools/synth_parts.sh
 	@tools/synth_summary.sh $(SYNTH_OUT) "$(SYNTH_UNITS)" $(SYNTH_ENDPOINTS)
@@ -200,7 +202,7 @@ pnr-block:
 pnr-synth:
 	@rm -f $(PNR_NETLIST)
 	@$(MAKE) -s --no-print-directory synth SYNTH_TOP=$(PNR_MODULE) SYNTH_PARAMS="$(PNR_PARAMS)" \
-	  SYNTH_OUT=$(PNR_SYNTH_OUT) SYNTH_PARTS=$(PNR_MODULE) SYNTH_UNITS="$(PNR_MODULE)=" || true
+	  SYNTH_OUT=$(PNR_SYNTH_OUT) SYNTH_PARTS=$(PNR_MODULE) SYNTH_UNITS="$(PNR_MODULE)=" SYNTH_STAGES=1 || true
 	@test -s $(PNR_NETLIST) || { echo "FAIL pnr: $(PNR_TOP) not synthesized"; exit 1; }
 
 pnr-layout:
@@ -236,11 +238,13 @@ pnr-signoff:
 
 # EQUIVALENCE
 # make equiv PNR_TOP=<top> proves the routed netlist of that block equal to its
-# RTL in the synthesis view, with the macros compared at their pins.
+# RTL in the synthesis view, with the macros compared at their pins. The
+# synthesis stages of the block guide the search (see README.rst).
 equiv:
 	@EQ_DEFINE=$(MACRO_DEFINE) EQ_MACROS="$(MACRO_NAMES)" EQ_MODELS="$(MACRO_MODEL_FILES)" \
 	  EQ_FLISTS="$(SYNTH_FLIST) $(MACRO_FLIST)" EQ_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" \
-	  EQ_THREADS=$(JOBS) EQ_WALL=$(EQ_WALL) GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) TMPDIR=/tmp \
+	  EQ_THREADS=$(JOBS) EQ_WALL=$(EQ_WALL) EQ_HINTS=$(PNR_SYNTH_OUT)/parts/$(PNR_MODULE)/stages \
+	  GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) TMPDIR=/tmp \
 	  tools/eqcheck.sh $(PNR_MODULE) "$(PNR_PARAMS)" $(PNR_RESULTS)/6_final.v $(PNR_OUT)/eqcheck
 
 # NETLIST SIMULATION
