@@ -41,15 +41,14 @@ Not built
   cb_data, cb_mshr and cb_slice now only connect units (a few cells of glue
   each), and a config for every new unit is in ``pnr/``, but those units
   have not been laid out, except ``cb_aes_round`` (both variants clean on a
-  working copy of the change). cb_cipher keeps 37,232 cells of its own
-  (stream FIFOs, counters, refill rotation, key switch and round-key
-  registers) beside its 20 round units at the reduced configuration, which
-  ``make pnr`` cannot lay out as one flat block. ``make pnr-account`` lists
-  each part's own cells, and it was run only on commit 649491c, before the
-  split. The composed reduced slice of that working copy times at
-  -4,638 ps from ``u_tag.u_init.busy_q`` into every tag bank's RAM enables,
-  an unbuffered fan-out that a copy of the walk register in each
+  working copy of the change). The composed reduced slice of that working
+  copy times at -4,638 ps from ``u_tag.u_init.busy_q`` into every tag bank's
+  RAM enables, an unbuffered fan-out that a copy of the walk register in each
   ``cb_tag_port`` would remove. That copy is not built.
+- cb_cipher only connects its units too. On commit fa18df7,
+  ``make pnr-account`` gives cb_cipher no cells of its own, and its largest
+  unit, ``cb_cipher_stream``, has 21,565 cells. The cipher's units have not
+  been laid out at the time of that count.
 - Only the netlist of ``make synth`` has been simulated (``make gl-sim``, the
   reset check and ``d_read_miss_hit``), with zero delays. No routed netlist
   has been simulated, and no other top-level test has run on a netlist.
@@ -80,13 +79,12 @@ Tests not yet written or not run
   the RTL of the free-running front. ``r7_rekey_crowding`` among them ran
   802,091 cycles in Verilator with no SAE on the RTL of the relocation SAE,
   before the other changes of the same round were merged.
-- Review findings of the flow-control change without a test of their own
-  (*Cutbank-SLC design review*): an SAE landing on a ``RAND_KEY`` switch
-  (F5, ``f_sae_empty_stream`` loads the key just before the install but does
-  not time it into T1 to T3), hit latency after a pop stop at full rate
-  (F10), the queue depth against the buffer's occupancy (F11, only
-  ``m_drr_weights_reduced``), and a partition's install rate during a rekey
-  beside an idle and a saturating neighbour (finding 16).
+- Review findings F5, F10, F11 and 16 of the flow-control change
+  (*Cutbank-SLC design review*) are covered by ``f_sae_key_switch``,
+  ``f_pop_stop_latency``, ``f_queue_buffer`` and ``f_rekey_install_rate``,
+  and the write bound of a stalled port by ``x_stalled_writes``. All five
+  passed in Verilator on commit 051373b and in the second simulator at the
+  reduced size on commits cfab2ac and 4cdab51.
 - The measurement tests ``m_hit_latency``, ``m_all_hit``,
   ``r9_port_bandwidth``, ``r12_write_hit_throughput``, ``s5_enqueue_fair``,
   ``m_rekey_lookups`` and ``r8_rekey_throughput`` run at the full size in CI
@@ -150,19 +148,15 @@ Tests not yet written or not run
   write-arounds under a held AWREADY before a CLEAN sends its lines. It
   checks the counts, the log and the other words of each line, but not
   which bits of a codeword are data, which the specification leaves open.
-- ``x_stalled_master`` sends only 8 write bursts to the stalled port, so
-  its write bound of ``RobEntries`` + 3 bursts is not reached or checked.
-- ``x_stalled_master`` holds ports 1 to 3 within 3% of their rate with port
-  0 idle. The two rates come from two stretches of random traffic, not from
-  the same traffic, so the comparison carries their noise.
+- ``x_stalled_master`` compares two stretches of different random traffic,
+  so its 3% comparison carries their noise. ``x_stalled_replay`` plays one
+  script on ports 1 to 3 twice, with port 0 idle and then stalled at its
+  bounds, and measured 2.1628 and 2.1512 lines per cycle (Verilator, commit
+  4cdab51). It passed in the second simulator too.
 - ``f_draws_neighbour`` compares the victims of a partition at capacity, which
   the line and cluster fields of its draws choose. Its skew choices are not
   seen at the ports unless an SAE occurs, so only ``f_sae_empty_stream``
   checks tie bits against the model.
-- ``f_sae_empty_stream`` loads ``RAND_KEY`` just before the install that takes
-  the SAE, so the system stream is empty when the install needs its draw. It
-  does not time the load into the cycles in which the install is between T1
-  and T3.
 - ``f_maint_addr_stream`` finds the fall of ``MAINT_BUSY`` by reading
   ``STATUS``, which lags the fall by up to 4 cycles, and allows them.
 
@@ -260,8 +254,9 @@ Targets not measured or not met
   word and of every release word. A request whose two routing copies are
   both lost stays unanswered until reset, and a write slot whose two release
   copies are both lost stays busy until reset. Each is logged as LOST and
-  interrupts. ``x_queue_routing`` and ``x_release_loss`` damage one copy
-  only, so the loss of both is tested in the unit testbench alone.
+  interrupts. ``x_queue_routing``, ``x_release_loss`` and ``x_slot_release``
+  damage one copy only, so the loss of both is tested in the unit testbench
+  alone.
 - A write or stash whose crossbar write data is uncorrectable is no longer
   refused at K. K decides as usual, a write hit stores nothing at D3, an MSHR
   merge, write-around or stash drops its bytes at D1, and the op is answered
@@ -272,8 +267,12 @@ Targets not measured or not met
   write data, response.
 - The crossbar's store errors are tested in the unit testbench (the store
   phase of ``cb_xbar.arb.reduced`` and ``cb_xbar.arb.alt``) and at the top
-  by ``x_queue_ecc``, ``x_queue_routing``, ``x_wdata_ecc`` and
-  ``x_return_ecc`` in both simulators.
+  by ``x_queue_ecc``, ``x_queue_routing``, ``x_release_loss``,
+  ``x_slot_release``, ``x_wdata_ecc`` and ``x_return_ecc`` in both
+  simulators. ``x_slot_release`` releases every write slot of a port at a
+  slice through a damaged release or routing copy, 128 damaged words in all,
+  and then finds exactly ``WdataSlots`` slots: a write of another partition
+  passes 15 held writes and waits behind 16 (commit 4cdab51).
 - The maintenance walk's free-bitmap word select (one of 2,048 words at full
   size) was timed in a netlist of ``make synth SYNTH_TOP=cb_data`` taken
   before the last candidate changes, at +18 ps from port to port with the
