@@ -1,5 +1,5 @@
 export DESIGN_NAME = cb_mshr_rsp
 include $(dir $(DESIGN_CONFIG))../block.mk
 
-# The die is sized for the 1,818 port pins rather than the cells.
-export CORE_UTILIZATION = 12
+# The die is sized for the 2,742 port pins rather than the cells.
+export CORE_UTILIZATION = 7
