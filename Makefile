@@ -88,8 +88,10 @@ SYNTH_UNITS ?= $(if $(filter cb_top,$(SYNTH_TOP)),$(TOP_UNITS),$(SYNTH_TOP)=)
 # the reduced configuration, so its units are laid out one by one with the
 # parameters they have there, and cb_tag, cb_mshr and cb_data, which are past it
 # too, by their own units.
-# Units of cb_cipher.
-CIPHER_BLOCKS := cb_aes_round cb_aes_round_last cb_aes_keyexp
+# Units of cb_cipher, which only connects them. cb_cipher_round_key and
+# cb_cipher_key take no parameters.
+CIPHER_BLOCKS := cb_cipher_key cb_cipher_round_key cb_cipher_stream cb_cipher_pipe cb_aes_round \
+  cb_aes_round_last cb_aes_keyexp
 # cb_tag, cb_data, cb_mshr and cb_slice only connect these units. cb_tag_wbuf,
 # cb_tag_sel and cb_data_check are laid out within cb_tag_post, cb_tag_pick and
 # cb_data_read, which instantiate them.
@@ -119,6 +121,8 @@ $(foreach block,cb_front_buf cb_tag_inv cb_tag_decode cb_tag_victim cb_tag_pick 
   cb_data_stage cb_data_access cb_data_read cb_mshr_k cb_mshr_stat,\
   $(eval PNR_PARAMS_$(block) := Cfg=cb_pkg::CbCfgReduced))
 PNR_PARAMS_cb_tag_probe := Cfg=cb_pkg::CbCfgReduced WbufDepth=32
+PNR_PARAMS_cb_cipher_stream := Cfg=cb_pkg::CbCfgReduced
+PNR_PARAMS_cb_cipher_pipe := Cfg=cb_pkg::CbCfgReduced
 PNR_PARAMS_cb_tag_post := Depth=32 Probes=4 Banks=2
 PNR_PARAMS_cb_data_inval := Watchers=5
 PNR_PARAMS_cb_tag_init := Rows=16
