@@ -33,7 +33,6 @@ module cb_cipher
   localparam int unsigned StreamW = $clog2(NumStreams);
   localparam int unsigned CountW = 8;
   localparam int unsigned BusyCycles = 2;
-  localparam logic [SetW-1:0] SetMask = SetW'(Cfg.TagSets - 1);
 
   // KEYS
   key_t key_current_q;
@@ -45,7 +44,6 @@ module cb_cipher
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       key_current_q  <= '0;
-      key_next_q     <= '0;
       key_rand_q     <= '0;
       current_busy_q <= 2'(BusyCycles);
       next_busy_q    <= 2'(BusyCycles);
@@ -57,7 +55,6 @@ module cb_cipher
         current_busy_q <= current_busy_q - 1'b1;
       end
       if (next_load_i) begin
-        key_next_q  <= next_key_i;
         next_busy_q <= 2'(BusyCycles);
       end else if (next_busy_q != '0) begin
         next_busy_q <= next_busy_q - 1'b1;
@@ -66,17 +63,15 @@ module cb_cipher
     end
   end
 
+  // The next key has no reset, so that a proof may start inside a rekey
+  always_ff @(posedge clk_i) begin
+    if (next_load_i) key_next_q <= next_key_i;
+  end
+
   assign key_busy_o = key_load_i || next_load_i || current_busy_q != '0 || next_busy_q != '0;
 
-  // The index of each skew is a fold of the line address with a key word. Any
-  // key gives a set mapping, so the solver chooses where lines meet.
   function automatic set_t fold_index(key_t key, line_addr_t line, int unsigned skew);
-    set_t folded;
-    folded = key[SetW*skew+:SetW];
-    for (int unsigned bit_index = 0; bit_index < LineAddrW; bit_index += SetW) begin
-      folded ^= SetW'(line >> bit_index) ^ SetW'(line >> (bit_index + skew + 1));
-    end
-    return folded & SetMask;
+    return proof_pkg::fold_index(key, line, skew, Cfg.TagSets);
   endfunction
 
   // FRONT PIPELINE

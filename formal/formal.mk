@@ -6,24 +6,24 @@
 # The harnesses restate what they prove. JOBS proofs run at once.
 OUT ?= build
 FORMAL_DIR ?= $(OUT)/formal/proofs
-FORMAL_LIMIT ?= 2400
+FORMAL_LIMIT ?= 5400
 # The RTL list follows the design's own file list, so split units are read too.
 FORMAL_RTL := $(shell cat rtl/cb_top.f)
 # The two whole-slice proofs take longest, so they start first and the short
 # proofs fill in behind them. An entry ci_<name> is the shorter run that CI
 # makes of <name>, and it is left out when <name> runs as well.
-FORMAL_PROOFS ?= noninterference:noninterference:bmc+cover \
-    pointers:pointers:bmc+cover \
+FORMAL_PROOFS ?= noninterference:noninterference:cover1+cover2+cover3+cover4+bmc \
+    pointers:pointers:cover+bmc+rekeycover+flipcover+rekey \
     slice_persist:slice_grants:cover+parts4 \
     mshr_lines:mshr_lines:cover+bmc \
-    port_order:port_order:cover+bmc \
+    port_order:port_order:readscover+reads+writescover+writes \
     issue_arb_grants:issue_arb_bound:cover+grants \
     issue_arb_slots:issue_arb_bound:coverslots+slots \
     issue_arb_grants8:issue_arb_bound:cover8+grants8 \
     issue_arb_grants16:issue_arb_bound:cover16+grants16 \
     queue_pointers:queue_pointers:cover+prove \
-    ci_noninterference:noninterference:ci+cicover \
-    ci_pointers:pointers:ci+cicover
+    ci_noninterference:noninterference:cicover+ci \
+    ci_pointers:pointers:cicover+ci
 formal_name = $(firstword $(subst :, ,$(1)))
 FORMAL_SELECTED = $(foreach entry,$(FORMAL_PROOFS),$(if $(and $(filter ci_%,$(entry)),\
     $(filter $(patsubst ci_%,%,$(call formal_name,$(entry))):%,$(FORMAL_PROOFS))),,$(entry)))
@@ -36,7 +36,8 @@ formal:
 	@python3 formal/strip_asserts.py $(FORMAL_DIR)/rtl $(FORMAL_RTL)
 	@python3 formal/narrow_pkg.py $(FORMAL_DIR)/rtl/cb_pkg.sv $(FORMAL_DIR)/rtl/cb_pkg_narrow.sv
 	@python3 formal/narrow_pkg.py $(FORMAL_DIR)/rtl/cb_pkg.sv $(FORMAL_DIR)/rtl/cb_pkg_parts4.sv 4
-	@cp formal/*.sv $(FORMAL_DIR)/harness/
+	@python3 formal/narrow_pkg.py $(FORMAL_DIR)/rtl/cb_pkg.sv $(FORMAL_DIR)/rtl/cb_pkg_line8.sv 16 --line-bytes 8
+	@cp formal/*.sv formal/*.v $(FORMAL_DIR)/harness/
 	@cp formal/*.sby $(FORMAL_DIR)/
 	@printf '%s\n' $(FORMAL_SELECTED) | \
 	  xargs -P $(JOBS) -I{} formal/run_proof.sh $(FORMAL_DIR) $(FORMAL_LIMIT) {}

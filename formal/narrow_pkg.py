@@ -2,10 +2,13 @@
 """Write the package of the narrow proofs: two partitions unless given, 64-bit lines.
 
 Every width of the RTL follows from the package, so the same units elaborate
-with fewer partitions and a narrower data path. Each changed line must be
-found exactly once, or the script fails.
+with fewer partitions and a narrower data path. With --line-bytes 8 the line
+shrinks to one 8-byte beat as well, for the port proof, whose byte lanes
+follow the line. Each changed line must be found exactly once, or the script
+fails.
 """
 
+import argparse
 import pathlib
 import sys
 
@@ -16,17 +19,27 @@ CHANGES = {
         "  localparam int unsigned WordsPerLine = 1;  // 64-bit SECDED words\n",
 }
 
+LINE_OFFSET = {
+    "  localparam int unsigned LineOffW = 6;\n": "  localparam int unsigned LineOffW = 3;\n",
+}
+
 
 def main():
-    if len(sys.argv) not in (3, 4):
-        sys.exit("usage: narrow_pkg.py CB_PKG OUTPUT [PARTITIONS]")
-    parts = int(sys.argv[3]) if len(sys.argv) == 4 else 2
-    text = pathlib.Path(sys.argv[1]).read_text()
-    for old, new in CHANGES.items():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("package")
+    parser.add_argument("output")
+    parser.add_argument("parts", nargs="?", type=int, default=2)
+    parser.add_argument("--line-bytes", type=int, choices=(8, 64), default=64)
+    args = parser.parse_args()
+    changes = dict(CHANGES)
+    if args.line_bytes == 8:
+        changes.update(LINE_OFFSET)
+    text = pathlib.Path(args.package).read_text()
+    for old, new in changes.items():
         if text.count(old) != 1:
             sys.exit(f"narrow_pkg.py: expected one line {old.strip()!r}")
-        text = text.replace(old, new.replace("{parts}", str(parts)))
-    pathlib.Path(sys.argv[2]).write_text(text)
+        text = text.replace(old, new.replace("{parts}", str(args.parts)))
+    pathlib.Path(args.output).write_text(text)
 
 
 if __name__ == "__main__":

@@ -1,11 +1,12 @@
-// Two slices fed the same requests of one partition and free traffic of the others.
+// Two slices from one warm start, fed the same requests of one partition and free traffic of the others.
 module noninterference
   import cb_pkg::*;
 #(
     parameter int unsigned Requests = 4,
     parameter int unsigned Clusters = 2,
     parameter int unsigned Reads = 4,
-    parameter int unsigned Reach = 0  // see reach_goals
+    parameter int unsigned Reach = 0,  // see reach_goals
+    parameter int unsigned Goal = 0  // 0 every goal, 1 to 4 that goal alone
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -242,6 +243,71 @@ module noninterference
     end
   end
 
+  // WARM START
+  // Both copies start at rest from one state, with any lines resident that the
+  // warm-start taps allow. Every valid tag is of epoch 0, in the set that key
+  // 0 gives its line, and a line lies in the address range of the partition
+  // that owns its cluster. The tag, reverse-pointer and data RAMs hold the
+  // same words in both copies.
+  localparam int unsigned Sets = Cfg.TagSets;
+  localparam int unsigned Ways = Cfg.BaseWays + Cfg.ReserveWays;
+  localparam int unsigned Banks = Cfg.TagBanks;
+  localparam int unsigned Lines = Cfg.LinesPerCluster;
+
+  cb_tag_entry_t [Copies-1:0][NumSkews-1:0][Sets-1:0][Ways-1:0] entry;
+
+  assign entry[0] = g_copy[0].u_copy.u_slice.u_warm_taps.entry;
+  assign entry[1] = g_copy[1].u_copy.u_slice.u_warm_taps.entry;
+
+  always_comb begin
+    if (first_q) begin
+      for (int unsigned copy = 0; copy < Copies; copy++) begin
+        for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+          for (int unsigned set = 0; set < Sets; set++) begin
+            for (int unsigned way = 0; way < Ways; way++) begin
+              cb_tag_entry_t tag;
+              logic          mine;
+              tag = entry[copy][skew][set][way];
+              mine = settings.part[part].clusters[tag.fwd[LineInClusterW+:ClusterW]];
+              if (tag.valid) begin
+                assume (!tag.epoch);
+                assume (proof_pkg::fold_index('0, tag.line, skew, Sets) == set_t'(set));
+                assume (tag.line[LineAddrW-1] == !mine);
+                assume (tag.line[LineAddrW-2:LineBits] == '0);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar skew = 0; skew < NumSkews; skew++) begin : g_same_tags
+    for (genvar set = 0; set < Sets; set++) begin : g_set
+      for (genvar way = 0; way < Ways; way++) begin : g_way
+        always_comb begin
+          if (first_q) begin
+            assume (g_copy[0].u_copy.u_slice.u_tag.g_skew[skew].g_bank[set%Banks].u_bank.g_way[way].u_ram.g_model.memory_q[set/Banks] ==
+                    g_copy[1].u_copy.u_slice.u_tag.g_skew[skew].g_bank[set%Banks].u_bank.g_way[way].u_ram.g_model.memory_q[set/Banks]);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar cluster = 0; cluster < Clusters; cluster++) begin : g_same_lines
+    for (genvar line = 0; line < Lines; line++) begin : g_line
+      always_comb begin
+        if (first_q) begin
+          assume (g_copy[0].u_copy.u_slice.u_data.g_cluster[cluster].u_rptr_bank.u_ram.g_model.memory_q[line] ==
+                  g_copy[1].u_copy.u_slice.u_data.g_cluster[cluster].u_rptr_bank.u_ram.g_model.memory_q[line]);
+          assume (g_copy[0].u_copy.u_slice.u_data.g_cluster[cluster].u_data_bank.u_ram.g_model.memory_q[line] ==
+                  g_copy[1].u_copy.u_slice.u_data.g_cluster[cluster].u_data_bank.u_ram.g_model.memory_q[line]);
+        end
+      end
+    end
+  end
+
   // CHECKS
   logic [Requests-1:0] request_write;
 
@@ -321,14 +387,16 @@ module noninterference
     else other_miss_q <= part_busy && (other_miss_q || other_miss);
   end
 
-  localparam int unsigned Goals = 4;
+  localparam int unsigned Goals = (Goal == 0) ? 4 : 1;
 
+  logic [3:0] goal_of;
   logic [Goals-1:0] goal;
 
-  assign goal[0] = (miss_read & u_check.read_seen_q[1]) != '0;
-  assign goal[1] = (resident_hit_q & u_check.read_seen_q[0] & u_check.read_seen_q[1]) != '0;
-  assign goal[2] = d3.valid && data_advance && d3.avictim && d3.op.pid == part;
-  assign goal[3] = other_miss_q && part_busy && other_answer;
+  assign goal_of[0] = (miss_read & u_check.read_seen_q[1]) != '0;
+  assign goal_of[1] = (resident_hit_q & u_check.read_seen_q[0] & u_check.read_seen_q[1]) != '0;
+  assign goal_of[2] = d3.valid && data_advance && d3.avictim && d3.op.pid == part;
+  assign goal_of[3] = other_miss_q && part_busy && other_answer;
+  assign goal = (Goal == 0) ? Goals'(goal_of) : Goals'(goal_of[(Goal == 0) ? 0 : Goal-1]);
 
   reach_goals #(
       .Goals(Goals),

@@ -1,4 +1,4 @@
-// One slice under free traffic, rekeys and maintenance.
+// One slice under free traffic, rekeys and maintenance, from a warm start.
 module pointers
   import cb_pkg::*;
 #(
@@ -6,7 +6,10 @@ module pointers
     parameter int unsigned Reads    = 4,
     parameter int unsigned LineBits = 6,  // low line-address bits that may differ
     parameter int unsigned DataBits = 4,  // low write-data bits that may differ
-    parameter int unsigned Reach    = 0   // see reach_goals
+    parameter int unsigned Reach    = 0,  // see reach_goals
+    parameter int unsigned InRekey  = 0,  // 1 or 2: start in the last pass of a rekey
+    parameter int unsigned Goal     = 0,  // idle start: 0 every goal, 1 to 5 that goal alone
+    parameter bit          Prompt   = 0   // memory takes and answers every request at once
 ) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
@@ -135,9 +138,63 @@ module pointers
     assume (32'(maint_i.cluster) < Clusters);
     assume (32'(maint_i.pid) < NumParts);
     assume (!memory_full);
+    if (Prompt) begin
+      assume (ar_accept_i && aw_accept_i && w_accept_i && r_answer_i && b_answer_i);
+      assume (u_copy.u_memory.read_busy_q == '0 || u_copy.u_memory.read_busy_q[r_pick_i]);
+    end
     for (int unsigned port = 0; port < NumPorts; port++) begin
       assume (lreq_i[port].line[LineAddrW-1:LineBits] == '0);
       assume (lreq_data_i[port][DataW-1:DataBits] == '0);
+    end
+  end
+
+  // START STATE
+  // The slice starts at rest with any lines resident that the warm-start
+  // taps allow. Every valid tag sits in the set that its epoch's key gives its
+  // line, within the addresses that requests may use. Idle, every tag is of
+  // epoch 0 under key 0. Inside a rekey, the walker is in its last pass with
+  // nothing in flight, tags of the old epoch 0 are only in sets it has yet to
+  // read, and tags of the new epoch sit under the next key. The crossbar's
+  // refill rotation is at any phase and holds the share that the settings,
+  // held since reset, have loaded into it.
+  localparam int unsigned Sets = Cfg.TagSets;
+  localparam int unsigned Ways = Cfg.BaseWays + Cfg.ReserveWays;
+  localparam int unsigned WalkW = $clog2(Sets) + 1;
+
+  cb_tag_entry_t [NumSkews-1:0][Sets-1:0][Ways-1:0] entry;
+
+  assign entry = u_copy.u_slice.u_warm_taps.entry;
+
+  always_comb begin
+    if (first_q) begin
+      if (InRekey != 0) begin
+        assume (u_copy.u_slice.u_rekey.state_q == 3'd4);  // walk
+        assume (u_copy.u_slice.u_rekey.pass_q == 2'd2);  // last pass
+        assume (!u_copy.u_slice.u_rekey.walk_end_q);
+        assume (u_copy.u_slice.u_cipher.key_next_q == u_copy.u_slice.u_rekey.key_q);
+        assume (u_copy.u_xbar.u_issue.refill_share_q == settings.rekey_share);
+      end
+      for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+        for (int unsigned set = 0; set < Sets; set++) begin
+          for (int unsigned way = 0; way < Ways; way++) begin
+            if (entry[skew][set][way].valid) begin
+              assume (entry[skew][set][way].line[LineAddrW-1:LineBits] == '0);
+              if (!entry[skew][set][way].epoch) begin
+                assume (proof_pkg::fold_index('0, entry[skew][set][way].line, skew, Sets) ==
+                        set_t'(set));
+                if (InRekey != 0) begin
+                  assume (WalkW'(skew * Sets + set) >= u_copy.u_slice.u_rekey.walk_q);
+                end
+              end else begin
+                assume (InRekey != 0);
+                assume (proof_pkg::fold_index(u_copy.u_slice.u_rekey.key_q,
+                                              entry[skew][set][way].line, skew, Sets) ==
+                        set_t'(set));
+              end
+            end
+          end
+        end
+      end
     end
   end
 
@@ -148,44 +205,99 @@ module pointers
 
   // REACHABILITY
   // Goals are bound to unit ports of the slice: the data stage's D3
-  // register, hold and tag invalidation request, and the slice's events.
+  // register, hold and tag invalidation request, and the slice's events. The
+  // invalidation of a line leaves cb_data from a register a cycle after D3.
   logic         data_advance;
   cb_pipe_t     d3;
   cb_tinv_req_t tinv;
   logic         resident;
-  logic         d3_maint;
+  logic         d3_leaves;
+  logic         victim_q;
+  logic         maint_q;
   logic         relocated_q;
 
   assign data_advance = !u_copy.u_slice.u_data.hold_back_i;
   assign d3 = u_copy.u_slice.u_data.d3_o;
   assign tinv = u_copy.u_slice.u_data.tinv_req_o;
   assign resident = status.occ != '0;
-  assign d3_maint = d3.op.kind inside {OpMaintAddr, OpMaintLine};
+  assign d3_leaves = d3.valid && data_advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) relocated_q <= 1'b0;
-    else if (d3.valid && data_advance && d3.op.kind == OpReloc) relocated_q <= 1'b1;
+    if (!rst_ni) begin
+      victim_q    <= 1'b0;
+      maint_q     <= 1'b0;
+      relocated_q <= 1'b0;
+    end else begin
+      victim_q <= d3_leaves && d3.act == ActAlloc && d3.avictim;
+      maint_q  <= d3_leaves && d3.act == ActMaint && d3.op.kind inside {OpMaintAddr, OpMaintLine};
+      if (d3_leaves && d3.act == ActReloc) relocated_q <= 1'b1;
+    end
   end
 
-  localparam int unsigned Goals = 7;
+  // A rekey that relocated lines before the start holds tags of the new epoch
+  logic moved_start;
+  logic moved_q = 1'b0;  // formal start only
 
-  logic [Goals-1:0] goal;
+  always_comb begin
+    moved_start = 1'b0;
+    for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+      for (int unsigned set = 0; set < Sets; set++) begin
+        for (int unsigned way = 0; way < Ways; way++) begin
+          if (entry[skew][set][way].valid && entry[skew][set][way].epoch) moved_start = 1'b1;
+        end
+      end
+    end
+  end
 
-  assign goal[0] = d3.valid && data_advance && d3.op.kind == OpInstall;
-  assign goal[1] = d3.valid && d3.avictim && tinv.valid;
-  assign goal[2] = d3.valid && data_advance && d3.op.kind == OpReloc && status.rekey_busy;
-  assign goal[3] = evt.rekey_done && relocated_q;
-  assign goal[4] = d3.valid && d3_maint && tinv.valid && !tinv.keep;
-  assign goal[5] = evt.sae;
-  assign goal[6] = quiet && resident;
+  always_ff @(posedge clk_i) begin
+    if (first_q) moved_q <= moved_start;
+  end
 
-  reach_goals #(
-      .Goals(Goals),
-      .Reach(Reach)
-  ) u_reach (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .goal_i(goal)
-  );
+  // The flip follows a full pass after any relocation, so a relocation in the
+  // trace (InRekey 1) and the flip (InRekey 2) are goals of separate tasks.
+  if (InRekey != 0) begin : g_rekey_goals
+    localparam int unsigned Goals = (InRekey == 1) ? 3 : 1;
+
+    logic [Goals-1:0] goal;
+
+    if (InRekey == 1) begin : g_move
+      assign goal[0] = u_copy.u_slice.u_rekey.walk_rsp_i.valid &&
+          u_copy.u_slice.u_rekey.walk_rsp_i.ways != '0;
+      assign goal[1] = d3_leaves && d3.op.kind == OpReloc;
+      assign goal[2] = d3_leaves && d3.act == ActReloc && status.rekey_busy;
+    end else begin : g_flip
+      assign goal[0] = evt.rekey_done && (relocated_q || moved_q);
+    end
+
+    reach_goals #(
+        .Goals(Goals),
+        .Reach(Reach)
+    ) u_reach (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .goal_i(goal)
+    );
+  end else begin : g_goals
+    localparam int unsigned Goals = (Goal == 0) ? 5 : 1;
+
+    logic [4:0] goal_of;
+    logic [Goals-1:0] goal;
+
+    assign goal_of[0] = d3_leaves && d3.act == ActInstall;
+    assign goal_of[1] = victim_q && tinv.valid && !tinv.keep;
+    assign goal_of[2] = maint_q && tinv.valid && !tinv.keep;
+    assign goal_of[3] = evt.sae;
+    assign goal_of[4] = quiet && resident;
+    assign goal = (Goal == 0) ? Goals'(goal_of) : Goals'(goal_of[(Goal == 0) ? 0 : Goal-1]);
+
+    reach_goals #(
+        .Goals(Goals),
+        .Reach(Reach)
+    ) u_reach (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .goal_i(goal)
+    );
+  end
 
 endmodule

@@ -1,25 +1,33 @@
 [tasks]
 bmc
-cover
+cover reach
+reads
+readscover reach
+writes
+writescover reach
 
 [options]
 vcd_sim on
 mode bmc
 depth 13
-cover: expect fail
+reach: expect fail
 
 [engines]
 abc bmc3
 
 [script]
-bmc: read_slang cb_pkg.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order
-cover: read_slang cb_pkg.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Reach=3
+bmc: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order
+cover: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Reach=3
+reads: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Channels=1
+readscover: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Channels=1 -G Reach=2
+writes: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Channels=2
+writescover: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Channels=2 -G Reach=2
 prep -top port_order
 async2sync
-cover: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
+reach: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
 
 [files]
-rtl/cb_pkg.sv
+rtl/cb_pkg_line8.sv
 rtl/cb_secded_enc.sv
 rtl/cb_secded_dec.sv
 rtl/cb_fifo.sv

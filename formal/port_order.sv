@@ -4,6 +4,7 @@ module port_order
 #(
     parameter int unsigned RobEntries = 4,
     parameter int unsigned Reach = 0,  // see reach_goals
+    parameter int unsigned Channels = 3,  // bit 0 reads, bit 1 writes
     localparam int unsigned IdxW = $clog2(RobEntries)
 ) (
     input logic                                 clk_i,
@@ -29,6 +30,8 @@ module port_order
   endfunction
 
   localparam cb_cfg_t Cfg = formal_cfg();
+  localparam int unsigned PageLines = 4096 >> LineOffW;
+  localparam int unsigned PageLineW = $clog2(PageLines) + 2;
 
   // DESIGN
   cb_up_rsp_t                    axi_rsp;
@@ -45,6 +48,14 @@ module port_order
   logic          [NumSlices-1:0] rsp_wr_valid;
   cb_slc_wrack_t [NumSlices-1:0] rsp_wr;
   logic          [NumSlices-1:0] rsp_wr_ready;
+  logic          [NumSlices-1:0][NumPorts-1:0] rsp_rd_dest;
+  logic          [NumSlices-1:0][NumPorts-1:0] rsp_wr_dest;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [NumSlices-1:0] ret_ecc_corr;
+  logic          [NumSlices-1:0] ret_ecc_uncorr;
+  cb_err_evt_t   [NumSlices-1:0] ret_err;
+  // verilator lint_on UNUSEDSIGNAL
 
   cb_port #(
       .Cfg   (Cfg),
@@ -73,13 +84,18 @@ module port_order
       .rsp_rd_valid_i(rsp_rd_valid),
       .rsp_rd_i      (rsp_rd),
       .rsp_rd_ready_o(rsp_rd_ready),
+      .rsp_rd_dest_i (rsp_rd_dest),
       .rsp_wr_valid_i(rsp_wr_valid),
       .rsp_wr_i      (rsp_wr),
       .rsp_wr_ready_o(rsp_wr_ready),
+      .rsp_wr_dest_i (rsp_wr_dest),
       .rdrsp_valid_o (rdrsp_valid),
       .rdrsp_o       (rdrsp),
       .wrack_valid_o (wrack_valid),
-      .wrack_o       (wrack)
+      .wrack_o       (wrack),
+      .ecc_corr_o    (ret_ecc_corr),
+      .ecc_uncorr_o  (ret_ecc_uncorr),
+      .err_o         (ret_err)
   );
 
   port_order_check #(
@@ -121,6 +137,11 @@ module port_order
     assign rsp_wr[slice].port = '0;
     assign rsp_wr[slice].tag = RobTagW'(wr_pick_i[slice]);
     assign rsp_wr[slice].resp = wr_line_q[wr_pick_i[slice]][0] ? RespSlvErr : RespOkay;
+
+    // Every answer goes to port 0, and the destination names exactly the
+    // answer offered in this cycle.
+    assign rsp_rd_dest[slice] = NumPorts'(rsp_rd_valid[slice]);
+    assign rsp_wr_dest[slice] = NumPorts'(rsp_wr_valid[slice]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,12 +188,15 @@ module port_order
     assume (rst_ni == !first_q);
     assume (axi_req_i.ar.burst == BurstIncr && axi_req_i.ar.size == 3'(LineOffW));
     assume (axi_req_i.ar.len < 8'd4 && axi_req_i.ar.id < UpIdW'(2));
-    assume ((7'(axi_req_i.ar.addr[11:LineOffW]) + 7'(axi_req_i.ar.len)) < 7'd64);
+    assume ((PageLineW'(axi_req_i.ar.addr[11:LineOffW]) + PageLineW'(axi_req_i.ar.len)) <
+            PageLineW'(PageLines));
     assume (axi_req_i.aw.burst == BurstIncr && axi_req_i.aw.size == 3'(LineOffW));
     assume (axi_req_i.aw.len == '0 && axi_req_i.aw.id < UpIdW'(2));
     assume (axi_req_i.w.strb == '1 && axi_req_i.w.data == '0);
     assume (!axi_req_i.w_valid || !u_port.aw_empty);
     assume (axi_req_i.w.last == u_port.wr_last_beat);
+    if (!Channels[0]) assume (!axi_req_i.ar_valid);
+    if (!Channels[1]) assume (!axi_req_i.aw_valid && !axi_req_i.w_valid);
     if (ar_wait_q) assume (axi_req_i.ar_valid && axi_req_i.ar == req_q.ar);
     if (aw_wait_q) assume (axi_req_i.aw_valid && axi_req_i.aw == req_q.aw);
     if (w_wait_q) assume (axi_req_i.w_valid);
@@ -211,12 +235,15 @@ module port_order
     end
   end
 
-  localparam int unsigned Goals = 2;
+  // A task of one channel has that channel's goal alone.
+  localparam int unsigned Goals = (Channels == 3) ? 2 : 1;
 
+  logic [1:0] goal_of;
   logic [Goals-1:0] goal;
 
-  assign goal[0] = u_check.rd_mine && axi_rsp.r.last && u_check.rd_len_q != '0 && rd_behind_q;
-  assign goal[1] = u_check.wr_mine && wr_behind_q;
+  assign goal_of[0] = u_check.rd_mine && axi_rsp.r.last && u_check.rd_len_q != '0 && rd_behind_q;
+  assign goal_of[1] = u_check.wr_mine && wr_behind_q;
+  assign goal = (Channels == 2) ? Goals'(goal_of[1]) : Goals'(goal_of);
 
   reach_goals #(
       .Goals(Goals),

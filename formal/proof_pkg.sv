@@ -23,4 +23,16 @@ package proof_pkg;
     return cfg;
   endfunction
 
+  // Set index of a line in one skew, as the cipher stand-in computes it. Any
+  // key gives a set mapping, so the solver chooses where lines meet.
+  function automatic set_t fold_index(key_t key, line_addr_t line, int unsigned skew,
+                                      int unsigned sets);
+    set_t folded;
+    folded = key[SetW*skew+:SetW];
+    for (int unsigned bit_index = 0; bit_index < LineAddrW; bit_index += SetW) begin
+      folded ^= SetW'(line >> bit_index) ^ SetW'(line >> (bit_index + skew + 1));
+    end
+    return folded & SetW'(sets - 1);
+  endfunction
+
 endpackage

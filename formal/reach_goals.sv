@@ -1,7 +1,7 @@
 // Reachability goals of a proof harness, as covers or as refuted assertions.
 module reach_goals #(
     parameter int unsigned Goals = 3,
-    parameter int unsigned Reach = 0  // 0 covers, 1 to Goals refutes that goal, above refutes all
+    parameter int unsigned Reach = 0  // 0 covers, 1 to Goals one goal, Goals + 1 all, above each
 ) (
     input logic             clk_i,
     input logic             rst_ni,
@@ -31,9 +31,17 @@ module reach_goals #(
     always_comb begin
       if (rst_ni) assert (!goal_i[Reach-1]);
     end
-  end else begin : g_reach_all
+  end else if (Reach == Goals + 1) begin : g_reach_all
     always_comb begin
       if (rst_ni) assert (seen != '1);
+    end
+  end else begin : g_reach_each
+    // One assertion per goal, so an engine that solves every output finds
+    // the first step of each goal in one run.
+    always_comb begin
+      if (rst_ni) begin
+        for (int unsigned index = 0; index < Goals; index++) assert (!goal_i[index]);
+      end
     end
   end
 

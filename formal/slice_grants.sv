@@ -3,7 +3,8 @@ module slice_grants
   import cb_pkg::*;
 #(
     parameter int unsigned QueueDepth = 2,
-    parameter int unsigned Reach = 0  // see reach_goals
+    parameter int unsigned Reach = 0,  // see reach_goals
+    parameter int unsigned Credits = 2  // issue credits, 14 in the design
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
@@ -28,7 +29,7 @@ module slice_grants
     cfg.PartQueueDepth = QueueDepth;
     cfg.IngressDepth = 2;
     cfg.WdataSlots = 2;
-    cfg.FrontBufDepth = 2;  // credits run out often
+    cfg.FrontBufDepth = Credits;
     return cfg;
   endfunction
 
