@@ -34,7 +34,7 @@ formal:
 	@rm -rf $(FORMAL_DIR)
 	@mkdir -p $(FORMAL_DIR)/harness
 	@python3 formal/strip_asserts.py $(FORMAL_DIR)/rtl $(FORMAL_RTL)
-	@python3 formal/narrow_pkg.py $(FORMAL_DIR)/rtl/cb_pkg.sv $(FORMAL_DIR)/rtl/cb_pkg_narrow.sv
+	@python3 formal/narrow_pkg.py $(FORMAL_DIR)/rtl/cb_pkg.sv $(FORMAL_DIR)/rtl/cb_pkg_narrow.sv --addr-width 38
 	@python3 formal/narrow_pkg.py $(FORMAL_DIR)/rtl/cb_pkg.sv $(FORMAL_DIR)/rtl/cb_pkg_parts4.sv 4
 	@python3 formal/narrow_pkg.py $(FORMAL_DIR)/rtl/cb_pkg.sv $(FORMAL_DIR)/rtl/cb_pkg_line8.sv 16 --line-bytes 8
 	@cp formal/*.sv formal/*.v $(FORMAL_DIR)/harness/

@@ -4,8 +4,10 @@
 Every width of the RTL follows from the package, so the same units elaborate
 with fewer partitions and a narrower data path. With --line-bytes 8 the line
 shrinks to one 8-byte beat as well, for the port proof, whose byte lanes
-follow the line. Each changed line must be found exactly once, or the script
-fails.
+follow the line. With --addr-width the physical address narrows, for the
+whole-slice proofs, whose harnesses keep every line address within a few low
+bits and the top bit. Each changed line must be found exactly once, or the
+script fails.
 """
 
 import argparse
@@ -30,10 +32,13 @@ def main():
     parser.add_argument("output")
     parser.add_argument("parts", nargs="?", type=int, default=2)
     parser.add_argument("--line-bytes", type=int, choices=(8, 64), default=64)
+    parser.add_argument("--addr-width", type=int, choices=range(38, 49), default=48)
     args = parser.parse_args()
     changes = dict(CHANGES)
     if args.line_bytes == 8:
         changes.update(LINE_OFFSET)
+    if args.addr_width != 48:
+        changes["  localparam int unsigned AddrW = 48;\n"] = f"  localparam int unsigned AddrW = {args.addr_width};\n"
     text = pathlib.Path(args.package).read_text()
     for old, new in changes.items():
         if text.count(old) != 1:

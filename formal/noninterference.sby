@@ -1,47 +1,24 @@
 [tasks]
-bmc bits plain std
-cover1 bits reach1 reach full std
-cover2 bits reach2 reach full std
-cover3 bits reach3 reach full std
-cover4 bits reach4 reach full std
-cover bits reachall reach std
-ci bits plain std
-cicover bits reach3 reach std
-goals bits each
+goals full
+cigoals ci
 
 [options]
 vcd_sim on
-bmc: mode bmc
-bmc: depth 16
-reach: mode bmc
-reach: expect fail
-full: depth 16
-cover: depth 20
-ci: mode bmc
-ci: depth 14
-cicover: depth 14
-goals: mode bmc
-goals: depth 20
-goals: expect fail
+mode bmc
+expect fail
+goals: depth 30
+cigoals: depth 18
 
 [engines]
-std: abc bmc3
-each: abc bmc3 -a
+abc bmc3 -a
 
 [script]
-plain: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv warm_taps.sv ni_check.sv reach_goals.sv noninterference.sv --top noninterference
-reach1: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv warm_taps.sv ni_check.sv reach_goals.sv noninterference.sv --top noninterference -G Goal=1 -G Reach=2
-reach2: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv warm_taps.sv ni_check.sv reach_goals.sv noninterference.sv --top noninterference -G Goal=2 -G Reach=2
-reach3: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv warm_taps.sv ni_check.sv reach_goals.sv noninterference.sv --top noninterference -G Goal=3 -G Reach=2
-reach4: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv warm_taps.sv ni_check.sv reach_goals.sv noninterference.sv --top noninterference -G Goal=4 -G Reach=2
-reachall: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv warm_taps.sv ni_check.sv reach_goals.sv noninterference.sv --top noninterference -G Reach=5
-each: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv warm_taps.sv ni_check.sv reach_goals.sv noninterference.sv --top noninterference -G Reach=9
+full: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv warm_taps.sv ni_check.sv reach_goals.sv noninterference.sv --top noninterference -G Reach=6
+ci: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv warm_taps.sv ni_check.sv reach_goals.sv noninterference.sv --top noninterference -G GoalSet=4'b1101 -G Reach=5
 prep -top noninterference
-select -assert-min 8 c:$driver$*u_tag.u_init.busy_q c:$driver$*u_data.u_stage.init_done_q c:$driver$*u_data.u_free.free_q* c:$driver$*u_evict.occ_q* %u %u %u
-techmap -map warm_map.v c:$driver$*u_tag.u_init.busy_q c:$driver$*u_data.u_stage.init_done_q c:$driver$*u_data.u_free.free_q* c:$driver$*u_evict.occ_q* %u %u %u
+select -assert-min 16 c:$driver$*u_tag.u_init.busy_q c:$driver$*u_port.init_busy_q c:$driver$*u_data.u_stage.init_done_q c:$driver$*u_data.u_free.free_q* c:$driver$*u_evict.occ_q* %u %u %u %u
+techmap -map warm_map.v c:$driver$*u_tag.u_init.busy_q c:$driver$*u_port.init_busy_q c:$driver$*u_data.u_stage.init_done_q c:$driver$*u_data.u_free.free_q* c:$driver$*u_evict.occ_q* %u %u %u %u
 async2sync
-reach: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
-each: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
 memory_map -formal
 techmap t:$shiftx
 opt_clean

@@ -6,7 +6,8 @@ module noninterference
     parameter int unsigned Clusters = 2,
     parameter int unsigned Reads = 4,
     parameter int unsigned Reach = 0,  // see reach_goals
-    parameter int unsigned Goal = 0  // 0 every goal, 1 to 4 that goal alone
+    parameter logic [3:0] GoalSet = 4'b1111,  // goals kept, bit n for goal n + 1
+    parameter bit          Mirror = 0  // cover tasks: copy 1 gets copy 0's inputs, memory answers at once
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -241,52 +242,67 @@ module noninterference
       assume (!evt[copy].sae);
       assume (!memory_full[copy]);
     end
+
+    // A cover task only looks for a witness, and a trace with fewer input
+    // choices is still a trace of the full contract.
+    if (Mirror) begin
+      assume (part_valid_i[1] == part_valid_i[0] && other_valid_i[1] == other_valid_i[0]);
+      assume (other_i[1] == other_i[0] && other_data_i[1] == other_data_i[0]);
+      assume (rd_ready_i[1] == rd_ready_i[0] && wr_ready_i[1] == wr_ready_i[0]);
+      assume (refill_i[1] == refill_i[0] && r_pick_i[1] == r_pick_i[0]);
+      assume (ar_accept_i == '1 && aw_accept_i == '1 && w_accept_i == '1);
+      assume (r_answer_i == '1 && b_answer_i == '1);
+      assume (g_copy[0].u_copy.u_memory.read_busy_q == '0 ||
+              g_copy[0].u_copy.u_memory.read_busy_q[r_pick_i[0]]);
+      assume (g_copy[1].u_copy.u_memory.read_busy_q == '0 ||
+              g_copy[1].u_copy.u_memory.read_busy_q[r_pick_i[1]]);
+    end
   end
 
   // WARM START
-  // Both copies start at rest from one state, with any lines resident that the
-  // warm-start taps allow. Every valid tag is of epoch 0, in the set that key
-  // 0 gives its line, and a line lies in the address range of the partition
-  // that owns its cluster. The tag, reverse-pointer and data RAMs hold the
-  // same words in both copies.
+  // Both copies start at rest, with any lines resident that the warm-start
+  // taps allow. Every valid tag is of epoch 0, in the set that key 0 gives its
+  // line, and a line lies in the address range of the partition that owns its
+  // cluster. The watched partition's tags, reverse pointers and lines are the
+  // same in both copies, and those of the other partition are free in each.
   localparam int unsigned Sets = Cfg.TagSets;
   localparam int unsigned Ways = Cfg.BaseWays + Cfg.ReserveWays;
   localparam int unsigned Banks = Cfg.TagBanks;
   localparam int unsigned Lines = Cfg.LinesPerCluster;
 
   cb_tag_entry_t [Copies-1:0][NumSkews-1:0][Sets-1:0][Ways-1:0] entry;
+  logic          [Copies-1:0][NumSkews-1:0][Sets-1:0][Ways-1:0] entry_mine;
 
   assign entry[0] = g_copy[0].u_copy.u_slice.u_warm_taps.entry;
   assign entry[1] = g_copy[1].u_copy.u_slice.u_warm_taps.entry;
 
   always_comb begin
-    if (first_q) begin
-      for (int unsigned copy = 0; copy < Copies; copy++) begin
-        for (int unsigned skew = 0; skew < NumSkews; skew++) begin
-          for (int unsigned set = 0; set < Sets; set++) begin
-            for (int unsigned way = 0; way < Ways; way++) begin
-              cb_tag_entry_t tag;
-              logic          mine;
-              tag = entry[copy][skew][set][way];
-              mine = settings.part[part].clusters[tag.fwd[LineInClusterW+:ClusterW]];
-              if (tag.valid) begin
-                assume (!tag.epoch);
-                assume (proof_pkg::fold_index('0, tag.line, skew, Sets) == set_t'(set));
-                assume (tag.line[LineAddrW-1] == !mine);
-                assume (tag.line[LineAddrW-2:LineBits] == '0);
-              end
+    for (int unsigned copy = 0; copy < Copies; copy++) begin
+      for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+        for (int unsigned set = 0; set < Sets; set++) begin
+          for (int unsigned way = 0; way < Ways; way++) begin
+            cb_tag_entry_t tag;
+            tag = entry[copy][skew][set][way];
+            entry_mine[copy][skew][set][way] = tag.valid &&
+                settings.part[part].clusters[tag.fwd[LineInClusterW+:ClusterW]];
+            if (first_q && tag.valid) begin
+              assume (!tag.epoch);
+              assume (proof_pkg::fold_index('0, tag.line, skew, Sets) == set_t'(set));
+              assume (tag.line[LineAddrW-1] == !entry_mine[copy][skew][set][way]);
+              assume (tag.line[LineAddrW-2:LineBits] == '0);
             end
           end
         end
       end
     end
+    if (first_q) assume (entry_mine[0] == entry_mine[1]);
   end
 
   for (genvar skew = 0; skew < NumSkews; skew++) begin : g_same_tags
     for (genvar set = 0; set < Sets; set++) begin : g_set
       for (genvar way = 0; way < Ways; way++) begin : g_way
         always_comb begin
-          if (first_q) begin
+          if (first_q && entry_mine[0][skew][set][way]) begin
             assume (g_copy[0].u_copy.u_slice.u_tag.g_skew[skew].g_bank[set%Banks].u_bank.g_way[way].u_ram.g_model.memory_q[set/Banks] ==
                     g_copy[1].u_copy.u_slice.u_tag.g_skew[skew].g_bank[set%Banks].u_bank.g_way[way].u_ram.g_model.memory_q[set/Banks]);
           end
@@ -298,7 +314,7 @@ module noninterference
   for (genvar cluster = 0; cluster < Clusters; cluster++) begin : g_same_lines
     for (genvar line = 0; line < Lines; line++) begin : g_line
       always_comb begin
-        if (first_q) begin
+        if (first_q && settings.part[part].clusters[cluster]) begin
           assume (g_copy[0].u_copy.u_slice.u_data.g_cluster[cluster].u_rptr_bank.u_ram.g_model.memory_q[line] ==
                   g_copy[1].u_copy.u_slice.u_data.g_cluster[cluster].u_rptr_bank.u_ram.g_model.memory_q[line]);
           assume (g_copy[0].u_copy.u_slice.u_data.g_cluster[cluster].u_data_bank.u_ram.g_model.memory_q[line] ==
@@ -337,22 +353,32 @@ module noninterference
   // stage's D3 register and hold, and the slice's status.
   logic       data_advance;
   cb_pipe_t   d3;
-  logic       resident;
 
   assign data_advance = !g_copy[0].u_copy.u_slice.u_data.hold_back_i;
   assign d3 = g_copy[0].u_copy.u_slice.u_data.d3_o;
-  assign resident = g_copy[0].status.occ[part] != '0;
 
-  // A hit counts as a resident hit when the watched partition already held a
-  // line at its commit, which needs a miss of its own to have been installed.
+  // A hit counts as a resident hit when an install of the watched partition
+  // has written the request's line in this trace, so that lines resident at
+  // the warm start do not count.
+  logic [Requests-1:0] installed_q;
   logic [Requests-1:0] resident_hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      installed_q    <= '0;
       resident_hit_q <= '0;
-    end else if (u_check.part_commit[0] && u_check.outcome[0].hit && resident &&
-                 32'(u_check.committed_q[0]) < Requests) begin
-      resident_hit_q[$clog2(Requests)'(u_check.committed_q[0])] <= 1'b1;
+    end else begin
+      for (int unsigned index = 0; index < Requests; index++) begin
+        if (d3.valid && data_advance && d3.act == ActInstall && d3.op.pid == part &&
+            d3.op.line == request[index].line) begin
+          installed_q[index] <= 1'b1;
+        end
+      end
+      if (u_check.part_commit[0] && u_check.outcome[0].hit &&
+          32'(u_check.committed_q[0]) < Requests &&
+          installed_q[$clog2(Requests)'(u_check.committed_q[0])]) begin
+        resident_hit_q[$clog2(Requests)'(u_check.committed_q[0])] <= 1'b1;
+      end
     end
   end
 
@@ -363,11 +389,17 @@ module noninterference
         u_check.outcome_q[0][index].miss && u_check.read_seen_q[0][index];
   end
 
-  // Other partition served while the watched one waits
-  logic part_busy;
-  logic other_miss;
-  logic other_answer;
-  logic other_miss_q;  // a miss of the other partition committed during the wait
+  // Other partition served while the watched one waits. A read miss of the
+  // other partition is recorded by its port and tag when it leaves K1, and
+  // the goal is its answer, both while a request of the watched partition is
+  // in flight.
+  logic     part_busy;
+  logic     other_miss;
+  cb_op_t   k1_op;
+  logic     other_miss_q;
+  port_id_t other_port_q;
+  rob_tag_t other_tag_q;
+  logic     other_answer;
 
   always_comb begin
     part_busy = 1'b0;
@@ -379,24 +411,49 @@ module noninterference
     end
   end
 
-  assign other_miss = evt[0].miss && evt[0].miss_pid != part;
-  assign other_answer = rsp_rd_valid[0] && rsp_rd[0].port != port_id_t'(PartPort);
+  assign k1_op = g_copy[0].u_copy.u_slice.u_mshr.u_k.op;
+  assign other_miss = g_copy[0].u_copy.u_slice.u_mshr.u_k.k1_miss && k1_op.pid != part &&
+      k1_op.kind == OpRead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) other_miss_q <= 1'b0;
-    else other_miss_q <= part_busy && (other_miss_q || other_miss);
+    if (!rst_ni) begin
+      other_miss_q <= 1'b0;
+      other_port_q <= '0;
+      other_tag_q  <= '0;
+    end else if (!part_busy) begin
+      other_miss_q <= 1'b0;
+    end else if (other_miss && !other_miss_q) begin
+      other_miss_q <= 1'b1;
+      other_port_q <= k1_op.port;
+      other_tag_q  <= k1_op.tag;
+    end
   end
 
-  localparam int unsigned Goals = (Goal == 0) ? 4 : 1;
+  assign other_answer = rsp_rd_valid[0] && rsp_rd[0].port == other_port_q &&
+      rsp_rd[0].tag == other_tag_q;
+
+  localparam int unsigned Goals = $countones(GoalSet);
 
   logic [3:0] goal_of;
   logic [Goals-1:0] goal;
 
   assign goal_of[0] = (miss_read & u_check.read_seen_q[1]) != '0;
   assign goal_of[1] = (resident_hit_q & u_check.read_seen_q[0] & u_check.read_seen_q[1]) != '0;
-  assign goal_of[2] = d3.valid && data_advance && d3.avictim && d3.op.pid == part;
+  assign goal_of[2] = d3.valid && data_advance && d3.act == ActAlloc && d3.avictim &&
+      d3.op.pid == part;
   assign goal_of[3] = other_miss_q && part_busy && other_answer;
-  assign goal = (Goal == 0) ? Goals'(goal_of) : Goals'(goal_of[(Goal == 0) ? 0 : Goal-1]);
+
+  always_comb begin
+    int unsigned kept;
+    kept = 0;
+    goal = '0;
+    for (int unsigned index = 0; index < 4; index++) begin
+      if (GoalSet[index]) begin
+        goal[kept] = goal_of[index];
+        kept++;
+      end
+    end
+  end
 
   reach_goals #(
       .Goals(Goals),

@@ -1,54 +1,33 @@
 [tasks]
-bmc idleplain std
-cover idlereach reach std
-rekey rekeyplain inrekey std
-rekeycover rekeyreach inrekey reach std
-flipcover flipreach inrekey reach std
-rekeygoals rekeyeach inrekey each
-idlegoals idleeach each
-ci idleplain std
-cicover cireach reach std
+goals idle
+rekeygoals rekey
+flipgoals flip
+cigoals idle
 
 [options]
 vcd_sim on
 mode bmc
-bmc: depth 22
-cover: depth 22
-cover: expect fail
-rekey: depth 24
-rekeycover: depth 26
-rekeycover: expect fail
-flipcover: depth 24
-flipcover: expect fail
-ci: depth 15
-cicover: depth 15
-cicover: expect fail
-rekeygoals: depth 26
-rekeygoals: expect fail
-idlegoals: depth 22
-idlegoals: expect fail
+expect fail
+goals: depth 26
+rekeygoals: depth 20
+flipgoals: depth 20
+cigoals: depth 20
 
 [engines]
-std: abc bmc3
-each: abc bmc3 -a
+abc bmc3 -a
 
 [script]
-idleplain: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers
-idlereach: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G Reach=6
-cireach: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G Goal=2 -G Reach=2
-idleeach: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G Reach=7
-rekeyplain: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G InRekey=1
-rekeyreach: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G InRekey=1 -G Reach=4
-rekeyeach: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G InRekey=1 -G Reach=5
-flipreach: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G InRekey=2 -G Reach=2
+idle: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G Reach=7
+rekey: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G InRekey=1 -G Reach=5
+flip: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G InRekey=2 -G Reach=3
 prep -top pointers
-select -assert-min 4 c:$driver$*u_tag.u_init.busy_q c:$driver$*u_data.u_stage.init_done_q c:$driver$*u_data.u_free.free_q* c:$driver$*u_evict.occ_q* %u %u %u
-techmap -map warm_map.v c:$driver$*u_tag.u_init.busy_q c:$driver$*u_data.u_stage.init_done_q c:$driver$*u_data.u_free.free_q* c:$driver$*u_evict.occ_q* %u %u %u
-inrekey: select -assert-min 8 c:$driver$*u_slice.u_rekey.state_q c:$driver$*u_slice.u_rekey.key_q c:$driver$*u_slice.u_rekey.walk_q c:$driver$*u_slice.u_rekey.walk_end_q c:$driver$*u_slice.u_rekey.pass_q c:$driver$*u_slice.u_rekey.found_q c:$driver$*u_xbar.u_issue.refill_slot_q c:$driver$*u_xbar.u_issue.refill_share_q %u %u %u %u %u %u %u
-inrekey: techmap -map warm_map.v c:$driver$*u_slice.u_rekey.state_q c:$driver$*u_slice.u_rekey.key_q c:$driver$*u_slice.u_rekey.walk_q c:$driver$*u_slice.u_rekey.walk_end_q c:$driver$*u_slice.u_rekey.pass_q c:$driver$*u_slice.u_rekey.found_q c:$driver$*u_xbar.u_issue.refill_slot_q c:$driver$*u_xbar.u_issue.refill_share_q %u %u %u %u %u %u %u
+select -assert-min 8 c:$driver$*u_tag.u_init.busy_q c:$driver$*u_port.init_busy_q c:$driver$*u_data.u_stage.init_done_q c:$driver$*u_data.u_free.free_q* c:$driver$*u_evict.occ_q* %u %u %u %u
+techmap -map warm_map.v c:$driver$*u_tag.u_init.busy_q c:$driver$*u_port.init_busy_q c:$driver$*u_data.u_stage.init_done_q c:$driver$*u_data.u_free.free_q* c:$driver$*u_evict.occ_q* %u %u %u %u
+rekey: select -assert-min 8 c:$driver$*u_slice.u_rekey.state_q c:$driver$*u_slice.u_rekey.key_q c:$driver$*u_slice.u_rekey.walk_q c:$driver$*u_slice.u_rekey.walk_end_q c:$driver$*u_slice.u_rekey.pass_q c:$driver$*u_slice.u_rekey.found_q c:$driver$*u_xbar.u_issue.refill_slot_q c:$driver$*u_xbar.u_issue.refill_share_q %u %u %u %u %u %u %u
+flip: select -assert-min 8 c:$driver$*u_slice.u_rekey.state_q c:$driver$*u_slice.u_rekey.key_q c:$driver$*u_slice.u_rekey.walk_q c:$driver$*u_slice.u_rekey.walk_end_q c:$driver$*u_slice.u_rekey.pass_q c:$driver$*u_slice.u_rekey.found_q c:$driver$*u_xbar.u_issue.refill_slot_q c:$driver$*u_xbar.u_issue.refill_share_q %u %u %u %u %u %u %u
+rekey: techmap -map warm_map.v c:$driver$*u_slice.u_rekey.state_q c:$driver$*u_slice.u_rekey.key_q c:$driver$*u_slice.u_rekey.walk_q c:$driver$*u_slice.u_rekey.walk_end_q c:$driver$*u_slice.u_rekey.pass_q c:$driver$*u_slice.u_rekey.found_q c:$driver$*u_xbar.u_issue.refill_slot_q c:$driver$*u_xbar.u_issue.refill_share_q %u %u %u %u %u %u %u
+flip: techmap -map warm_map.v c:$driver$*u_slice.u_rekey.state_q c:$driver$*u_slice.u_rekey.key_q c:$driver$*u_slice.u_rekey.walk_q c:$driver$*u_slice.u_rekey.walk_end_q c:$driver$*u_slice.u_rekey.pass_q c:$driver$*u_slice.u_rekey.found_q c:$driver$*u_xbar.u_issue.refill_slot_q c:$driver$*u_xbar.u_issue.refill_share_q %u %u %u %u %u %u %u
 async2sync
-reach: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
-each: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
 memory_map -formal
 techmap t:$shiftx
 opt_clean

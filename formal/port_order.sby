@@ -1,30 +1,23 @@
 [tasks]
-bmc
-cover reach
-reads
-readscover reach
-writes
-writescover reach
+readsgoals reads
+writesgoals writes
+goals both
 
 [options]
 vcd_sim on
 mode bmc
 depth 13
-reach: expect fail
+expect fail
 
 [engines]
-abc bmc3
+abc bmc3 -a
 
 [script]
-bmc: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order
-cover: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Reach=3
-reads: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Channels=1
-readscover: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Channels=1 -G Reach=2
-writes: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Channels=2
-writescover: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Channels=2 -G Reach=2
+reads: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Channels=1 -G Reach=3
+writes: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Channels=2 -G Reach=3
+both: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Reach=4
 prep -top port_order
 async2sync
-reach: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
 
 [files]
 rtl/cb_pkg_line8.sv

@@ -20,6 +20,7 @@ package proof_pkg;
     cfg.WdataSlots = 2;
     cfg.RetQueueDepth = 2;
     cfg.RandFifoBlocks = 1;
+    cfg.FrontBufDepth = 4;  // the stand-in cipher's loop is short
     return cfg;
   endfunction
 

@@ -1,7 +1,7 @@
 // Reachability goals of a proof harness, as covers or as refuted assertions.
 module reach_goals #(
     parameter int unsigned Goals = 3,
-    parameter int unsigned Reach = 0  // 0 covers, 1 to Goals one goal, Goals + 1 all, above each
+    parameter int unsigned Reach = 0  // 0 covers, 1 to Goals one goal, Goals + 1 all, above each alone
 ) (
     input logic             clk_i,
     input logic             rst_ni,
@@ -36,11 +36,12 @@ module reach_goals #(
       if (rst_ni) assert (seen != '1);
     end
   end else begin : g_reach_each
-    // One assertion per goal, so an engine that solves every output finds
-    // the first step of each goal in one run.
-    always_comb begin
-      if (rst_ni) begin
-        for (int unsigned index = 0; index < Goals; index++) assert (!goal_i[index]);
+    // One named assertion per goal, kept beside the proof's own assertions,
+    // so that one engine run that solves every output finds the first step of
+    // each goal and checks the properties to the same depth.
+    for (genvar index = 0; index < Goals; index++) begin : g_goal
+      always_comb begin
+        if (rst_ni) goal_a : assert (!goal_i[index]);
       end
     end
   end

@@ -45,13 +45,22 @@ module warm_taps
   assign free      = u_data.u_free.free_q;
   assign occupancy = u_evict.occ_q;
 
+  // Every tag bank walks from its own copy of the walk register.
+  logic [NumSkews-1:0][Banks-1:0] port_walk;
+
+  for (genvar skew = 0; skew < NumSkews; skew++) begin : g_port_skew
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_port_bank
+      assign port_walk[skew][bank] = u_tag.g_skew[skew].g_bank[bank].u_port.init_busy_q;
+    end
+  end
+
   // START STATE
   // The init walks have ended. Tags and reverse pointers form a bijection, no
   // line is held twice, and the free bitmap and the occupancy counts follow
   // the reverse pointers. The harness places each tag in its epoch's set.
   always_comb begin
     if (first_q) begin
-      assume (!u_tag.u_init.busy_q);
+      assume (!u_tag.u_init.busy_q && port_walk == '0);
       assume (u_data.u_stage.init_done_q);
 
       for (int unsigned skew = 0; skew < NumSkews; skew++) begin
