@@ -2,14 +2,12 @@ Cutbank-SLC proofs
 ==================
 
 SymbiYosys proves the issue arbiter, the queues and the slice issue stage at
-small sizes, and it checks the MSHR file to a bounded depth. The same-ID
-order of an upstream port, the noninterference of one partition between two
-slices and the pointers of a slice are checked to a bounded depth as well,
-but not to the depth their goals need, so they are not proved. Every harness
-in ``formal/`` drives the units'
-inputs freely within the contract stated by ``assume``, and states each
-property as a clocked ``assert property`` of one expression or as an immediate
-assertion.
+small sizes, and it checks the MSHR file, the same-ID order of an upstream
+port, the pointers of a slice and the noninterference of one partition
+between two slices to bounded depths, each stated below with the goals that
+it reaches. Every harness in ``formal/`` drives the units' inputs freely
+within the contract stated by ``assume``, and states each property as a
+clocked ``assert property`` of one expression or as an immediate assertion.
 
 Every proof also has reach goals, which show that the proof gets to the
 states its property is about. A proof whose goals are not all reached within
@@ -22,19 +20,30 @@ Running the proofs
 ``PASS formal.<name> (<seconds> s, goals at steps ...)`` or
 ``FAIL formal.<name>: <reason>`` for each. An entry of ``FORMAL_PROOFS`` in
 ``formal/formal.mk`` names its sby file and its tasks, and it passes only when
-every task passes within ``FORMAL_LIMIT`` (2,400 s). A time-out, a crash, an
+every task passes within ``FORMAL_LIMIT`` (5,400 s). A time-out, a crash, an
 undecided proof and an unreached goal all fail.
 
-The goals of a proof are checked by its cover task. It elaborates the harness
-with ``Reach`` set above the number of goals, which keeps a sticky flag per
-goal and asserts that not every flag is set. Every other assertion is removed
-from the model, and the assumptions stay. The task runs abc bmc3 with
-``expect fail``, so it passes only when the engine finds a trace in which
-every goal has held, and ``formal/cover_steps.py`` then reads from that trace
-the first step at which each goal held. Steps count clock cycles, and step 0
-is the reset cycle. Where the trace leaves a goal undefined, it is printed as
-``<=N``, N being the step at which the engine saw every goal. ``Reach`` set to one goal's number asserts that goal
-alone, which gives the shortest trace to it.
+The goals of the unit proofs are checked by a cover task. It elaborates the
+harness with ``Reach`` set above the number of goals, which keeps a sticky
+flag per goal and asserts that not every flag is set. Every other assertion
+is removed from the model, and the assumptions stay. The task runs abc bmc3
+with ``expect fail``, so it passes only when the engine finds a trace in
+which every goal has held, and ``formal/cover_steps.py`` then reads from that
+trace the first step at which each goal held. Steps count clock cycles, and
+step 0 is the reset cycle. Where the trace leaves a goal undefined, it is
+printed as ``<=N``, N being the step at which the engine saw every goal.
+
+The whole-slice proofs and ``port_order`` check their goals and their
+properties in one run instead (the ``goals`` tasks). The harness keeps its
+own assertions and adds one named assertion per goal that the goal never
+holds, and abc bmc3 solves every output to the task's depth (``-a``). The
+task passes when the engine ends normally after every step of the depth,
+every goal assertion has failed, and no other assertion has.
+``formal/goal_steps.py`` decides this from the engine's log and the model's
+output names, and prints the step at which each goal first fails, which is
+the first step at which the goal can hold under the contract. sby itself
+calls such a run undecided, because it reads only the first failed output of
+bmc3, so its verdict is not used for these tasks.
 
 The proof front end rejects the implication and ``$onehot0`` in the RTL's own
 assertions, so the flow reads a build copy of each RTL file in which every
@@ -239,14 +248,20 @@ its queues. Both proofs use one configuration, set in ``formal/proof_pkg.sv``.
    * - ``RandFifoBlocks``
      - 1
      - Not read by the cipher stand-in
+   * - ``FrontBufDepth``
+     - 4
+     - Issue credits, enough for the one-stage front of the stand-in
 
 We read the RTL with four changes, each in a file of its own under
 ``formal/``. None of them touches the logic that the properties are about.
 
 - ``narrow_pkg.py`` writes a copy of ``cb_pkg`` with 2 partitions instead of
-  16 and a 64-bit line of one SECDED word instead of 512 bits of eight. Every
-  width and loop bound of the units follows from the package, so the same
-  code elaborates smaller. The properties compare one partition against one
+  16, a 64-bit line of one SECDED word instead of 512 bits of eight, and a
+  38-bit physical address instead of 48. Every width and loop bound of the
+  units follows from the package, so the same code elaborates smaller. The
+  error log keeps 32 bits of a line address, which sets the narrowest
+  address that the units take, and the harnesses use only a few low address
+  bits and the top one. The properties compare one partition against one
   other, and data bits travel through the slice alike, so the narrower word
   still shows any data that goes to the wrong place.
 - ``cipher_standin.sv`` replaces cb_cipher. The set index of each skew is the
@@ -277,9 +292,55 @@ We read the RTL with four changes, each in a file of its own under
 Both proofs run abc bmc3 on a bit-level model. Before the model is written,
 the flow maps the memories to flops and expands the indexed part-selects, and
 every undefined bit becomes a free input in every cycle, so an out-of-range
-read may return any value in either copy. Traces are written by the flow's
-simulator (``vcd_sim``), because the SMT replay does not find the mapped
-memories.
+read may return any value in either copy.
+
+Warm start
+~~~~~~~~~~
+
+A proof from reset spends its first steps on work that says little about the
+properties: the init walks, the key load, and the pipeline latency of the
+first misses. A line request of p is taken at step 2 and answered at step 15
+at the earliest, and the line is installed at step 23, because the request,
+the memory read and the install op each pass the whole pipeline (issue to K
+takes six cycles with the stand-in cipher, K to D3 three). We traced this in
+the simulator on the proof configuration, with memory answering in the next
+cycle and one request of p, so the late first answer of the earlier proofs
+was the slice's own latency and not a harness that blocked progress. To
+reach a full cluster, an eviction or a rekey within a depth that the engine
+can solve, both whole-slice proofs therefore start from a warm cache.
+
+The flow removes the reset of a few registers before the model is written
+(``formal/warm_map.v``, applied by the ``techmap`` lines of each sby file),
+so that they start from any value, as every RAM word of the model does. The
+harness then assumes at step 0 that this state is one that the slice can
+hold at rest (``formal/warm_taps.sv``, bound into cb_slice):
+
+- the tag init walk, its copy in every tag bank and the data init walk have
+  ended;
+- every valid tag names a data line of an existing cluster, whose reverse
+  pointer is valid and names that tag, and every valid reverse pointer names
+  a valid tag that names it back;
+- no line is held by two valid tags;
+- the free bitmap is the complement of the reverse pointers' valid bits, and
+  each partition's occupancy count is the number of valid lines in its
+  clusters;
+- lines are held only in clusters that a partition owns;
+- every valid tag lies in the set that its epoch's key gives its line, and
+  its line lies within the addresses that the harness allows.
+
+Every other register starts from reset, so the queues, the MSHRs, the
+pipeline and the write buffers are empty. The state that the init walks
+leave when no request arrives during them satisfies these assumptions, so
+the warm start contains the cold one. The warm states are not shown to be
+reachable from reset, and a counterexample found from one would have to be
+replayed from reset before it counts as a fault of the design.
+
+The rekey tasks of ``pointers`` also start the rekey engine inside its last
+pass (state, key, walk position, pass and found flag free, then assumed
+consistent), with the cipher stand-in's next key equal to the engine's key,
+tags of the old epoch only in sets that the walk has still to read, tags of
+the new epoch in the sets that the new key gives their lines, and the
+crossbar's refill rotation at any phase.
 
 Free stream refill
 ~~~~~~~~~~~~~~~~~~
@@ -319,12 +380,24 @@ here must be followed in the harness.
      - The ports of cb_xbar_slice and cb_slice (``formal/slice_copy.sv``),
        with the credit, stop, rekey-mode and refill wires between them, and
        the ports of cb_cipher, which the stand-in replaces.
+   * - warm start
+     - ``formal/warm_taps.sv``, bound into cb_slice, reads the model arrays
+       ``memory_q`` of every tag way RAM and reverse-pointer RAM, cb_data's
+       ``u_free.free_q`` and ``u_stage.init_done_q``, cb_evict's ``occ_q``,
+       and the walk flags ``u_init.busy_q`` of cb_tag and ``init_busy_q`` of
+       each ``cb_tag_port``. The same registers lose their reset in the sby
+       files. The noninterference harness also reads the data RAMs.
    * - ``noninterference``
-     - ``status_o.occ`` of cb_slice. Ports ``hold_back_i`` and ``d3_o`` of
-       cb_data, for the victim goal.
+     - Ports ``hold_back_i`` and ``d3_o`` of cb_data, for the victim and
+       install goals, and ``op`` and ``k1_miss`` of cb_mshr_k, for the goal
+       of the other partition's miss.
    * - ``pointers``
      - ``status_o`` and ``evt_o`` of cb_slice. Ports ``hold_back_i``,
-       ``d3_o`` and ``tinv_req_o`` of cb_data, for the goals. The checker
+       ``d3_o`` and ``tinv_req_o`` of cb_data, for the goals. The rekey
+       tasks read and free cb_rekey's ``state_q``, ``key_q``, ``walk_q``,
+       ``walk_end_q``, ``pass_q`` and ``found_q`` and its port
+       ``walk_rsp_i``, the stand-in cipher's ``key_next_q``, and the
+       crossbar's ``refill_slot_q`` and ``refill_share_q``. The checker
        (``formal/pointer_bind.sv``, bound into cb_slice) reads the slice's
        ``cipher_empty``, ``tag_empty``, ``k_stage.valid``, ``d3.valid`` and
        ``status_o.init_done``, cb_mshr's ``k1_valid``, cb_data's

@@ -12,18 +12,18 @@ FORMAL_RTL := $(shell cat rtl/cb_top.f)
 # The two whole-slice proofs take longest, so they start first and the short
 # proofs fill in behind them. An entry ci_<name> is the shorter run that CI
 # makes of <name>, and it is left out when <name> runs as well.
-FORMAL_PROOFS ?= noninterference:noninterference:cover1+cover2+cover3+cover4+bmc \
-    pointers:pointers:cover+bmc+rekeycover+flipcover+rekey \
+FORMAL_PROOFS ?= noninterference:noninterference:goals \
+    pointers:pointers:goals+rekeygoals+flipgoals \
     slice_persist:slice_grants:cover+parts4 \
     mshr_lines:mshr_lines:cover+bmc \
-    port_order:port_order:readscover+reads+writescover+writes \
+    port_order:port_order:readsgoals+writesgoals \
     issue_arb_grants:issue_arb_bound:cover+grants \
     issue_arb_slots:issue_arb_bound:coverslots+slots \
     issue_arb_grants8:issue_arb_bound:cover8+grants8 \
     issue_arb_grants16:issue_arb_bound:cover16+grants16 \
     queue_pointers:queue_pointers:cover+prove \
-    ci_noninterference:noninterference:cicover+ci \
-    ci_pointers:pointers:cicover+ci
+    ci_noninterference:noninterference:cigoals \
+    ci_pointers:pointers:cigoals+rekeygoals+flipgoals
 formal_name = $(firstword $(subst :, ,$(1)))
 FORMAL_SELECTED = $(foreach entry,$(FORMAL_PROOFS),$(if $(and $(filter ci_%,$(entry)),\
     $(filter $(patsubst ci_%,%,$(call formal_name,$(entry))):%,$(FORMAL_PROOFS))),,$(entry)))

@@ -4,6 +4,8 @@ slots
 grants8
 grants16
 grants16w
+grants16wpdr
+grants16wbw
 cover
 coverslots
 cover8
@@ -21,6 +23,9 @@ grants16: mode prove
 grants16: depth 1
 grants16w: mode prove
 grants16w: depth 1
+grants16wpdr: mode prove
+grants16wbw: mode prove
+grants16wbw: depth 1
 cover: mode bmc
 coverslots: mode bmc
 cover8: mode bmc
@@ -43,6 +48,8 @@ slots: smtbmc bitwuzla
 grants8: smtbmc bitwuzla
 grants16: smtbmc bitwuzla
 grants16w: smtbmc yices
+grants16wpdr: abc pdr
+grants16wbw: smtbmc bitwuzla
 cover: abc bmc3
 coverslots: abc bmc3
 cover8: abc bmc3
@@ -55,6 +62,8 @@ slots: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G
 grants8: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G RotationLemmas=1 -G NumReq=8 --top issue_arb_bound
 grants16: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G RotationLemmas=1 -G NumReq=16 -G WeightW=1 --top issue_arb_bound
 grants16w: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G RotationLemmas=1 -G NumReq=16 -G WeightW=8 --top issue_arb_bound
+grants16wpdr: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G RotationLemmas=1 -G NumReq=16 -G WeightW=8 --top issue_arb_bound
+grants16wbw: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G RotationLemmas=1 -G NumReq=16 -G WeightW=8 --top issue_arb_bound
 cover: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G Reach=3 --top issue_arb_bound
 coverslots: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=1 -G Reach=3 --top issue_arb_bound
 cover8: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G RotationLemmas=1 -G NumReq=8 -G Reach=3 --top issue_arb_bound

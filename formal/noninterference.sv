@@ -6,8 +6,7 @@ module noninterference
     parameter int unsigned Clusters = 2,
     parameter int unsigned Reads = 4,
     parameter int unsigned Reach = 0,  // see reach_goals
-    parameter logic [3:0] GoalSet = 4'b1111,  // goals kept, bit n for goal n + 1
-    parameter bit          Mirror = 0  // cover tasks: copy 1 gets copy 0's inputs, memory answers at once
+    parameter logic [3:0] GoalSet = 4'b1111  // goals kept, bit n for goal n + 1
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -242,21 +241,6 @@ module noninterference
       assume (!evt[copy].sae);
       assume (!memory_full[copy]);
     end
-
-    // A cover task only looks for a witness, and a trace with fewer input
-    // choices is still a trace of the full contract.
-    if (Mirror) begin
-      assume (part_valid_i[1] == part_valid_i[0] && other_valid_i[1] == other_valid_i[0]);
-      assume (other_i[1] == other_i[0] && other_data_i[1] == other_data_i[0]);
-      assume (rd_ready_i[1] == rd_ready_i[0] && wr_ready_i[1] == wr_ready_i[0]);
-      assume (refill_i[1] == refill_i[0] && r_pick_i[1] == r_pick_i[0]);
-      assume (ar_accept_i == '1 && aw_accept_i == '1 && w_accept_i == '1);
-      assume (r_answer_i == '1 && b_answer_i == '1);
-      assume (g_copy[0].u_copy.u_memory.read_busy_q == '0 ||
-              g_copy[0].u_copy.u_memory.read_busy_q[r_pick_i[0]]);
-      assume (g_copy[1].u_copy.u_memory.read_busy_q == '0 ||
-              g_copy[1].u_copy.u_memory.read_busy_q[r_pick_i[1]]);
-    end
   end
 
   // WARM START
@@ -432,32 +416,18 @@ module noninterference
   assign other_answer = rsp_rd_valid[0] && rsp_rd[0].port == other_port_q &&
       rsp_rd[0].tag == other_tag_q;
 
-  localparam int unsigned Goals = $countones(GoalSet);
+  logic [3:0] goal;
 
-  logic [3:0] goal_of;
-  logic [Goals-1:0] goal;
-
-  assign goal_of[0] = (miss_read & u_check.read_seen_q[1]) != '0;
-  assign goal_of[1] = (resident_hit_q & u_check.read_seen_q[0] & u_check.read_seen_q[1]) != '0;
-  assign goal_of[2] = d3.valid && data_advance && d3.act == ActAlloc && d3.avictim &&
+  assign goal[0] = (miss_read & u_check.read_seen_q[1]) != '0;
+  assign goal[1] = (resident_hit_q & u_check.read_seen_q[0] & u_check.read_seen_q[1]) != '0;
+  assign goal[2] = d3.valid && data_advance && d3.act == ActAlloc && d3.avictim &&
       d3.op.pid == part;
-  assign goal_of[3] = other_miss_q && part_busy && other_answer;
-
-  always_comb begin
-    int unsigned kept;
-    kept = 0;
-    goal = '0;
-    for (int unsigned index = 0; index < 4; index++) begin
-      if (GoalSet[index]) begin
-        goal[kept] = goal_of[index];
-        kept++;
-      end
-    end
-  end
+  assign goal[3] = other_miss_q && part_busy && other_answer;
 
   reach_goals #(
-      .Goals(Goals),
-      .Reach(Reach)
+      .Goals(4),
+      .Reach(Reach),
+      .Kept (32'(GoalSet))
   ) u_reach (
       .clk_i (clk_i),
       .rst_ni(rst_ni),

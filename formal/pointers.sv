@@ -8,8 +8,7 @@ module pointers
     parameter int unsigned DataBits = 4,  // low write-data bits that may differ
     parameter int unsigned Reach    = 0,  // see reach_goals
     parameter int unsigned InRekey  = 0,  // 1 or 2: start in the last pass of a rekey
-    parameter int unsigned Goal     = 0,  // idle start: 0 every goal, 1 to 5 that goal alone
-    parameter bit          Prompt   = 0   // memory takes and answers every request at once
+    parameter logic [4:0]  GoalSet  = 5'b11111  // idle start: goals kept, bit n for goal n + 1
 ) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
@@ -138,10 +137,6 @@ module pointers
     assume (32'(maint_i.cluster) < Clusters);
     assume (32'(maint_i.pid) < NumParts);
     assume (!memory_full);
-    if (Prompt) begin
-      assume (ar_accept_i && aw_accept_i && w_accept_i && r_answer_i && b_answer_i);
-      assume (u_copy.u_memory.read_busy_q == '0 || u_copy.u_memory.read_busy_q[r_pick_i]);
-    end
     for (int unsigned port = 0; port < NumPorts; port++) begin
       assume (lreq_i[port].line[LineAddrW-1:LineBits] == '0);
       assume (lreq_data_i[port][DataW-1:DataBits] == '0);
@@ -278,21 +273,18 @@ module pointers
         .goal_i(goal)
     );
   end else begin : g_goals
-    localparam int unsigned Goals = (Goal == 0) ? 5 : 1;
+    logic [4:0] goal;
 
-    logic [4:0] goal_of;
-    logic [Goals-1:0] goal;
-
-    assign goal_of[0] = d3_leaves && d3.act == ActInstall;
-    assign goal_of[1] = victim_q && tinv.valid && !tinv.keep;
-    assign goal_of[2] = maint_q && tinv.valid && !tinv.keep;
-    assign goal_of[3] = evt.sae;
-    assign goal_of[4] = quiet && resident;
-    assign goal = (Goal == 0) ? Goals'(goal_of) : Goals'(goal_of[(Goal == 0) ? 0 : Goal-1]);
+    assign goal[0] = d3_leaves && d3.act == ActInstall;
+    assign goal[1] = victim_q && tinv.valid && !tinv.keep;
+    assign goal[2] = maint_q && tinv.valid && !tinv.keep;
+    assign goal[3] = evt.sae;
+    assign goal[4] = quiet && resident;
 
     reach_goals #(
-        .Goals(Goals),
-        .Reach(Reach)
+        .Goals(5),
+        .Reach(Reach),
+        .Kept (32'(GoalSet))
     ) u_reach (
         .clk_i (clk_i),
         .rst_ni(rst_ni),

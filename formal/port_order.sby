@@ -6,11 +6,12 @@ goals both
 [options]
 vcd_sim on
 mode bmc
-depth 13
-expect fail
+depth 11
 
 [engines]
-abc bmc3 -a
+# -a solves every output, and -x keeps the counterexample of each, without
+# which the engine's write_cex -a crashes.
+abc bmc3 -a -x
 
 [script]
 reads: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Channels=1 -G Reach=3

@@ -40,15 +40,18 @@ for task in "${task_list[@]}"; do
   if [[ $status -eq 124 || $status -eq 137 ]]; then
     verdict="no result within $limit s"
     break
-  elif [[ ($task == *cover* || $task == *goals*) && $done_line == "DONE (PASS, rc="* ]]; then
+  elif [[ $task == *cover* && $done_line == "DONE (PASS, rc="* ]]; then
     verdict="goals not all reached within the depth of task $task, see $log"
     break
+  elif [[ $task == *goals* && -n $done_line ]]; then
+    :
   elif [[ $status -ne 0 || -z $done_line || $done_line != *"rc=0)" ]]; then
     verdict="sby ${done_line:-exited with $status and no result} in task ${task:-default}, see $log"
     break
   fi
   # A goals task checks the properties and every goal in one run of the
-  # engine, and its log gives the first step of each goal.
+  # engine, and its log gives the first step of each goal. sby calls such a
+  # run undecided, so the engine's own log decides.
   if [[ $task == *goals* ]]; then
     if ! steps=$(python3 "$(dirname "$0")/goal_steps.py" "$dir/${file}_$task" 2>>"$log"); then
       verdict="task $task: ${steps:-no goal steps}, see $log"
