@@ -225,9 +225,10 @@ endif
 # CI
 # The Verilator tests of make test run from coverage builds, which also give the
 # coverage check. CI_PROOFS are the proofs of FORMAL_PROOFS that end within a few
-# minutes on two jobs and reach every goal. The whole-slice proofs and port_order run only
-# in make formal.
-CI_PROOFS ?= slice_persist mshr_lines issue_arb_grants issue_arb_slots issue_arb_grants8 issue_arb_grants16 queue_pointers
+# minutes on two jobs and reach every goal of their tasks. The whole-slice proofs run in
+# CI as their ci_ entries, at a smaller depth with the goals that it reaches.
+CI_PROOFS ?= ci_noninterference ci_pointers port_order slice_persist mshr_lines issue_arb_grants \
+    issue_arb_slots issue_arb_grants8 issue_arb_grants16 queue_pointers
 CI_FORMAL_PROOFS = $(foreach name,$(CI_PROOFS),$(filter $(name):%,$(FORMAL_PROOFS)))
 
 .PHONY: ci-coverage ci-formal

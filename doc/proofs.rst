@@ -142,15 +142,15 @@ entries were not run again.
      - 182 s
    * - ``port_order``
      - cb_port and cb_xbar_ret, 4 reorder-buffer and write-tracker entries,
-       4 slices answering in any order
+       4 slices answering in any order, a line of one 8-byte beat
      - For AXI IDs 0 and 1, every R beat and B belongs to an open burst of
        its ID, and a watched burst gets its beats only after every earlier
        burst of its ID has ended. Its beats carry its own lines in address
        order with RLAST on beat LEN, and its B carries the response of its own
-       line.
-     - abc bmc3, depth 13 from reset
-     - read burst behind 12, write behind 12
-     - cover 84 s, proof not ended (see below)
+       line. Reads and writes are proved in separate tasks.
+     - abc bmc3 -a, depth 11 from reset
+     - write behind 9, read burst behind 10
+     - 290 s (``make formal``, tasks run in turn)
    * - ``noninterference``
      - Two copies of cb_xbar_slice and cb_slice with their memories, the
        proof configuration below
@@ -451,25 +451,38 @@ Response order between different requests of p is not compared, because the
 memory timing of each copy is free and a miss may be answered after a later
 hit. Same-ID order is restored by the port and proved by ``port_order``.
 
-The proof is bounded at depth 16 cycles from reset (steps 0 to 15). Its first
-goal, a read miss of p answered in both copies, is reached at step 15, so
-the depth just holds one answered miss. The earlier note that no answer of p
-came within the depth was based on a reach run that was stopped while it
-solved step 15. A reach run of the same harness left to end found the
-answer there, in 288 s of solving. A line
-of p is installed no earlier than step 24, because the miss, its fill and
-the install op each pass the pipeline. A hit on that line and a capacity
-victim in p's cluster come later still, so the goals need a depth of about
-40, and the cover task is set to 40. Noninterference is not proved.
+Both copies start from one warm state for p: p's tags, reverse pointers and
+data lines are the same in both, and the other partition's resident lines are
+free in each copy, within the warm-start assumptions. Every valid tag is of
+epoch 0, and a line's top address bit matches the partition that owns its
+cluster.
 
-The step of the first goal was measured by its reach task alone, on the
-stand-in before the refill fix, where p could only have read through. The
-other goals were not run alone, and neither the proof at depth 16 nor the
-cover task was run with the fixed stand-in in this round. We do not expect
-the cover task to end within ``FORMAL_LIMIT``, because one slice took 2 to
-4 minutes of solving for 21 steps and two slices took 5 minutes for 15,
-with the time per step rising.
+The goals are these, checked in copy 0, where both copies are named:
 
+- a read miss of p is answered in both copies;
+- a read of p hits a line that an install of p wrote earlier in the trace,
+  and is answered in both copies (a line resident at the warm start does
+  not count);
+- an allocating miss of p leaves D3 with its victim flag set, so a capacity
+  victim is drawn in p's cluster;
+- a read miss of the other partition, recorded by its port and tag as it
+  leaves K1, is answered while a request of p is in flight.
+
+The ``goals`` task checks the property and the four goals to depth 30, the
+depth that the second goal needs. On the RTL of commit cfb1edd (``make
+formal FORMAL_PROOFS=noninterference:noninterference:goals``, with the
+machine loaded to between 40 and 60) the engine solved steps 0 to 15 in 27
+minutes of solving after 19 minutes of elaboration, and was stopped while it
+solved step 16. Within those steps the victim goal and the other partition's
+answered miss were reached at step 13 and p's read miss answered in both
+copies at step 15, and no assertion failed. The hit on a line that p
+installed was not reached by step 15, because the install leaves D3 about
+nine cycles after the fill and the hit needs another lookup after the
+install's tag write. Noninterference is therefore not proved, and the
+entry fails in ``make formal``.
+
+``ci_noninterference`` checks the property to depth 14 with the victim goal
+and the other partition's answered miss, which are reached at step 13.
 Pointers
 ~~~~~~~~
 
@@ -483,40 +496,28 @@ stage from C1 to D3 is empty, no tag invalidation is between D3 and the tag
 write buffer, and the tag write buffer and the reverse-pointer banks have no
 write pending.
 
-The proof is bounded at depth 32 cycles from reset (steps 0 to 31). With the
-refill fixed, a quiet point with a line resident is reached at step 21, so
-the property is checked on resident lines from there on. A rekey walks every
-set of the old epoch, and with ``REKEY_SHARE`` at 0 it did not end within
-90 cycles of its start in a simulation of the proof configuration, so the rekey goals and the SAE, which needs four resident
-lines to meet in one set of each skew, lie far beyond any depth that abc
-bmc3 reaches on the slice. The cover task is set to 80 and does not end
-within ``FORMAL_LIMIT``, so the pointer property is not proved.
+The proof starts from a warm cache in three tasks. The ``goals`` task starts
+at rest, with every tag of epoch 0, and its goals are:
 
-Run alone with the fixed stand-in, the reach tasks gave these results. The
-proof at depth 32 and the cover task were not run to their end.
+- an install leaves D3;
+- a capacity victim of an allocating miss leaves D3, and its tag
+  invalidation follows in the next cycle;
+- a maintenance op on a line leaves D3, and the tag invalidation of that
+  resident line follows;
+- an SAE occurs;
+- the checker's quiet point is reached with a line resident.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
+The ``rekeygoals`` task starts inside the last pass of a rekey, and its goals
+are a walk-read that finds a tag of the old epoch, a relocation op that
+leaves D3, and a relocation that leaves D3 while the rekey is busy. The
+``flipgoals`` task starts the same way, and its goal is the end of the rekey
+(the epoch flip and the key load) after a relocation in the trace or with
+tags of the new epoch resident at the start. After a relocation in the last
+pass the rekey walker reads every set once more, which puts the flip beyond the
+depth of one task, so the relocation and the end of the rekey are goals of
+two tasks.
 
-   * - Goal
-     - Result
-   * - Quiet point with a line resident
-     - step 21, 106 s of solving
-   * - Maintenance invalidation of a resident line
-     - step 21, 228 s of solving
-   * - Capacity eviction of a live line
-     - none up to step 20, stopped after 14 minutes
-   * - Relocation, end of a rekey, SAE
-     - not run
-
-A bounded proof from reset cannot take the slice through a whole rekey. The
-means left are an initial state that is arbitrary but satisfies the
-pointer invariants, assumed over the tag and reverse-pointer RAMs, the
-free-line bitmaps and the occupancy counts at step 0, with the init walks
-skipped, or a harness around cb_tag, cb_data, cb_rekey and cb_maint alone.
-Neither was built in this round.
-
+PTR_RESULT
 In simulation
 ~~~~~~~~~~~~~
 
@@ -624,7 +625,12 @@ Contracts and limits
   of op of the unit testbench, hits and installs included.
 - The port proof drives full-line INCR bursts inside one 4 KiB page, reads of
   one to four lines and writes of one line, with IDs 0 and 1 so that bursts
-  of one ID meet often. W follows its AW with all strobes set and zero data,
+  of one ID meet often. Its package (``cb_pkg_line8``, written by
+  ``narrow_pkg.py``) sets the line to one 8-byte beat, so a burst of lines is
+  a burst of beats and the order logic sees as many lines in fewer steps.
+  The read task keeps AW and W idle and the write task keeps AR idle, so
+  an interaction of the two channels inside the port is not covered by the
+  proof. W follows its AW with all strobes set and zero data,
   so merging is not part of this proof. The slice model holds every line
   request at a slice chosen freely, answers held lines in any order with the
   line address as read data, and answers a write with SLVERR when its line

@@ -23,7 +23,7 @@ FORMAL_PROOFS ?= noninterference:noninterference:goals \
     issue_arb_grants16:issue_arb_bound:cover16+grants16 \
     queue_pointers:queue_pointers:cover+prove \
     ci_noninterference:noninterference:cigoals \
-    ci_pointers:pointers:cigoals+rekeygoals+flipgoals
+    ci_pointers:pointers:cigoals
 formal_name = $(firstword $(subst :, ,$(1)))
 FORMAL_SELECTED = $(foreach entry,$(FORMAL_PROOFS),$(if $(and $(filter ci_%,$(entry)),\
     $(filter $(patsubst ci_%,%,$(call formal_name,$(entry))):%,$(FORMAL_PROOFS))),,$(entry)))

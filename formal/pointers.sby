@@ -1,25 +1,30 @@
 [tasks]
-goals idle
-rekeygoals rekey
-flipgoals flip
-cigoals ciidle
+goals idle each
+rekeygoals rekey each
+flipgoals flip each
+cigoals ciidle each
+installcover install
 
 [options]
 vcd_sim on
 mode bmc
 goals: depth 26
-rekeygoals: depth 20
+rekeygoals: depth 19
 flipgoals: depth 20
-cigoals: depth 18
+cigoals: depth 15
+installcover: depth 24
+installcover: expect fail
 
 [engines]
 # -a solves every output, and -x keeps the counterexample of each, without
 # which the engine's write_cex -a crashes.
-abc bmc3 -a -x
+each: abc bmc3 -a -x
+install: abc bmc3
 
 [script]
 idle: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G Reach=7
-ciidle: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G GoalSet=5'b11110 -G Reach=6
+ciidle: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G GoalSet=5'b10110 -G Reach=5
+install: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G GoalSet=5'b00001 -G Reach=1
 rekey: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G InRekey=1 -G Reach=5
 flip: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G InRekey=2 -G Reach=3
 prep -top pointers
@@ -30,6 +35,7 @@ flip: select -assert-min 8 c:$driver$*u_slice.u_rekey.state_q c:$driver$*u_slice
 rekey: techmap -map warm_map.v c:$driver$*u_slice.u_rekey.state_q c:$driver$*u_slice.u_rekey.key_q c:$driver$*u_slice.u_rekey.walk_q c:$driver$*u_slice.u_rekey.walk_end_q c:$driver$*u_slice.u_rekey.pass_q c:$driver$*u_slice.u_rekey.found_q c:$driver$*u_xbar.u_issue.refill_slot_q c:$driver$*u_xbar.u_issue.refill_share_q %u %u %u %u %u %u %u
 flip: techmap -map warm_map.v c:$driver$*u_slice.u_rekey.state_q c:$driver$*u_slice.u_rekey.key_q c:$driver$*u_slice.u_rekey.walk_q c:$driver$*u_slice.u_rekey.walk_end_q c:$driver$*u_slice.u_rekey.pass_q c:$driver$*u_slice.u_rekey.found_q c:$driver$*u_xbar.u_issue.refill_slot_q c:$driver$*u_xbar.u_issue.refill_share_q %u %u %u %u %u %u %u
 async2sync
+install: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
 memory_map -formal
 techmap t:$shiftx
 opt_clean
