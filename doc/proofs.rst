@@ -61,12 +61,12 @@ is described below.
 Results
 -------
 
-Run times are wall times of one entry (cover task and proof) on the shared
-development machine, whose load rose from 10 to 60 on its eight cores, and
-include reading the RTL. The runs read the RTL of commit 0eee6ed, which has the
-credit flow control of the slice and the split units. The two whole-slice
-rows give the last results on the RTL of commit c028e6d, because those
-entries were not run again.
+Run times are wall times of one entry (cover task and proof, or goals
+tasks) on the shared development machine, at a load of 35 to 60 on its eight
+cores, and include reading the RTL. The unit rows and ``port_order`` are
+from ``make ci-formal OUT=build/ci1 JOBS=2`` on commit 277b912. The two
+whole-slice rows are from the goals tasks described under Noninterference
+and Pointers, on the same RTL.
 
 .. list-table::
    :header-rows: 1
@@ -86,7 +86,7 @@ entries were not run again.
        partition, and a slot with any work is never idle.
      - abc pdr, unbounded
      - tight bound 16, service wait 18
-     - 10 s
+     - 14 s
    * - ``issue_arb_slots``
      - as above
      - A partition that stays eligible is granted within
@@ -95,21 +95,21 @@ entries were not run again.
        Issue and memory rates.
      - smtbmc with bitwuzla, k-induction of length 4
      - tight bound 11, service wait 18
-     - 23 s
+     - 38 s
    * - ``issue_arb_grants8``
      - cb_issue_arb, 8 partitions, 2-bit weights
      - The grant count of ``issue_arb_grants`` for a partition that the
        solver picks, with the rotation lemmas below.
      - smtbmc with bitwuzla, k-induction of length 1
      - tight bound 16, service wait 18
-     - 33 s
+     - 56 s
    * - ``issue_arb_grants16``
      - cb_issue_arb, 16 partitions, 1-bit weights
      - The grant count of ``issue_arb_grants8`` at the slice's partition
        count, where every quantum is one grant.
      - smtbmc with bitwuzla, k-induction of length 1
      - tight bound 18, service wait 18
-     - 18 s
+     - 35 s
    * - ``queue_pointers``
      - cb_fifo and cb_part_queue, depth 3
      - Count within depth, commit <= issue <= write on the ring, and both
@@ -119,7 +119,7 @@ entries were not run again.
        reordered across a rewind.
      - abc pdr, unbounded
      - FIFO wrap 4, queue wrap 4, rewind of two 5
-     - 8 s
+     - 13 s
    * - ``slice_persist``
      - cb_xbar_slice, 4 partitions, queues of depth 2, 2 ingress entries,
        2 write slots per port and 2 issue credits
@@ -129,7 +129,7 @@ entries were not run again.
        its oldest unissued request.
      - abc pdr, unbounded
      - queued grant after two 5, install 6, grant after retry 7
-     - 71 s
+     - 125 s
    * - ``mshr_lines``
      - cb_mshr, 2 MSHRs, 2 targets each
      - No two valid MSHRs in the miss phase hold the same line. A miss that
@@ -139,7 +139,7 @@ entries were not run again.
        retires only after each of its targets was due and answered.
      - abc bmc3, depth 20 from reset
      - both MSHRs 7, merge 3, read answer 6, retire of two targets 7
-     - 182 s
+     - 432 s
    * - ``port_order``
      - cb_port and cb_xbar_ret, 4 reorder-buffer and write-tracker entries,
        4 slices answering in any order, a line of one 8-byte beat
@@ -150,7 +150,7 @@ entries were not run again.
        line. Reads and writes are proved in separate tasks.
      - abc bmc3 -a, depth 11 from reset
      - write behind 9, read burst behind 10
-     - 290 s (``make formal``, tasks run in turn)
+     - 195 s
    * - ``noninterference``
      - Two copies of cb_xbar_slice and cb_slice with their memories, the
        proof configuration below
@@ -160,9 +160,10 @@ entries were not run again.
        or miss), and each read of p gets the same response and data, each
        write the same response. In each copy every answer on p's port names a
        request of p of its own kind that was sent, and none is answered twice.
-     - abc bmc3, depth 16 from reset, 12 in CI
-     - read miss answered 15, others not reached, not proved
-     - depth 12 proof 658 s
+     - abc bmc3 -a, depth 30 from a warm start, 14 in CI
+     - victim 13, other partition's miss answered 13, read miss of p
+       answered 15, hit on an installed line not reached by 15; not proved
+     - stopped in step 16 after 27 minutes of solving
    * - ``pointers``
      - cb_xbar_slice and cb_slice with its memory, the proof configuration
        below, rekey and maintenance engines live
@@ -170,10 +171,11 @@ entries were not run again.
        pointer names a data line whose reverse pointer is valid and names the
        tag, every valid reverse pointer names a valid tag that points back,
        and no two valid tags of either epoch hold the same line.
-     - abc bmc3, depth 32 from reset, 16 in CI
-     - resident quiet point 21, maintenance invalidation 21, others not
-       reached, not proved
-     - depth 16 proof 413 s, with cover 697 s
+     - abc bmc3 -a, depths 26, 19 and 18 from warm starts, 15 in CI
+     - quiet point 3, maintenance invalidation 13, eviction 14, SAE 17,
+       walk finds an old tag 7, relocation 18, end of the rekey 16, install not
+       reached by 18; not proved
+     - see Pointers
 
 The goals of each proof are these, in the order of the steps above.
 
@@ -203,17 +205,9 @@ The goals of each proof are these, in the order of the steps above.
        earlier burst of its ID. A watched write ends after waiting for an
        earlier write of its ID.
    * - ``noninterference``
-     - A read miss of p is answered in both copies. A hit of p on a line
-       that an earlier miss of p installed is answered in both copies. A
-       capacity victim is drawn in p's cluster (an allocating miss of p
-       leaves D3 with its victim flag set). In copy 0 a read of the other
-       partition is answered while a request of p is in flight, after a miss
-       of the other partition was committed during that wait.
+     - See Noninterference below.
    * - ``pointers``
-     - An install leaves D3. A capacity eviction of a live line leaves D3. A
-       relocation leaves D3 during a rekey. The rekey that relocated a line
-       ends. A maintenance op invalidates a resident line. An SAE occurs.
-       The checker's quiet point is reached with a line resident.
+     - See Pointers below.
 
 Whole-slice proofs
 ------------------
@@ -297,17 +291,18 @@ read may return any value in either copy.
 Warm start
 ~~~~~~~~~~
 
-A proof from reset spends its first steps on work that says little about the
-properties: the init walks, the key load, and the pipeline latency of the
-first misses. A line request of p is taken at step 2 and answered at step 15
-at the earliest, and the line is installed at step 23, because the request,
-the memory read and the install op each pass the whole pipeline (issue to K
-takes six cycles with the stand-in cipher, K to D3 three). We traced this in
-the simulator on the proof configuration, with memory answering in the next
-cycle and one request of p, so the late first answer of the earlier proofs
-was the slice's own latency and not a harness that blocked progress. To
-reach a full cluster, an eviction or a rekey within a depth that the engine
-can solve, both whole-slice proofs therefore start from a warm cache.
+A proof from reset spends its first steps on the init walks, the key load
+and the pipeline latency of the first misses. We ran the crossbar slice and
+the slice of the proof configuration in the simulator (Verilator), with the
+stand-ins, memory answering in the next cycle and one read of p at step 2.
+The read issued at step 5, left K at step 11, was answered at step 15, and
+its install op issued at step 15 and left D3 at step 24: issue to K takes
+six cycles with the one-stage cipher stand-in, K to D3 three, and the
+request, the memory read and the install op pass the pipeline in turn. The
+late first answer of p in the earlier proofs was therefore the slice's own
+latency, not a harness that blocked progress. To reach a full cluster, an
+eviction or a rekey within a depth that the engine can solve, both
+whole-slice proofs start from a warm cache.
 
 The flow removes the reset of a few registers before the model is written
 (``formal/warm_map.v``, applied by the ``techmap`` lines of each sby file),
@@ -469,17 +464,23 @@ The goals are these, checked in copy 0, where both copies are named:
   leaves K1, is answered while a request of p is in flight.
 
 The ``goals`` task checks the property and the four goals to depth 30, the
-depth that the second goal needs. On the RTL of commit cfb1edd (``make
-formal FORMAL_PROOFS=noninterference:noninterference:goals``, with the
-machine loaded to between 40 and 60) the engine solved steps 0 to 15 in 27
-minutes of solving after 19 minutes of elaboration, and was stopped while it
-solved step 16. Within those steps the victim goal and the other partition's
-answered miss were reached at step 13 and p's read miss answered in both
-copies at step 15, and no assertion failed. The hit on a line that p
-installed was not reached by step 15, because the install leaves D3 about
-nine cycles after the fill and the hit needs another lookup after the
-install's tag write. Noninterference is therefore not proved, and the
-entry fails in ``make formal``.
+depth that the second goal needs. In the simulator, on the proof
+configuration with memory answering in the next cycle, a read of p sent at
+step 2 missed, was answered at step 15 and installed at step 24, and reads
+of the same line sent right after the answer waited behind the install and
+hit, answered at steps 29 and 30. From the warm start the second goal
+therefore lies near step 28.
+
+A run of the task on the RTL of commit ae50db1 (``make formal
+FORMAL_PROOFS=noninterference:noninterference:goals``, with the harness of
+commit 277b912 except that the goals were picked in the harness, and the
+machine loaded to between 40 and 60) solved steps 0 to 15 in 27 minutes
+after 24 minutes of elaboration, and was stopped while it solved step 16.
+Within those steps the victim goal and the other partition's answered miss
+were reached at step 13 and p's read miss answered in both copies at step
+15, and no assertion failed. The hit on a line that p installed was not
+reached. Noninterference is therefore not proved, and the entry fails in
+``make formal``.
 
 ``ci_noninterference`` checks the property to depth 14 with the victim goal
 and the other partition's answered miss, which are reached at step 13.
@@ -517,7 +518,51 @@ pass the rekey walker reads every set once more, which puts the flip beyond the
 depth of one task, so the relocation and the end of the rekey are goals of
 two tasks.
 
-PTR_RESULT
+The runs below read the RTL of commit ae50db1 through ``make formal`` with
+``FORMAL_PROOFS`` set to one task, on the machine loaded to between 40 and
+60. The harness was that of commit 277b912, except that a task picked its
+goals by a parameter of the harness rather than of ``reach_goals``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 44 30
+
+   * - Task
+     - Depth
+     - Goals, first step
+     - Result
+   * - ``goals``
+     - 26
+     - quiet point with a line resident 3, maintenance invalidation of a
+       resident line 13, capacity eviction 14, SAE 17, install not reached
+       by step 18
+     - steps 0 to 18 solved in 50 minutes with no assertion failed, stopped
+       in step 19
+   * - ``rekeygoals``
+     - 19
+     - walk-read finds an old tag 7, relocation leaves D3 18, relocation
+       during the rekey 18
+     - steps 0 to 18 solved in 26 minutes with no assertion failed, stopped
+       in step 19 of a run set to depth 20
+   * - ``flipgoals``
+     - 18
+     - the rekey ends with tags of the new epoch resident 16 (no relocation
+       leaves D3 before step 18 from this start)
+     - steps 0 to 17 solved in 10 minutes with no assertion failed, stopped
+       in step 18 of a run set to depth 20
+
+An install needs the miss, its fill and the install op to pass the pipeline
+in turn. In the simulator, on the proof configuration with memory answering
+in the next cycle, the install of a line requested at step 2 left D3 at
+step 24, so the install goal lies near step 22 from the warm start. The
+step time of the goals task grew from under a minute at step 12 to 30
+minutes at step 18, so the install is beyond what the task reached, and the
+pointer property is not proved. The ``installcover`` task looks for the
+install alone with the pointer assertions removed, to depth 24.
+INSTALL_RESULT
+
+``ci_pointers`` checks the property to depth 15 with the quiet point, the
+maintenance invalidation and the capacity eviction.
 In simulation
 ~~~~~~~~~~~~~
 
@@ -560,51 +605,60 @@ Continuous integration
 ----------------------
 
 CI runs ``make ci-formal``, which takes the entries of ``CI_PROOFS`` in the
-``Makefile`` from ``FORMAL_PROOFS``. It holds the seven entries below that
-ended with every goal reached on the RTL of commit 0eee6ed. We ran them with ``make formal OUT=build/formal2 JOBS=2`` and
-``FORMAL_PROOFS`` set to the entries below, the arbiter and queue entries in
-one run and ``slice_persist`` and ``mshr_lines`` in a second.
+``Makefile`` from ``FORMAL_PROOFS``. Each of the five properties of the
+specification is in it: noninterference and the pointers as their ``ci_``
+entries, the MSHR lines (``mshr_lines``), same-ID order (``port_order``) and
+the grant bound (``slice_persist`` and the arbiter entries). A ``ci_`` entry
+checks the whole property at a smaller depth with the goals that lie within
+it, so a pass in CI says that no assertion fails within that depth, not that
+the property is proved.
+
+``make ci-formal OUT=build/ci1 JOBS=2`` on commit 277b912 passed all ten
+entries in 1,486 s of wall time, under ``taskset -c 2-7`` on the shared
+machine at a load of 35 to 52.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 26 12 34 28
 
    * - Entry
-     - Result
-     - Time
+     - Depth
+     - Goals, first step
+     - Wall time
+   * - ``ci_noninterference``
+     - 14
+     - victim in p's cluster 13, other partition's miss answered during p's
+       request 13
+     - 1,295 s, of which elaboration 971 s
+   * - ``ci_pointers``
+     - 15
+     - capacity eviction 14, maintenance invalidation 13, quiet point with a
+       line resident 3
+     - 729 s, of which elaboration 518 s
+   * - ``port_order``
+     - 11
+     - read burst behind 10, write behind 9
+     - 195 s
+   * - ``slice_persist``
+     - unbounded
+     - 5, 6, 7
+     - 125 s
+   * - ``mshr_lines``
+     - 20
+     - 7, 3, 6, 7
+     - 432 s
    * - ``issue_arb_grants``, ``issue_arb_slots``, ``issue_arb_grants8``,
        ``issue_arb_grants16``, ``queue_pointers``
-     - PASS
-     - 10 s, 23 s, 33 s, 18 s and 8 s, 51 s of wall time on two jobs
-   * - ``slice_persist``
-     - PASS
-     - 71 s
-   * - ``mshr_lines``
-     - PASS
-     - 182 s
-   * - ``port_order``
-     - no result, not in CI
-     - cover task 84 s with both goals at step 12, then the proof at depth
-       13 solved steps 0 to 10 and had not finished step 11 after 470 s,
-       when the 660 s limit of the entry stopped it. An unbounded try with
-       abc pdr on the same harness had no answer after 480 s.
-   * - ``noninterference``, ``pointers`` and their ``ci_`` entries
-     - elaborated, not run, not in CI
-     - Their goals were not reached at any depth that ended on the earlier
-       RTL, so they cannot pass. Both models elaborate on the new RTL (108 s
-       and 55 s). Reach tasks of single goals on the new RTL found no read
-       miss of p answered in both copies up to step 15 (367 s), an install
-       at step 22 (238 s), and no quiet point with a line resident up to
-       step 21 (202 s), so the first goal of each proof now lies beyond the
-       depth of its CI entry.
+     - unbounded
+     - as in Results
+     - 14 s, 38 s, 56 s, 35 s and 13 s
 
-The seven entries took 4 minutes of wall time on two jobs, and
-``make ci-formal OUT=build/formal2/ci JOBS=1`` passed all seven in 238 s.
-They passed as well on a copy of the RTL that adds the response
-destinations of cb_mshr and cb_xbar_ret to commit 0eee6ed, before that
-change was committed. The same-ID order
-of the port stays in CI in simulation, as ``cb_port.order.alt`` of
-``tests.list``.
+The elaboration of two slices takes 368 s of processor time (72 s to read
+the RTL, 41 s to prepare the model and 255 s to write the AIGER file, most of
+it in the optimizer's clean-up passes), and one slice 179 s, so the two
+``ci_`` entries are longer than a few minutes even on an idle core. The same-ID
+order of the port also stays in CI in simulation, as ``cb_port.order.alt``
+of ``tests.list``.
 
 Contracts and limits
 --------------------
@@ -739,18 +793,21 @@ this round.
 Not proved
 ----------
 
-- Noninterference and the pointer property are not proved. Their goals are
-  not all reached within a depth that ends, so both entries fail in
-  ``make formal`` and are not in CI. Both harnesses elaborate on the RTL
-  of commit 0eee6ed, but neither proof was run on it. Across rekeys, maintenance and evictions both are checked in
+- Noninterference is not proved. Its goals task solved steps 0 to 15 with
+  no assertion failed and three of its four goals reached, but the hit of p
+  on a line that p's own install wrote needs about 28 steps, and the
+  engine's step time on two slices had reached 18 minutes at step 15.
+- The pointer property is not proved. Its three tasks reached every goal
+  but the install within the steps they solved (18, 18 and 17), and the
+  install lies near step 22, beyond what the idle task solved in 50
+  minutes.
+- Both whole-slice proofs start from a warm cache whose states are not
+  shown to be reachable from reset (see Warm start). Across full rekeys,
+  maintenance and evictions from reset both properties are checked in
   simulation only (``slice_pair.alt``, ``slice_pair.rekey.alt``).
-- ``port_order`` at depth 13, the depth its goals need, did not end within
-  470 s of its proof task on the RTL of commit 0eee6ed (step 11 open) and
-  within 14 minutes on the earlier RTL (step 12 open). It is not in CI, and
-  same-ID order is not shown to hold on the states its goals reach.
+- ``port_order`` proves reads and writes in separate tasks, so the two
+  channels are not checked together.
 - The slice proof runs with 2 issue credits instead of 14.
-- Every earlier bounded result of the two whole-slice proofs was obtained on
-  a slice whose random streams never filled, which could not install a line.
 - Noninterference after an SAE or a memory error is not claimed by the
   specification and not checked.
 - The grant count at 16 partitions is proved with 1-bit weights only, the

@@ -10,7 +10,7 @@ vcd_sim on
 mode bmc
 goals: depth 26
 rekeygoals: depth 19
-flipgoals: depth 20
+flipgoals: depth 18
 cigoals: depth 15
 installcover: depth 24
 installcover: expect fail
