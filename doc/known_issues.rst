@@ -11,29 +11,34 @@ Expected to fail are also listed, with the same reason, in
 Not built
 ---------
 
-- The noninterference proof of two slices and the pointer proof of one
-  slice are bounded at depths 16 and 32 from reset, at two partitions and
-  64-bit lines, with stand-ins for the cipher and the SECDED coders. Their
-  goals are not all reached at any depth that ends, so neither is proved and
-  neither is in CI. On commit 0eee6ed both harnesses elaborate, but the
-  proofs were not run. Reach runs of single goals found no read miss of the
-  watched partition answered in both copies up to step 15, and no quiet
-  point with a line resident up to step 21. An install is reached at step
-  22. Every whole-slice result before this round was on a slice whose cipher
-  stand-in never filled its random streams, so no line was ever installed;
-  the stand-in is fixed and those results are withdrawn. Across rekeys and
-  maintenance both properties are checked in simulation only
-  (``slice_pair.alt``, ``slice_pair.rekey.alt``). See *Cutbank-SLC proofs*.
-- ``port_order`` (same-ID order of cb_port and cb_xbar_ret) needs depth 13,
-  because its goals are first reached at step 12. On commit 0eee6ed its
-  proof solved steps 0 to 10 and did not finish step 11 within the 660 s
-  limit of the entry, and abc pdr gave no answer in 480 s. It is not in CI,
-  where its depth-12 proof ran before. Same-ID order is checked in CI in
-  simulation only (``cb_port.order.alt``, with the proof's checker bound in).
+- Noninterference (two slices) and the pointer property (one slice) are not
+  proved. Both start from a warm cache whose states satisfy the pointer
+  invariants but are not shown to be reachable from reset. The
+  noninterference goals task (depth 30) solved steps 0 to 15 with no
+  assertion failed, its victim goal and the other partition's answered miss
+  at step 13 and the read miss of the watched partition answered in both
+  copies at step 15, and was stopped in step 16 after 27 minutes of
+  solving; the hit on a line that the partition's own install wrote, which
+  the simulator puts near step 28, was not reached. The pointer tasks
+  reached the quiet point (3), a maintenance invalidation (13), a capacity
+  eviction (14), an SAE (17), a walk-read of an old tag (7), a relocation
+  (18) and the end of a rekey (16), each with no assertion failed within the
+  steps solved (18, 18 and 17), but not an install, which a cover task
+  without the pointer assertions first reaches at step 21;
+  the idle task took 30 minutes for its step 18 alone. Tried in this round:
+  a warm start of the tag, reverse-pointer, free-line and occupancy state,
+  a rekey started inside its last pass, a 38-bit address and 4 issue
+  credits to shrink the model, one engine run for the goals and the
+  properties, and a simulator trace that showed the late first answer to be
+  the pipeline's own latency. Across full rekeys, maintenance and evictions
+  both properties are checked in simulation (``slice_pair.alt``,
+  ``slice_pair.rekey.alt``). See *Cutbank-SLC proofs*.
+- ``port_order`` proves reads and writes in separate tasks at depth 11, on
+  a line of one 8-byte beat, so the two channels are not checked together.
 - ``slice_persist`` is proved at 4 partitions with 2 issue credits instead
   of 14. ``mshr_lines`` takes tag misses only and runs to depth 20. The grant
-  count at 16 partitions is proved with 1-bit weights only; with 8-bit
-  weights k-induction gave no answer within 900 s.
+  count at 16 partitions is proved with 1-bit weights only.
+  GRANT_TRIES
 - ``make pnr`` lays out cb_port and the crossbar's two units at full size
   and the slice unit by unit at the reduced configuration (see the README).
   The blocks of the slice in its table were laid out on commit 15177fe and
@@ -53,17 +58,14 @@ Not built
 - Only the netlist of ``make synth`` has been simulated (``make gl-sim``, the
   reset check and ``d_read_miss_hit``), with zero delays. No routed netlist
   has been simulated, and no other top-level test has run on a netlist.
-- CI runs seven of the ten proofs: ``slice_persist``, ``mshr_lines``,
-  ``issue_arb_grants``, ``issue_arb_slots``, ``issue_arb_grants8``,
-  ``issue_arb_grants16`` and ``queue_pointers``. They passed on commit
-  0eee6ed with every goal reached, and ``make ci-formal JOBS=1`` took 238 s.
-  ``noninterference``, ``pointers`` and ``port_order`` run only in
-  ``make formal``, where they fail.
-  In the clean-clone CI run of commit 92b7692 three of the arbiter proofs
-  ended with no result, because entries of one ``.sby`` file ran in parallel
-  in one folder and shared sby's status database. Each entry now runs its
-  own copy of the file. ``make ci-formal JOBS=8`` then passed all seven in
-  126 s, but the whole ``.ci/run`` was not repeated after that change.
+- CI runs ten proof entries. ``ci_noninterference`` (depth 14) and
+  ``ci_pointers`` (depth 15) check the two whole-slice properties with only
+  the goals that lie within their depths, and pass without proving either
+  property. ``make ci-formal JOBS=2`` passed all ten on commit 277b912 in
+  1,486 s on the shared machine. The two ``ci_`` entries took 1,295 s and
+  729 s, most of it elaboration (368 s and 179 s of processor time on an
+  idle core), which is longer than a few minutes. The clean-clone
+  ``.ci/run`` was not repeated on this commit.
 
 Tests not yet written or not run
 --------------------------------
@@ -390,7 +392,8 @@ Known weaknesses
   line choices a function of its own order. ``s3_noninterference`` compares
   outcomes and residency with a neighbour idle and saturating, and
   ``slice_pair.alt`` compares two slices request by request, but the bounded
-  proof ends before any answer (see Not built). The ``cb_data`` unit test
+  proof ends before a hit on a line that the partition installed itself
+  (see Not built). The ``cb_data`` unit test
   checks every free-line claim against the rule.
 - The free-line candidate of ``cb_data`` sees the free bitmap and the cluster
   ownership of the cycle before, so a miss can retry one more cycle after a

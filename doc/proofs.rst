@@ -2,10 +2,11 @@ Cutbank-SLC proofs
 ==================
 
 SymbiYosys proves the issue arbiter, the queues and the slice issue stage at
-small sizes, and it checks the MSHR file, the same-ID order of an upstream
-port, the pointers of a slice and the noninterference of one partition
-between two slices to bounded depths, each stated below with the goals that
-it reaches. Every harness in ``formal/`` drives the units' inputs freely
+small sizes, and it checks the MSHR file and the same-ID order of an
+upstream port to bounded depths that hold all their goals. The pointers of a
+slice and the noninterference of one partition between two slices are
+checked from a warm cache to bounded depths that hold all but one goal
+each, so they are not proved. Every harness in ``formal/`` drives the units' inputs freely
 within the contract stated by ``assume``, and states each property as a
 clocked ``assert property`` of one expression or as an immediate assertion.
 
@@ -324,9 +325,10 @@ hold at rest (``formal/warm_taps.sv``, bound into cb_slice):
   its line lies within the addresses that the harness allows.
 
 Every other register starts from reset, so the queues, the MSHRs, the
-pipeline and the write buffers are empty. The state that the init walks
-leave when no request arrives during them satisfies these assumptions, so
-the warm start contains the cold one. The warm states are not shown to be
+pipeline and the write buffers are empty. The tag and line state that the
+init walks leave (every tag and reverse pointer invalid, every line free)
+satisfies these assumptions, so the warm start includes an empty cache. The
+warm states are not shown to be
 reachable from reset, and a counterexample found from one would have to be
 replayed from reset before it counts as a fault of the design.
 
@@ -552,14 +554,14 @@ goals by a parameter of the harness rather than of ``reach_goals``.
        in step 18 of a run set to depth 20
 
 An install needs the miss, its fill and the install op to pass the pipeline
-in turn. In the simulator, on the proof configuration with memory answering
-in the next cycle, the install of a line requested at step 2 left D3 at
-step 24, so the install goal lies near step 22 from the warm start. The
-step time of the goals task grew from under a minute at step 12 to 30
-minutes at step 18, so the install is beyond what the task reached, and the
-pointer property is not proved. The ``installcover`` task looks for the
-install alone with the pointer assertions removed, to depth 24.
-INSTALL_RESULT
+in turn. The ``installcover`` task looks for the install alone, with the
+pointer assertions removed, and found it at step 21 (``make formal
+FORMAL_PROOFS=pinstall:pointers:installcover`` on commit 277b912, 595 s;
+the step was read from its trace by hand, because ``cover_steps.py`` then
+read every goal of the harness instead of the one kept, which is fixed). So
+the goals task needs depth 22, and its step time grew from under a minute
+at step 12 to 30 minutes at step 18. The install is beyond what the task
+reached, and the pointer property is not proved.
 
 ``ci_pointers`` checks the property to depth 15 with the quiet point, the
 maintenance invalidation and the capacity eviction.
@@ -799,8 +801,8 @@ Not proved
   engine's step time on two slices had reached 18 minutes at step 15.
 - The pointer property is not proved. Its three tasks reached every goal
   but the install within the steps they solved (18, 18 and 17), and the
-  install lies near step 22, beyond what the idle task solved in 50
-  minutes.
+  install, first reached at step 21, lies beyond what the idle task solved
+  in 50 minutes.
 - Both whole-slice proofs start from a warm cache whose states are not
   shown to be reachable from reset (see Warm start). Across full rekeys,
   maintenance and evictions from reset both properties are checked in

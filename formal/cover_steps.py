@@ -3,7 +3,8 @@
 
 The trace is the counterexample of a cover task, whose only assertion is that
 not every goal is seen. Steps count clock cycles from the first state, and
-the goals are the bits of goal_i in the reach_goals instance. Where the
+the goals are the bits of the kept goal vector (goal) in the reach_goals
+instance. Where the
 trace leaves a goal undefined in every step in which it could have held, the
 goal is printed as held by the last step, which the engine's result shows.
 The script fails when the trace or a goal is missing, or a goal is 0 in every
@@ -52,7 +53,7 @@ def main():
                     return code, width
         sys.exit(f"cover_steps.py: no signal {pattern} in {sys.argv[1]}")
 
-    goal_code, goals = find(r"u_reach\.goal_i$")
+    goal_code, goals = find(r"u_reach\.goal$")
     reset_code, _ = find(r"^[^.]+\.rst_ni$")
     clock_code, _ = find(r"^[^.]+\.clk_i$")
 

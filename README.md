@@ -109,11 +109,11 @@ at a lower priority, on a loaded machine, three of them ran out of time. The out
 shown once all have ended, and a stage that ends in error without a failed check of its own counts as one
 failure.
 
-CI runs the seven proofs that reach their goals and end within a few minutes on two jobs: `slice_persist`,
-`mshr_lines`, `issue_arb_grants`, `issue_arb_slots`, `issue_arb_grants8`, `issue_arb_grants16` and
-`queue_pointers` (`CI_PROOFS` in the `Makefile`). `noninterference`, `pointers` and `port_order` run only in
-`make formal`, where they do not yet reach their goals within a depth that ends (see
-[doc/proofs.rst](doc/proofs.rst) and the known issues).
+CI runs ten proof entries (`CI_PROOFS` in the `Makefile`): `port_order`, `slice_persist`, `mshr_lines`,
+the four arbiter proofs and `queue_pointers`, and `ci_noninterference` and `ci_pointers`, which check the two
+whole-slice properties at depths 14 and 15 with the goals that lie within them. The full `noninterference`
+and `pointers` entries run only in `make formal`, where they do not reach all their goals within the time
+they were given (see [doc/proofs.rst](doc/proofs.rst) and the known issues).
 
 A clean-clone `.ci/run` of commit 890289d with an empty `HOME` took 24 minutes on eight cores and ended
 with `159 passed, 0 failed`, on a machine whose load fell from about 28 to 1 during the run. A clean-clone
