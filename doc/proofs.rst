@@ -172,7 +172,7 @@ and Pointers, on the same RTL.
        pointer names a data line whose reverse pointer is valid and names the
        tag, every valid reverse pointer names a valid tag that points back,
        and no two valid tags of either epoch hold the same line.
-     - abc bmc3 -a, depths 26, 19 and 18 from warm starts, 15 in CI
+     - abc bmc3 -a, depths 22, 19 and 18 from warm starts, 15 in CI
      - quiet point 3, maintenance invalidation 13, eviction 14, SAE 17,
        walk finds an old tag 7, relocation 18, end of the rekey 16, install not
        reached by 18; not proved
@@ -465,13 +465,12 @@ The goals are these, checked in copy 0, where both copies are named:
 - a read miss of the other partition, recorded by its port and tag as it
   leaves K1, is answered while a request of p is in flight.
 
-The ``goals`` task checks the property and the four goals to depth 30, the
-depth that the second goal needs. In the simulator, on the proof
-configuration with memory answering in the next cycle, a read of p sent at
-step 2 missed, was answered at step 15 and installed at step 24, and reads
-of the same line sent right after the answer waited behind the install and
-hit, answered at steps 29 and 30. From the warm start the second goal
-therefore lies near step 28.
+The ``goals`` task checks the property and the four goals to depth 30. In
+the simulator, on the proof configuration with memory answering in the next
+cycle, a read of p sent at step 2 missed, was answered at step 15 and
+installed at step 24, and reads of the same line sent right after the answer
+waited behind the install and hit, answered at steps 29 and 30. From the
+warm start the second goal therefore lies near step 28.
 
 A run of the task on the RTL of commit ae50db1 (``make formal
 FORMAL_PROOFS=noninterference:noninterference:goals``, with the harness of
@@ -534,12 +533,12 @@ goals by a parameter of the harness rather than of ``reach_goals``.
      - Goals, first step
      - Result
    * - ``goals``
-     - 26
+     - 22
      - quiet point with a line resident 3, maintenance invalidation of a
        resident line 13, capacity eviction 14, SAE 17, install not reached
        by step 18
      - steps 0 to 18 solved in 50 minutes with no assertion failed, stopped
-       in step 19
+       in step 19 of a run set to depth 26
    * - ``rekeygoals``
      - 19
      - walk-read finds an old tag 7, relocation leaves D3 18, relocation

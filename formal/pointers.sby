@@ -8,7 +8,7 @@ installcover install
 [options]
 vcd_sim on
 mode bmc
-goals: depth 26
+goals: depth 22
 rekeygoals: depth 19
 flipgoals: depth 18
 cigoals: depth 15

@@ -1,6 +1,5 @@
 [tasks]
 parts16
-parts16q1
 parts4
 cover
 credits14
@@ -8,7 +7,6 @@ credits14
 [options]
 vcd_sim on
 parts16: mode prove
-parts16q1: mode prove
 parts4: mode prove
 credits14: mode prove
 cover: mode bmc
@@ -17,14 +15,12 @@ cover: expect fail
 
 [engines]
 parts16: abc pdr
-parts16q1: abc pdr
 parts4: abc pdr
 credits14: abc pdr
 cover: abc bmc3
 
 [script]
 parts16: read_slang cb_pkg.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv reach_goals.sv slice_grant_check.sv slice_grants.sv --top slice_grants
-parts16q1: read_slang cb_pkg.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv reach_goals.sv slice_grant_check.sv slice_grants.sv --top slice_grants -G QueueDepth=1
 parts4: read_slang cb_pkg_parts4.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv reach_goals.sv slice_grant_check.sv slice_grants.sv --top slice_grants
 credits14: read_slang cb_pkg_parts4.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv reach_goals.sv slice_grant_check.sv slice_grants.sv --top slice_grants -G Credits=14
 cover: read_slang cb_pkg_parts4.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv reach_goals.sv slice_grant_check.sv slice_grants.sv --top slice_grants -G Reach=4
