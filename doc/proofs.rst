@@ -485,6 +485,7 @@ reached. Noninterference is therefore not proved, and the entry fails in
 
 ``ci_noninterference`` checks the property to depth 14 with the victim goal
 and the other partition's answered miss, which are reached at step 13.
+
 Pointers
 ~~~~~~~~
 
@@ -515,8 +516,8 @@ leaves D3, and a relocation that leaves D3 while the rekey is busy. The
 ``flipgoals`` task starts the same way, and its goal is the end of the rekey
 (the epoch flip and the key load) after a relocation in the trace or with
 tags of the new epoch resident at the start. After a relocation in the last
-pass the rekey walker reads every set once more, which puts the flip beyond the
-depth of one task, so the relocation and the end of the rekey are goals of
+pass the rekey walker reads every set once more, which puts the flip
+beyond the depth of one task, so the relocation and the end of the rekey are goals of
 two tasks.
 
 The runs below read the RTL of commit ae50db1 through ``make formal`` with
@@ -556,14 +557,15 @@ An install needs the miss, its fill and the install op to pass the pipeline
 in turn. The ``installcover`` task looks for the install alone, with the
 pointer assertions removed, and found it at step 21 (``make formal
 FORMAL_PROOFS=pinstall:pointers:installcover`` on commit 277b912, 595 s;
-the step was read from its trace by hand, because ``cover_steps.py`` then
-read every goal of the harness instead of the one kept, which is fixed). So
-the goals task needs depth 22, and its step time grew from under a minute
+the entry itself failed, because ``cover_steps.py`` then read every goal of
+the harness instead of the one kept, and the step was read from its trace
+with the corrected script). So the goals task needs depth 22, and its step time grew from under a minute
 at step 12 to 30 minutes at step 18. The install is beyond what the task
 reached, and the pointer property is not proved.
 
 ``ci_pointers`` checks the property to depth 15 with the quiet point, the
 maintenance invalidation and the capacity eviction.
+
 In simulation
 ~~~~~~~~~~~~~
 
@@ -757,12 +759,20 @@ only. With the weights at their full 8 bits, these were tried:
      - base case passed, induction step without an answer at the 900 s
        limit. Its cover task (depth 32) solved steps 0 to 17 in 12 s and
        then found nothing more within 1,200 s.
+   * - smtbmc with bitwuzla, rotation lemmas, k-induction of length 1, 8-bit
+       weights (``grants16wbw``)
+     - base case passed, induction step without an answer after 14 minutes,
+       when it was stopped
+   * - abc pdr with the rotation lemmas, 8-bit weights (``grants16wpdr``)
+     - no answer within the 1,200 s limit of the entry
 
 ``slice_persist`` is proved at 4 partitions with the package narrowed by
 ``narrow_pkg.py``. At the slice's 16 partitions abc pdr gave no answer
 within 1,100 s in the earlier round, on the crossbar slice with one enqueue
 per slice and a single queue RAM. The 16-partition task (``parts16``) stays
-in ``formal/slice_grants.sby`` and is not in ``make formal``. The crossbar
+in ``formal/slice_grants.sby`` and is not in ``make formal``. A queue of one
+entry, to shrink the 16-partition model, is refused by cb_part_queue, which
+needs a depth of two. CREDITS14 The crossbar
 treats every partition alike, so the smaller count keeps every kind of
 interleaving between the watched partition and the others.
 
