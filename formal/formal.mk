@@ -15,6 +15,7 @@ FORMAL_RTL := $(shell cat rtl/cb_top.f)
 FORMAL_PROOFS ?= noninterference:noninterference:goals \
     pointers:pointers:goals+rekeygoals+flipgoals \
     slice_persist:slice_grants:cover+parts4 \
+    slice_persist14:slice_grants:cover14+credits14 \
     mshr_lines:mshr_lines:cover+bmc \
     port_order:port_order:readsgoals+writesgoals \
     issue_arb_grants:issue_arb_bound:cover+grants \
