@@ -17,28 +17,32 @@ Not built
   noninterference goals task (depth 30) solved steps 0 to 15 with no
   assertion failed, its victim goal and the other partition's answered miss
   at step 13 and the read miss of the watched partition answered in both
-  copies at step 15, and was stopped in step 16 after 27 minutes of
-  solving; the hit on a line that the partition's own install wrote, which
-  the simulator puts near step 28, was not reached. The pointer tasks
-  reached the quiet point (3), a maintenance invalidation (13), a capacity
-  eviction (14), an SAE (17), a walk-read of an old tag (7), a relocation
-  (18) and the end of a rekey (16), each with no assertion failed within the
-  steps solved (18, 18 and 17), but not an install, which a cover task
-  without the pointer assertions first reaches at step 21;
-  the idle task took 30 minutes for its step 18 alone. Tried in this round:
-  a warm start of the tag, reverse-pointer, free-line and occupancy state,
-  a rekey started inside its last pass, a 38-bit address and 4 issue
-  credits to shrink the model, one engine run for the goals and the
-  properties, and a simulator trace that showed the late first answer to be
-  the pipeline's own latency. Across full rekeys, maintenance and evictions
-  both properties are checked in simulation (``slice_pair.alt``,
-  ``slice_pair.rekey.alt``). See *Cutbank-SLC proofs*.
+  copies at step 15, and was stopped in step 16 after 27 minutes of solving;
+  the hit on a line that the partition's own install wrote, which the
+  simulator puts near step 28, was not reached. The pointer tasks reached
+  the quiet point (3), a maintenance invalidation (13), a capacity eviction
+  (14), an SAE (17), a walk-read of an old tag (7), a relocation (18) and
+  the end of a rekey (16), each with no assertion failed within the steps
+  solved (18, 18 and 17), but not an install, which a cover task without the
+  pointer assertions first reaches at step 21; the idle task took 30 minutes
+  for its step 18 alone. These long runs read the RTL of commit ae50db1 and
+  were not repeated on the RTL of f7333ee, on which only the ``ci_`` entries
+  ran. Tried in this round: a warm start of the tag, reverse-pointer,
+  free-line and occupancy state, a rekey started inside its last pass, a
+  38-bit address and 4 issue credits to shrink the model, one engine run for
+  the goals and the properties, and a simulator trace that showed the late
+  first answer to be the pipeline's own latency. Across full rekeys,
+  maintenance and evictions both properties are checked in simulation
+  (``slice_pair.alt``, ``slice_pair.rekey.alt``). See *Cutbank-SLC proofs*.
 - ``port_order`` proves reads and writes in separate tasks at depth 11, on
   a line of one 8-byte beat, so the two channels are not checked together.
-- ``slice_persist`` is proved at 4 partitions with 2 issue credits instead
-  of 14. ``mshr_lines`` takes tag misses only and runs to depth 20. The grant
-  count at 16 partitions is proved with 1-bit weights only.
-  GRANT_TRIES
+- ``slice_persist`` is proved at 4 partitions only, with 2 and with 14
+  issue credits. ``mshr_lines`` takes tag misses only and runs to depth 20.
+  The grant count at 16 partitions is proved with 1-bit weights only.
+  With 8-bit weights at 16 partitions, k-induction with the rotation lemmas
+  gave no answer within 900 s (yices) and 14 minutes (bitwuzla), and abc
+  pdr with the same lemmas none within 1,200 s. ``slice_persist`` at 16
+  partitions cannot take a queue of one entry, which cb_part_queue refuses.
 - ``make pnr`` lays out cb_port and the crossbar's two units at full size
   and the slice unit by unit at the reduced configuration (see the README).
   The blocks of the slice in its table, but for the units of cb_cipher, were
@@ -60,11 +64,11 @@ Not built
 - CI runs ten proof entries. ``ci_noninterference`` (depth 14) and
   ``ci_pointers`` (depth 15) check the two whole-slice properties with only
   the goals that lie within their depths, and pass without proving either
-  property. ``make ci-formal JOBS=2`` passed all ten on commit 277b912 in
-  1,486 s on the shared machine. The two ``ci_`` entries took 1,295 s and
-  729 s, most of it elaboration (368 s and 179 s of processor time on an
-  idle core), which is longer than a few minutes. The clean-clone
-  ``.ci/run`` was not repeated on this commit.
+  property. ``make ci-formal JOBS=2`` passed all ten on commit 24a760f in
+  2,011 s on the shared machine at a load of 65 to 80. The two ``ci_``
+  entries took 1,555 s and 963 s, most of it elaboration (370 s and 173 s
+  of processor time), which is longer than a few minutes even on an idle
+  core. The clean-clone ``.ci/run`` was not repeated on this commit.
 
 Tests not yet written or not run
 --------------------------------

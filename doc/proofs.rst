@@ -65,9 +65,11 @@ Results
 Run times are wall times of one entry (cover task and proof, or goals
 tasks) on the shared development machine, at a load of 35 to 60 on its eight
 cores, and include reading the RTL. The unit rows and ``port_order`` are
-from ``make ci-formal OUT=build/ci1 JOBS=2`` on commit 277b912. The two
-whole-slice rows are from the goals tasks described under Noninterference
-and Pointers, on the same RTL.
+from ``make ci-formal OUT=build/ci2 JOBS=2`` on commit 24a760f, whose RTL is
+that of main commit f7333ee. The two whole-slice rows are from the goals
+tasks described under Noninterference and Pointers, which ran on the RTL of
+commit ae50db1, before cb_maint, cb_slice, cb_slice_ctl, cb_data_free and
+the crossbar's ingress changed.
 
 .. list-table::
    :header-rows: 1
@@ -87,7 +89,7 @@ and Pointers, on the same RTL.
        partition, and a slot with any work is never idle.
      - abc pdr, unbounded
      - tight bound 16, service wait 18
-     - 14 s
+     - 11 s
    * - ``issue_arb_slots``
      - as above
      - A partition that stays eligible is granted within
@@ -96,21 +98,21 @@ and Pointers, on the same RTL.
        Issue and memory rates.
      - smtbmc with bitwuzla, k-induction of length 4
      - tight bound 11, service wait 18
-     - 38 s
+     - 29 s
    * - ``issue_arb_grants8``
      - cb_issue_arb, 8 partitions, 2-bit weights
      - The grant count of ``issue_arb_grants`` for a partition that the
        solver picks, with the rotation lemmas below.
      - smtbmc with bitwuzla, k-induction of length 1
      - tight bound 16, service wait 18
-     - 56 s
+     - 322 s
    * - ``issue_arb_grants16``
      - cb_issue_arb, 16 partitions, 1-bit weights
      - The grant count of ``issue_arb_grants8`` at the slice's partition
        count, where every quantum is one grant.
      - smtbmc with bitwuzla, k-induction of length 1
      - tight bound 18, service wait 18
-     - 35 s
+     - 37 s
    * - ``queue_pointers``
      - cb_fifo and cb_part_queue, depth 3
      - Count within depth, commit <= issue <= write on the ring, and both
@@ -120,7 +122,7 @@ and Pointers, on the same RTL.
        reordered across a rewind.
      - abc pdr, unbounded
      - FIFO wrap 4, queue wrap 4, rewind of two 5
-     - 13 s
+     - 20 s
    * - ``slice_persist``
      - cb_xbar_slice, 4 partitions, queues of depth 2, 2 ingress entries,
        2 write slots per port and 2 issue credits
@@ -129,8 +131,14 @@ and Pointers, on the same RTL.
        its own request is retried, and its grant always takes its install or
        its oldest unissued request.
      - abc pdr, unbounded
-     - queued grant after two 5, install 6, grant after retry 7
-     - 125 s
+     - queued grant after two 5, install 7, grant after retry 7
+     - 92 s
+   * - ``slice_persist14``
+     - as above, with the design's 14 issue credits
+     - as above
+     - abc pdr, unbounded
+     - 5, 7, 7
+     - 284 s (``make formal``)
    * - ``mshr_lines``
      - cb_mshr, 2 MSHRs, 2 targets each
      - No two valid MSHRs in the miss phase hold the same line. A miss that
@@ -140,7 +148,7 @@ and Pointers, on the same RTL.
        retires only after each of its targets was due and answered.
      - abc bmc3, depth 20 from reset
      - both MSHRs 7, merge 3, read answer 6, retire of two targets 7
-     - 432 s
+     - 626 s
    * - ``port_order``
      - cb_port and cb_xbar_ret, 4 reorder-buffer and write-tracker entries,
        4 slices answering in any order, a line of one 8-byte beat
@@ -151,7 +159,7 @@ and Pointers, on the same RTL.
        line. Reads and writes are proved in separate tasks.
      - abc bmc3 -a, depth 11 from reset
      - write behind 9, read burst behind 10
-     - 195 s
+     - 326 s
    * - ``noninterference``
      - Two copies of cb_xbar_slice and cb_slice with their memories, the
        proof configuration below
@@ -635,9 +643,11 @@ checks the whole property at a smaller depth with the goals that lie within
 it, so a pass in CI says that no assertion fails within that depth, not that
 the property is proved.
 
-``make ci-formal OUT=build/ci1 JOBS=2`` on commit 277b912 passed all ten
-entries in 1,486 s of wall time, under ``taskset -c 2-7`` on the shared
-machine at a load of 35 to 52.
+``make ci-formal OUT=build/ci2 JOBS=2`` on commit 24a760f (the RTL of main
+commit f7333ee) passed all ten entries in 2,011 s of wall time, under
+``taskset -c 2-7`` on the shared machine at a load of 65 to 80. An earlier
+run on commit 277b912 (the RTL of ae50db1), at a load of 35 to 52, passed
+all ten in 1,486 s.
 
 .. list-table::
    :header-rows: 1
@@ -651,33 +661,33 @@ machine at a load of 35 to 52.
      - 14
      - victim in p's cluster 13, other partition's miss answered during p's
        request 13
-     - 1,295 s, of which elaboration 971 s
+     - 1,555 s, of which elaboration 1,274 s
    * - ``ci_pointers``
      - 15
-     - capacity eviction 14, maintenance invalidation 13, quiet point with a
+     - capacity eviction 14, maintenance invalidation 14, quiet point with a
        line resident 3
-     - 729 s, of which elaboration 518 s
+     - 963 s, of which elaboration 758 s
    * - ``port_order``
      - 11
      - read burst behind 10, write behind 9
-     - 195 s
+     - 326 s
    * - ``slice_persist``
      - unbounded
-     - 5, 6, 7
-     - 125 s
+     - 5, 7, 7
+     - 92 s
    * - ``mshr_lines``
      - 20
      - 7, 3, 6, 7
-     - 432 s
+     - 626 s
    * - ``issue_arb_grants``, ``issue_arb_slots``, ``issue_arb_grants8``,
        ``issue_arb_grants16``, ``queue_pointers``
      - unbounded
      - as in Results
-     - 14 s, 38 s, 56 s, 35 s and 13 s
+     - 11 s, 29 s, 322 s, 37 s and 20 s
 
-The elaboration of two slices takes 368 s of processor time (72 s to read
-the RTL, 41 s to prepare the model and 255 s to write the AIGER file, most of
-it in the optimizer's clean-up passes), and one slice 179 s, so the two
+The elaboration of two slices takes 370 s of processor time (68 s to read
+the RTL, 36 s to prepare the model and 266 s to write the AIGER file, most of
+it in the optimizer's clean-up passes), and one slice 173 s, so the two
 ``ci_`` entries are longer than a few minutes even on an idle core. The same-ID
 order of the port also stays in CI in simulation, as ``cb_port.order.alt``
 of ``tests.list``.
@@ -719,8 +729,9 @@ Contracts and limits
   until it is accepted, and leaves weights, wakes, issue slots and service
   work free. A credit returns only while an op is out, and the issue stop
   and the rekey mode are free every cycle, so refill cycles and stops fall
-  anywhere. The slice is given 2 credits instead of 14, so that issue runs
-  out of credits often. It shows that the arbiter's eligibility input
+  anywhere. ``slice_persist`` gives the slice 2 credits instead of 14, so
+  that issue runs out of credits often, and ``slice_persist14`` the
+  design's 14. It shows that the arbiter's eligibility input
   behaves at the slice as the arbiter proofs allow, so their grant bound
   carries over to a queued partition at the slice. The checker also counts the grants to
   others against S in simulation (``grant_bound_a``).
@@ -767,12 +778,14 @@ only. With the weights at their full 8 bits, these were tried:
      - no answer within the 1,200 s limit of the entry
 
 ``slice_persist`` is proved at 4 partitions with the package narrowed by
-``narrow_pkg.py``. At the slice's 16 partitions abc pdr gave no answer
+``narrow_pkg.py``, with 2 issue credits and, as ``slice_persist14``, with
+the design's 14 (abc pdr, 284 s of wall time in ``make formal`` on commit
+7a45cd4). At the slice's 16 partitions abc pdr gave no answer
 within 1,100 s in the earlier round, on the crossbar slice with one enqueue
 per slice and a single queue RAM. The 16-partition task (``parts16``) stays
 in ``formal/slice_grants.sby`` and is not in ``make formal``. A queue of one
 entry, to shrink the 16-partition model, is refused by cb_part_queue, which
-needs a depth of two. CREDITS14 The crossbar
+needs a depth of two. The crossbar
 treats every partition alike, so the smaller count keeps every kind of
 interleaving between the watched partition and the others.
 
@@ -837,7 +850,6 @@ Not proved
   simulation only (``slice_pair.alt``, ``slice_pair.rekey.alt``).
 - ``port_order`` proves reads and writes in separate tasks, so the two
   channels are not checked together.
-- The slice proof runs with 2 issue credits instead of 14.
 - Noninterference after an SAE or a memory error is not claimed by the
   specification and not checked.
 - The grant count at 16 partitions is proved with 1-bit weights only, the
