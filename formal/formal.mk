@@ -17,7 +17,7 @@ FORMAL_PROOFS ?= noninterference:noninterference:goals \
     slice_persist:slice_grants:cover+parts4 \
     slice_persist14:slice_grants:cover14+credits14 \
     mshr_lines:mshr_lines:cover+bmc \
-    port_order:port_order:readsgoals+writesgoals \
+    port_order:port_order:goals \
     issue_arb_grants:issue_arb_bound:cover+grants \
     issue_arb_slots:issue_arb_bound:coverslots+slots \
     issue_arb_grants8:issue_arb_bound:cover8+grants8 \

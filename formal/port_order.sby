@@ -1,7 +1,5 @@
 [tasks]
-readsgoals reads
-writesgoals writes
-goals both
+goals
 
 [options]
 vcd_sim on
@@ -14,9 +12,7 @@ depth 11
 abc bmc3 -a -x
 
 [script]
-reads: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Channels=1 -G Reach=3
-writes: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Channels=2 -G Reach=3
-both: read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Reach=4
+read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Reach=4
 prep -top port_order
 async2sync
 

@@ -4,7 +4,6 @@ module port_order
 #(
     parameter int unsigned RobEntries = 4,
     parameter int unsigned Reach = 0,  // see reach_goals
-    parameter int unsigned Channels = 3,  // bit 0 reads, bit 1 writes
     localparam int unsigned IdxW = $clog2(RobEntries)
 ) (
     input logic                                 clk_i,
@@ -195,8 +194,6 @@ module port_order
     assume (axi_req_i.w.strb == '1 && axi_req_i.w.data == '0);
     assume (!axi_req_i.w_valid || !u_port.aw_empty);
     assume (axi_req_i.w.last == u_port.wr_last_beat);
-    if (!Channels[0]) assume (!axi_req_i.ar_valid);
-    if (!Channels[1]) assume (!axi_req_i.aw_valid && !axi_req_i.w_valid);
     if (ar_wait_q) assume (axi_req_i.ar_valid && axi_req_i.ar == req_q.ar);
     if (aw_wait_q) assume (axi_req_i.aw_valid && axi_req_i.aw == req_q.aw);
     if (w_wait_q) assume (axi_req_i.w_valid);
@@ -235,15 +232,12 @@ module port_order
     end
   end
 
-  // A task of one channel has that channel's goal alone.
-  localparam int unsigned Goals = (Channels == 3) ? 2 : 1;
+  localparam int unsigned Goals = 2;
 
-  logic [1:0] goal_of;
   logic [Goals-1:0] goal;
 
-  assign goal_of[0] = u_check.rd_mine && axi_rsp.r.last && u_check.rd_len_q != '0 && rd_behind_q;
-  assign goal_of[1] = u_check.wr_mine && wr_behind_q;
-  assign goal = (Channels == 2) ? Goals'(goal_of[1]) : Goals'(goal_of);
+  assign goal[0] = u_check.rd_mine && axi_rsp.r.last && u_check.rd_len_q != '0 && rd_behind_q;
+  assign goal[1] = u_check.wr_mine && wr_behind_q;
 
   reach_goals #(
       .Goals(Goals),
