@@ -34,8 +34,8 @@ Not built
   first answer to be the pipeline's own latency. Across full rekeys,
   maintenance and evictions both properties are checked in simulation
   (``slice_pair.alt``, ``slice_pair.rekey.alt``). See *Cutbank-SLC proofs*.
-- ``port_order`` proves reads and writes in separate tasks at depth 11, on
-  a line of one 8-byte beat, so the two channels are not checked together.
+- ``port_order`` runs at depth 11 on a line of one 8-byte beat, so a burst
+  of lines is a burst of beats and the data beats of a line are not split.
 - ``slice_persist`` is proved at 4 partitions only, with 2 and with 14
   issue credits. ``mshr_lines`` takes tag misses only and runs to depth 20.
   The grant count at 16 partitions is proved with 1-bit weights only.

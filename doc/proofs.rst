@@ -156,10 +156,10 @@ the crossbar's ingress changed.
        its ID, and a watched burst gets its beats only after every earlier
        burst of its ID has ended. Its beats carry its own lines in address
        order with RLAST on beat LEN, and its B carries the response of its own
-       line. Reads and writes are proved in separate tasks.
+       line.
      - abc bmc3 -a, depth 11 from reset
      - write behind 9, read burst behind 10
-     - 326 s
+     - 73 s (``make formal`` on commit 08e3abb)
    * - ``noninterference``
      - Two copies of cb_xbar_slice and cb_slice with their memories, the
        proof configuration below
@@ -647,7 +647,11 @@ the property is proved.
 commit f7333ee) passed all ten entries in 2,011 s of wall time, under
 ``taskset -c 2-7`` on the shared machine at a load of 65 to 80. An earlier
 run on commit 277b912 (the RTL of ae50db1), at a load of 35 to 52, passed
-all ten in 1,486 s.
+all ten in 1,486 s. In both runs ``port_order`` still proved reads and
+writes in two tasks, each with the other channel idle. It now proves both
+channels together in one task, which passed with the same goal steps in
+73 s (``make formal FORMAL_PROOFS=port_order:port_order:goals`` on commit
+08e3abb).
 
 .. list-table::
    :header-rows: 1
@@ -670,7 +674,7 @@ all ten in 1,486 s.
    * - ``port_order``
      - 11
      - read burst behind 10, write behind 9
-     - 326 s
+     - 326 s, as two tasks of one channel each
    * - ``slice_persist``
      - unbounded
      - 5, 7, 7
@@ -714,9 +718,7 @@ Contracts and limits
   of one ID meet often. Its package (``cb_pkg_line8``, written by
   ``narrow_pkg.py``) sets the line to one 8-byte beat, so a burst of lines is
   a burst of beats and the order logic sees as many lines in fewer steps.
-  The read task keeps AW and W idle and the write task keeps AR idle, so
-  an interaction of the two channels inside the port is not covered by the
-  proof. W follows its AW with all strobes set and zero data,
+  W follows its AW with all strobes set and zero data,
   so merging is not part of this proof. The slice model holds every line
   request at a slice chosen freely, answers held lines in any order with the
   line address as read data, and answers a write with SLVERR when its line
@@ -848,8 +850,6 @@ Not proved
   shown to be reachable from reset (see Warm start). Across full rekeys,
   maintenance and evictions from reset both properties are checked in
   simulation only (``slice_pair.alt``, ``slice_pair.rekey.alt``).
-- ``port_order`` proves reads and writes in separate tasks, so the two
-  channels are not checked together.
 - Noninterference after an SAE or a memory error is not claimed by the
   specification and not checked.
 - The grant count at 16 partitions is proved with 1-bit weights only, the
