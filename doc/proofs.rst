@@ -2,14 +2,13 @@ Cutbank-SLC proofs
 ==================
 
 SymbiYosys proves the issue arbiter, the queues and the slice issue stage at
-small sizes, and it checks the MSHR file to a bounded depth. The same-ID
-order of an upstream port, the noninterference of one partition between two
-slices and the pointers of a slice are checked to a bounded depth as well,
-but not to the depth their goals need, so they are not proved. Every harness
-in ``formal/`` drives the units'
-inputs freely within the contract stated by ``assume``, and states each
-property as a clocked ``assert property`` of one expression or as an immediate
-assertion.
+small sizes, and it checks the MSHR file and the same-ID order of an
+upstream port to bounded depths that hold all their goals. The pointers of a
+slice and the noninterference of one partition between two slices are
+checked from a warm cache to bounded depths that hold all but one goal
+each, so they are not proved. Every harness in ``formal/`` drives the units' inputs freely
+within the contract stated by ``assume``, and states each property as a
+clocked ``assert property`` of one expression or as an immediate assertion.
 
 Every proof also has reach goals, which show that the proof gets to the
 states its property is about. A proof whose goals are not all reached within
@@ -22,19 +21,30 @@ Running the proofs
 ``PASS formal.<name> (<seconds> s, goals at steps ...)`` or
 ``FAIL formal.<name>: <reason>`` for each. An entry of ``FORMAL_PROOFS`` in
 ``formal/formal.mk`` names its sby file and its tasks, and it passes only when
-every task passes within ``FORMAL_LIMIT`` (2,400 s). A time-out, a crash, an
+every task passes within ``FORMAL_LIMIT`` (5,400 s). A time-out, a crash, an
 undecided proof and an unreached goal all fail.
 
-The goals of a proof are checked by its cover task. It elaborates the harness
-with ``Reach`` set above the number of goals, which keeps a sticky flag per
-goal and asserts that not every flag is set. Every other assertion is removed
-from the model, and the assumptions stay. The task runs abc bmc3 with
-``expect fail``, so it passes only when the engine finds a trace in which
-every goal has held, and ``formal/cover_steps.py`` then reads from that trace
-the first step at which each goal held. Steps count clock cycles, and step 0
-is the reset cycle. Where the trace leaves a goal undefined, it is printed as
-``<=N``, N being the step at which the engine saw every goal. ``Reach`` set to one goal's number asserts that goal
-alone, which gives the shortest trace to it.
+The goals of the unit proofs are checked by a cover task. It elaborates the
+harness with ``Reach`` set above the number of goals, which keeps a sticky
+flag per goal and asserts that not every flag is set. Every other assertion
+is removed from the model, and the assumptions stay. The task runs abc bmc3
+with ``expect fail``, so it passes only when the engine finds a trace in
+which every goal has held, and ``formal/cover_steps.py`` then reads from that
+trace the first step at which each goal held. Steps count clock cycles, and
+step 0 is the reset cycle. Where the trace leaves a goal undefined, it is
+printed as ``<=N``, N being the step at which the engine saw every goal.
+
+The whole-slice proofs and ``port_order`` check their goals and their
+properties in one run instead (the ``goals`` tasks). The harness keeps its
+own assertions and adds one named assertion per goal that the goal never
+holds, and abc bmc3 solves every output to the task's depth (``-a``). The
+task passes when the engine ends normally after every step of the depth,
+every goal assertion has failed, and no other assertion has.
+``formal/goal_steps.py`` decides this from the engine's log and the model's
+output names, and prints the step at which each goal first fails, which is
+the first step at which the goal can hold under the contract. sby itself
+calls such a run undecided, because it reads only the first failed output of
+bmc3, so its verdict is not used for these tasks.
 
 The proof front end rejects the implication and ``$onehot0`` in the RTL's own
 assertions, so the flow reads a build copy of each RTL file in which every
@@ -52,12 +62,14 @@ is described below.
 Results
 -------
 
-Run times are wall times of one entry (cover task and proof) on the shared
-development machine, whose load rose from 10 to 60 on its eight cores, and
-include reading the RTL. The runs read the RTL of commit 0eee6ed, which has the
-credit flow control of the slice and the split units. The two whole-slice
-rows give the last results on the RTL of commit c028e6d, because those
-entries were not run again.
+Run times are wall times of one entry (cover task and proof, or goals
+tasks) on the shared development machine, at a load of 35 to 60 on its eight
+cores, and include reading the RTL. The unit rows and ``port_order`` are
+from ``make ci-formal OUT=build/ci2 JOBS=2`` on commit 24a760f, whose RTL is
+that of main commit f7333ee. The two whole-slice rows are from the goals
+tasks described under Noninterference and Pointers, which ran on the RTL of
+commit ae50db1, before cb_maint, cb_slice, cb_slice_ctl, cb_data_free and
+the crossbar's ingress changed.
 
 .. list-table::
    :header-rows: 1
@@ -77,7 +89,7 @@ entries were not run again.
        partition, and a slot with any work is never idle.
      - abc pdr, unbounded
      - tight bound 16, service wait 18
-     - 10 s
+     - 11 s
    * - ``issue_arb_slots``
      - as above
      - A partition that stays eligible is granted within
@@ -86,21 +98,21 @@ entries were not run again.
        Issue and memory rates.
      - smtbmc with bitwuzla, k-induction of length 4
      - tight bound 11, service wait 18
-     - 23 s
+     - 29 s
    * - ``issue_arb_grants8``
      - cb_issue_arb, 8 partitions, 2-bit weights
      - The grant count of ``issue_arb_grants`` for a partition that the
        solver picks, with the rotation lemmas below.
      - smtbmc with bitwuzla, k-induction of length 1
      - tight bound 16, service wait 18
-     - 33 s
+     - 322 s
    * - ``issue_arb_grants16``
      - cb_issue_arb, 16 partitions, 1-bit weights
      - The grant count of ``issue_arb_grants8`` at the slice's partition
        count, where every quantum is one grant.
      - smtbmc with bitwuzla, k-induction of length 1
      - tight bound 18, service wait 18
-     - 18 s
+     - 37 s
    * - ``queue_pointers``
      - cb_fifo and cb_part_queue, depth 3
      - Count within depth, commit <= issue <= write on the ring, and both
@@ -110,7 +122,7 @@ entries were not run again.
        reordered across a rewind.
      - abc pdr, unbounded
      - FIFO wrap 4, queue wrap 4, rewind of two 5
-     - 8 s
+     - 20 s
    * - ``slice_persist``
      - cb_xbar_slice, 4 partitions, queues of depth 2, 2 ingress entries,
        2 write slots per port and 2 issue credits
@@ -119,8 +131,14 @@ entries were not run again.
        its own request is retried, and its grant always takes its install or
        its oldest unissued request.
      - abc pdr, unbounded
-     - queued grant after two 5, install 6, grant after retry 7
-     - 71 s
+     - queued grant after two 5, install 7, grant after retry 7
+     - 92 s
+   * - ``slice_persist14``
+     - as above, with the design's 14 issue credits
+     - as above
+     - abc pdr, unbounded
+     - 5, 7, 7
+     - 284 s (``make formal``)
    * - ``mshr_lines``
      - cb_mshr, 2 MSHRs, 2 targets each
      - No two valid MSHRs in the miss phase hold the same line. A miss that
@@ -130,18 +148,18 @@ entries were not run again.
        retires only after each of its targets was due and answered.
      - abc bmc3, depth 20 from reset
      - both MSHRs 7, merge 3, read answer 6, retire of two targets 7
-     - 182 s
+     - 626 s
    * - ``port_order``
      - cb_port and cb_xbar_ret, 4 reorder-buffer and write-tracker entries,
-       4 slices answering in any order
+       4 slices answering in any order, a line of one 8-byte beat
      - For AXI IDs 0 and 1, every R beat and B belongs to an open burst of
        its ID, and a watched burst gets its beats only after every earlier
        burst of its ID has ended. Its beats carry its own lines in address
        order with RLAST on beat LEN, and its B carries the response of its own
        line.
-     - abc bmc3, depth 13 from reset
-     - read burst behind 12, write behind 12
-     - cover 84 s, proof not ended (see below)
+     - abc bmc3 -a, depth 11 from reset
+     - write behind 9, read burst behind 10
+     - 73 s (``make formal`` on commit 08e3abb)
    * - ``noninterference``
      - Two copies of cb_xbar_slice and cb_slice with their memories, the
        proof configuration below
@@ -151,9 +169,10 @@ entries were not run again.
        or miss), and each read of p gets the same response and data, each
        write the same response. In each copy every answer on p's port names a
        request of p of its own kind that was sent, and none is answered twice.
-     - abc bmc3, depth 16 from reset, 12 in CI
-     - read miss answered 15, others not reached, not proved
-     - depth 12 proof 658 s
+     - abc bmc3 -a, depth 30 from a warm start, 14 in CI
+     - victim 13, other partition's miss answered 13, read miss of p
+       answered 15, hit on an installed line not reached by 15; not proved
+     - stopped in step 16 after 27 minutes of solving
    * - ``pointers``
      - cb_xbar_slice and cb_slice with its memory, the proof configuration
        below, rekey and maintenance engines live
@@ -161,10 +180,11 @@ entries were not run again.
        pointer names a data line whose reverse pointer is valid and names the
        tag, every valid reverse pointer names a valid tag that points back,
        and no two valid tags of either epoch hold the same line.
-     - abc bmc3, depth 32 from reset, 16 in CI
-     - resident quiet point 21, maintenance invalidation 21, others not
-       reached, not proved
-     - depth 16 proof 413 s, with cover 697 s
+     - abc bmc3 -a, depths 22, 19 and 18 from warm starts, 15 in CI
+     - quiet point 3, maintenance invalidation 13, eviction 14, SAE 17,
+       walk finds an old tag 7, relocation 18, end of the rekey 16, install not
+       reached by 18; not proved
+     - see Pointers
 
 The goals of each proof are these, in the order of the steps above.
 
@@ -194,17 +214,9 @@ The goals of each proof are these, in the order of the steps above.
        earlier burst of its ID. A watched write ends after waiting for an
        earlier write of its ID.
    * - ``noninterference``
-     - A read miss of p is answered in both copies. A hit of p on a line
-       that an earlier miss of p installed is answered in both copies. A
-       capacity victim is drawn in p's cluster (an allocating miss of p
-       leaves D3 with its victim flag set). In copy 0 a read of the other
-       partition is answered while a request of p is in flight, after a miss
-       of the other partition was committed during that wait.
+     - See Noninterference below.
    * - ``pointers``
-     - An install leaves D3. A capacity eviction of a live line leaves D3. A
-       relocation leaves D3 during a rekey. The rekey that relocated a line
-       ends. A maintenance op invalidates a resident line. An SAE occurs.
-       The checker's quiet point is reached with a line resident.
+     - See Pointers below.
 
 Whole-slice proofs
 ------------------
@@ -239,14 +251,20 @@ its queues. Both proofs use one configuration, set in ``formal/proof_pkg.sv``.
    * - ``RandFifoBlocks``
      - 1
      - Not read by the cipher stand-in
+   * - ``FrontBufDepth``
+     - 4
+     - Issue credits, enough for the one-stage front of the stand-in
 
 We read the RTL with four changes, each in a file of its own under
 ``formal/``. None of them touches the logic that the properties are about.
 
 - ``narrow_pkg.py`` writes a copy of ``cb_pkg`` with 2 partitions instead of
-  16 and a 64-bit line of one SECDED word instead of 512 bits of eight. Every
-  width and loop bound of the units follows from the package, so the same
-  code elaborates smaller. The properties compare one partition against one
+  16, a 64-bit line of one SECDED word instead of 512 bits of eight, and a
+  38-bit physical address instead of 48. Every width and loop bound of the
+  units follows from the package, so the same code elaborates smaller. The
+  error log keeps 32 bits of a line address, which sets the narrowest
+  address that the units take, and the harnesses use only a few low address
+  bits and the top one. The properties compare one partition against one
   other, and data bits travel through the slice alike, so the narrower word
   still shows any data that goes to the wrong place.
 - ``cipher_standin.sv`` replaces cb_cipher. The set index of each skew is the
@@ -277,9 +295,57 @@ We read the RTL with four changes, each in a file of its own under
 Both proofs run abc bmc3 on a bit-level model. Before the model is written,
 the flow maps the memories to flops and expands the indexed part-selects, and
 every undefined bit becomes a free input in every cycle, so an out-of-range
-read may return any value in either copy. Traces are written by the flow's
-simulator (``vcd_sim``), because the SMT replay does not find the mapped
-memories.
+read may return any value in either copy.
+
+Warm start
+~~~~~~~~~~
+
+A proof from reset spends its first steps on the init walks, the key load
+and the pipeline latency of the first misses. We ran the crossbar slice and
+the slice of the proof configuration in the simulator (Verilator), with the
+stand-ins, memory answering in the next cycle and one read of p at step 2.
+The read issued at step 5, left K at step 11, was answered at step 15, and
+its install op issued at step 15 and left D3 at step 24: issue to K takes
+six cycles with the one-stage cipher stand-in, K to D3 three, and the
+request, the memory read and the install op pass the pipeline in turn. The
+late first answer of p in the earlier proofs was therefore the slice's own
+latency, not a harness that blocked progress. To reach a full cluster, an
+eviction or a rekey within a depth that the engine can solve, both
+whole-slice proofs start from a warm cache.
+
+The flow removes the reset of a few registers before the model is written
+(``formal/warm_map.v``, applied by the ``techmap`` lines of each sby file),
+so that they start from any value, as every RAM word of the model does. The
+harness then assumes at step 0 that this state is one that the slice can
+hold at rest (``formal/warm_taps.sv``, bound into cb_slice):
+
+- the tag init walk, its copy in every tag bank and the data init walk have
+  ended;
+- every valid tag names a data line of an existing cluster, whose reverse
+  pointer is valid and names that tag, and every valid reverse pointer names
+  a valid tag that names it back;
+- no line is held by two valid tags;
+- the free bitmap is the complement of the reverse pointers' valid bits, and
+  each partition's occupancy count is the number of valid lines in its
+  clusters;
+- lines are held only in clusters that a partition owns;
+- every valid tag lies in the set that its epoch's key gives its line, and
+  its line lies within the addresses that the harness allows.
+
+Every other register starts from reset, so the queues, the MSHRs, the
+pipeline and the write buffers are empty. The tag and line state that the
+init walks leave (every tag and reverse pointer invalid, every line free)
+satisfies these assumptions, so the warm start includes an empty cache. The
+warm states are not shown to be
+reachable from reset, and a counterexample found from one would have to be
+replayed from reset before it counts as a fault of the design.
+
+The rekey tasks of ``pointers`` also start the rekey engine inside its last
+pass (state, key, walk position, pass and found flag free, then assumed
+consistent), with the cipher stand-in's next key equal to the engine's key,
+tags of the old epoch only in sets that the walk has still to read, tags of
+the new epoch in the sets that the new key gives their lines, and the
+crossbar's refill rotation at any phase.
 
 Free stream refill
 ~~~~~~~~~~~~~~~~~~
@@ -319,12 +385,24 @@ here must be followed in the harness.
      - The ports of cb_xbar_slice and cb_slice (``formal/slice_copy.sv``),
        with the credit, stop, rekey-mode and refill wires between them, and
        the ports of cb_cipher, which the stand-in replaces.
+   * - warm start
+     - ``formal/warm_taps.sv``, bound into cb_slice, reads the model arrays
+       ``memory_q`` of every tag way RAM and reverse-pointer RAM, cb_data's
+       ``u_free.free_q`` and ``u_stage.init_done_q``, cb_evict's ``occ_q``,
+       and the walk flags ``u_init.busy_q`` of cb_tag and ``init_busy_q`` of
+       each ``cb_tag_port``. The same registers lose their reset in the sby
+       files. The noninterference harness also reads the data RAMs.
    * - ``noninterference``
-     - ``status_o.occ`` of cb_slice. Ports ``hold_back_i`` and ``d3_o`` of
-       cb_data, for the victim goal.
+     - Ports ``hold_back_i`` and ``d3_o`` of cb_data, for the victim and
+       install goals, and ``op`` and ``k1_miss`` of cb_mshr_k, for the goal
+       of the other partition's miss.
    * - ``pointers``
      - ``status_o`` and ``evt_o`` of cb_slice. Ports ``hold_back_i``,
-       ``d3_o`` and ``tinv_req_o`` of cb_data, for the goals. The checker
+       ``d3_o`` and ``tinv_req_o`` of cb_data, for the goals. The rekey
+       tasks read and free cb_rekey's ``state_q``, ``key_q``, ``walk_q``,
+       ``walk_end_q``, ``pass_q`` and ``found_q`` and its port
+       ``walk_rsp_i``, the stand-in cipher's ``key_next_q``, and the
+       crossbar's ``refill_slot_q`` and ``refill_share_q``. The checker
        (``formal/pointer_bind.sv``, bound into cb_slice) reads the slice's
        ``cipher_empty``, ``tag_empty``, ``k_stage.valid``, ``d3.valid`` and
        ``status_o.init_done``, cb_mshr's ``k1_valid``, cb_data's
@@ -378,24 +456,43 @@ Response order between different requests of p is not compared, because the
 memory timing of each copy is free and a miss may be answered after a later
 hit. Same-ID order is restored by the port and proved by ``port_order``.
 
-The proof is bounded at depth 16 cycles from reset (steps 0 to 15). Its first
-goal, a read miss of p answered in both copies, is reached at step 15, so
-the depth just holds one answered miss. The earlier note that no answer of p
-came within the depth was based on a reach run that was stopped while it
-solved step 15. A reach run of the same harness left to end found the
-answer there, in 288 s of solving. A line
-of p is installed no earlier than step 24, because the miss, its fill and
-the install op each pass the pipeline. A hit on that line and a capacity
-victim in p's cluster come later still, so the goals need a depth of about
-40, and the cover task is set to 40. Noninterference is not proved.
+Both copies start from one warm state for p: p's tags, reverse pointers and
+data lines are the same in both, and the other partition's resident lines are
+free in each copy, within the warm-start assumptions. Every valid tag is of
+epoch 0, and a line's top address bit matches the partition that owns its
+cluster.
 
-The step of the first goal was measured by its reach task alone, on the
-stand-in before the refill fix, where p could only have read through. The
-other goals were not run alone, and neither the proof at depth 16 nor the
-cover task was run with the fixed stand-in in this round. We do not expect
-the cover task to end within ``FORMAL_LIMIT``, because one slice took 2 to
-4 minutes of solving for 21 steps and two slices took 5 minutes for 15,
-with the time per step rising.
+The goals are these, checked in copy 0, where both copies are named:
+
+- a read miss of p is answered in both copies;
+- a read of p hits a line that an install of p wrote earlier in the trace,
+  and is answered in both copies (a line resident at the warm start does
+  not count);
+- an allocating miss of p leaves D3 with its victim flag set, so a capacity
+  victim is drawn in p's cluster;
+- a read miss of the other partition, recorded by its port and tag as it
+  leaves K1, is answered while a request of p is in flight.
+
+The ``goals`` task checks the property and the four goals to depth 30. In
+the simulator, on the proof configuration with memory answering in the next
+cycle, a read of p sent at step 2 missed, was answered at step 15 and
+installed at step 24, and reads of the same line sent right after the answer
+waited behind the install and hit, answered at steps 29 and 30. From the
+warm start the second goal therefore lies near step 28.
+
+A run of the task on the RTL of commit ae50db1 (``make formal
+FORMAL_PROOFS=noninterference:noninterference:goals``, with the harness of
+commit 277b912 except that the goals were picked in the harness, and the
+machine loaded to between 40 and 60) solved steps 0 to 15 in 27 minutes
+after 24 minutes of elaboration, and was stopped while it solved step 16.
+Within those steps the victim goal and the other partition's answered miss
+were reached at step 13 and p's read miss answered in both copies at step
+15, and no assertion failed. The hit on a line that p installed was not
+reached. Noninterference is therefore not proved, and the entry fails in
+``make formal``.
+
+``ci_noninterference`` checks the property to depth 14 with the victim goal
+and the other partition's answered miss, which are reached at step 13.
 
 Pointers
 ~~~~~~~~
@@ -410,39 +507,72 @@ stage from C1 to D3 is empty, no tag invalidation is between D3 and the tag
 write buffer, and the tag write buffer and the reverse-pointer banks have no
 write pending.
 
-The proof is bounded at depth 32 cycles from reset (steps 0 to 31). With the
-refill fixed, a quiet point with a line resident is reached at step 21, so
-the property is checked on resident lines from there on. A rekey walks every
-set of the old epoch, and with ``REKEY_SHARE`` at 0 it did not end within
-90 cycles of its start in a simulation of the proof configuration, so the rekey goals and the SAE, which needs four resident
-lines to meet in one set of each skew, lie far beyond any depth that abc
-bmc3 reaches on the slice. The cover task is set to 80 and does not end
-within ``FORMAL_LIMIT``, so the pointer property is not proved.
+The proof starts from a warm cache in three tasks. The ``goals`` task starts
+at rest, with every tag of epoch 0, and its goals are:
 
-Run alone with the fixed stand-in, the reach tasks gave these results. The
-proof at depth 32 and the cover task were not run to their end.
+- an install leaves D3;
+- a capacity victim of an allocating miss leaves D3, and its tag
+  invalidation follows in the next cycle;
+- a maintenance op on a line leaves D3, and the tag invalidation of that
+  resident line follows;
+- an SAE occurs;
+- the checker's quiet point is reached with a line resident.
+
+The ``rekeygoals`` task starts inside the last pass of a rekey, and its goals
+are a walk-read that finds a tag of the old epoch, a relocation op that
+leaves D3, and a relocation that leaves D3 while the rekey is busy. The
+``flipgoals`` task starts the same way, and its goal is the end of the rekey
+(the epoch flip and the key load) after a relocation in the trace or with
+tags of the new epoch resident at the start. After a relocation in the last
+pass the rekey walker reads every set once more, which puts the flip
+beyond the depth of one task, so the relocation and the end of the rekey are goals of
+two tasks.
+
+The runs below read the RTL of commit ae50db1 through ``make formal`` with
+``FORMAL_PROOFS`` set to one task, on the machine loaded to between 40 and
+60. The harness was that of commit 277b912, except that a task picked its
+goals by a parameter of the harness rather than of ``reach_goals``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 16 10 44 30
 
-   * - Goal
+   * - Task
+     - Depth
+     - Goals, first step
      - Result
-   * - Quiet point with a line resident
-     - step 21, 106 s of solving
-   * - Maintenance invalidation of a resident line
-     - step 21, 228 s of solving
-   * - Capacity eviction of a live line
-     - none up to step 20, stopped after 14 minutes
-   * - Relocation, end of a rekey, SAE
-     - not run
+   * - ``goals``
+     - 22
+     - quiet point with a line resident 3, maintenance invalidation of a
+       resident line 13, capacity eviction 14, SAE 17, install not reached
+       by step 18
+     - steps 0 to 18 solved in 50 minutes with no assertion failed, stopped
+       in step 19 of a run set to depth 26
+   * - ``rekeygoals``
+     - 19
+     - walk-read finds an old tag 7, relocation leaves D3 18, relocation
+       during the rekey 18
+     - steps 0 to 18 solved in 26 minutes with no assertion failed, stopped
+       in step 19 of a run set to depth 20
+   * - ``flipgoals``
+     - 18
+     - the rekey ends with tags of the new epoch resident 16 (no relocation
+       leaves D3 before step 18 from this start)
+     - steps 0 to 17 solved in 10 minutes with no assertion failed, stopped
+       in step 18 of a run set to depth 20
 
-A bounded proof from reset cannot take the slice through a whole rekey. The
-means left are an initial state that is arbitrary but satisfies the
-pointer invariants, assumed over the tag and reverse-pointer RAMs, the
-free-line bitmaps and the occupancy counts at step 0, with the init walks
-skipped, or a harness around cb_tag, cb_data, cb_rekey and cb_maint alone.
-Neither was built in this round.
+An install needs the miss, its fill and the install op to pass the pipeline
+in turn. The ``installcover`` task looks for the install alone, with the
+pointer assertions removed, and found it at step 21 (``make formal
+FORMAL_PROOFS=pinstall:pointers:installcover`` on commit 277b912, 595 s;
+the entry itself failed, because ``cover_steps.py`` then read every goal of
+the harness instead of the one kept, and the step was read from its trace
+with the corrected script). So the goals task needs depth 22, and its step time grew from under a minute
+at step 12 to 30 minutes at step 18. The install is beyond what the task
+reached, and the pointer property is not proved.
+
+``ci_pointers`` checks the property to depth 15 with the quiet point, the
+maintenance invalidation and the capacity eviction.
 
 In simulation
 ~~~~~~~~~~~~~
@@ -505,51 +635,66 @@ Continuous integration
 ----------------------
 
 CI runs ``make ci-formal``, which takes the entries of ``CI_PROOFS`` in the
-``Makefile`` from ``FORMAL_PROOFS``. It holds the seven entries below that
-ended with every goal reached on the RTL of commit 0eee6ed. We ran them with ``make formal OUT=build/formal2 JOBS=2`` and
-``FORMAL_PROOFS`` set to the entries below, the arbiter and queue entries in
-one run and ``slice_persist`` and ``mshr_lines`` in a second.
+``Makefile`` from ``FORMAL_PROOFS``. Each of the five properties of the
+specification is in it: noninterference and the pointers as their ``ci_``
+entries, the MSHR lines (``mshr_lines``), same-ID order (``port_order``) and
+the grant bound (``slice_persist`` and the arbiter entries). A ``ci_`` entry
+checks the whole property at a smaller depth with the goals that lie within
+it, so a pass in CI says that no assertion fails within that depth, not that
+the property is proved.
+
+``make ci-formal OUT=build/ci2 JOBS=2`` on commit 24a760f (the RTL of main
+commit f7333ee) passed all ten entries in 2,011 s of wall time, under
+``taskset -c 2-7`` on the shared machine at a load of 65 to 80. An earlier
+run on commit 277b912 (the RTL of ae50db1), at a load of 35 to 52, passed
+all ten in 1,486 s. In both runs ``port_order`` still proved reads and
+writes in two tasks, each with the other channel idle. It now proves both
+channels together in one task, which passed with the same goal steps in
+73 s (``make formal FORMAL_PROOFS=port_order:port_order:goals`` on commit
+08e3abb).
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 26 12 34 28
 
    * - Entry
-     - Result
-     - Time
+     - Depth
+     - Goals, first step
+     - Wall time
+   * - ``ci_noninterference``
+     - 14
+     - victim in p's cluster 13, other partition's miss answered during p's
+       request 13
+     - 1,555 s, of which elaboration 1,274 s
+   * - ``ci_pointers``
+     - 15
+     - capacity eviction 14, maintenance invalidation 14, quiet point with a
+       line resident 3
+     - 963 s, of which elaboration 758 s
+   * - ``port_order``
+     - 11
+     - read burst behind 10, write behind 9
+     - 326 s, as two tasks of one channel each
+   * - ``slice_persist``
+     - unbounded
+     - 5, 7, 7
+     - 92 s
+   * - ``mshr_lines``
+     - 20
+     - 7, 3, 6, 7
+     - 626 s
    * - ``issue_arb_grants``, ``issue_arb_slots``, ``issue_arb_grants8``,
        ``issue_arb_grants16``, ``queue_pointers``
-     - PASS
-     - 10 s, 23 s, 33 s, 18 s and 8 s, 51 s of wall time on two jobs
-   * - ``slice_persist``
-     - PASS
-     - 71 s
-   * - ``mshr_lines``
-     - PASS
-     - 182 s
-   * - ``port_order``
-     - no result, not in CI
-     - cover task 84 s with both goals at step 12, then the proof at depth
-       13 solved steps 0 to 10 and had not finished step 11 after 470 s,
-       when the 660 s limit of the entry stopped it. An unbounded try with
-       abc pdr on the same harness had no answer after 480 s.
-   * - ``noninterference``, ``pointers`` and their ``ci_`` entries
-     - elaborated, not run, not in CI
-     - Their goals were not reached at any depth that ended on the earlier
-       RTL, so they cannot pass. Both models elaborate on the new RTL (108 s
-       and 55 s). Reach tasks of single goals on the new RTL found no read
-       miss of p answered in both copies up to step 15 (367 s), an install
-       at step 22 (238 s), and no quiet point with a line resident up to
-       step 21 (202 s), so the first goal of each proof now lies beyond the
-       depth of its CI entry.
+     - unbounded
+     - as in Results
+     - 11 s, 29 s, 322 s, 37 s and 20 s
 
-The seven entries took 4 minutes of wall time on two jobs, and
-``make ci-formal OUT=build/formal2/ci JOBS=1`` passed all seven in 238 s.
-They passed as well on a copy of the RTL that adds the response
-destinations of cb_mshr and cb_xbar_ret to commit 0eee6ed, before that
-change was committed. The same-ID order
-of the port stays in CI in simulation, as ``cb_port.order.alt`` of
-``tests.list``.
+The elaboration of two slices takes 370 s of processor time (68 s to read
+the RTL, 36 s to prepare the model and 266 s to write the AIGER file, most of
+it in the optimizer's clean-up passes), and one slice 173 s, so the two
+``ci_`` entries are longer than a few minutes even on an idle core. The same-ID
+order of the port also stays in CI in simulation, as ``cb_port.order.alt``
+of ``tests.list``.
 
 Contracts and limits
 --------------------
@@ -570,7 +715,10 @@ Contracts and limits
   of op of the unit testbench, hits and installs included.
 - The port proof drives full-line INCR bursts inside one 4 KiB page, reads of
   one to four lines and writes of one line, with IDs 0 and 1 so that bursts
-  of one ID meet often. W follows its AW with all strobes set and zero data,
+  of one ID meet often. Its package (``cb_pkg_line8``, written by
+  ``narrow_pkg.py``) sets the line to one 8-byte beat, so a burst of lines is
+  a burst of beats and the order logic sees as many lines in fewer steps.
+  W follows its AW with all strobes set and zero data,
   so merging is not part of this proof. The slice model holds every line
   request at a slice chosen freely, answers held lines in any order with the
   line address as read data, and answers a write with SLVERR when its line
@@ -583,8 +731,9 @@ Contracts and limits
   until it is accepted, and leaves weights, wakes, issue slots and service
   work free. A credit returns only while an op is out, and the issue stop
   and the rekey mode are free every cycle, so refill cycles and stops fall
-  anywhere. The slice is given 2 credits instead of 14, so that issue runs
-  out of credits often. It shows that the arbiter's eligibility input
+  anywhere. ``slice_persist`` gives the slice 2 credits instead of 14, so
+  that issue runs out of credits often, and ``slice_persist14`` the
+  design's 14. It shows that the arbiter's eligibility input
   behaves at the slice as the arbiter proofs allow, so their grant bound
   carries over to a queued partition at the slice. The checker also counts the grants to
   others against S in simulation (``grant_bound_a``).
@@ -623,12 +772,22 @@ only. With the weights at their full 8 bits, these were tried:
      - base case passed, induction step without an answer at the 900 s
        limit. Its cover task (depth 32) solved steps 0 to 17 in 12 s and
        then found nothing more within 1,200 s.
+   * - smtbmc with bitwuzla, rotation lemmas, k-induction of length 1, 8-bit
+       weights (``grants16wbw``)
+     - base case passed, induction step without an answer after 14 minutes,
+       when it was stopped
+   * - abc pdr with the rotation lemmas, 8-bit weights (``grants16wpdr``)
+     - no answer within the 1,200 s limit of the entry
 
 ``slice_persist`` is proved at 4 partitions with the package narrowed by
-``narrow_pkg.py``. At the slice's 16 partitions abc pdr gave no answer
+``narrow_pkg.py``, with 2 issue credits and, as ``slice_persist14``, with
+the design's 14 (abc pdr, 284 s of wall time in ``make formal`` on commit
+7a45cd4). At the slice's 16 partitions abc pdr gave no answer
 within 1,100 s in the earlier round, on the crossbar slice with one enqueue
 per slice and a single queue RAM. The 16-partition task (``parts16``) stays
-in ``formal/slice_grants.sby`` and is not in ``make formal``. The crossbar
+in ``formal/slice_grants.sby`` and is not in ``make formal``. A queue of one
+entry, to shrink the 16-partition model, is refused by cb_part_queue, which
+needs a depth of two. The crossbar
 treats every partition alike, so the smaller count keeps every kind of
 interleaving between the watched partition and the others.
 
@@ -679,18 +838,18 @@ this round.
 Not proved
 ----------
 
-- Noninterference and the pointer property are not proved. Their goals are
-  not all reached within a depth that ends, so both entries fail in
-  ``make formal`` and are not in CI. Both harnesses elaborate on the RTL
-  of commit 0eee6ed, but neither proof was run on it. Across rekeys, maintenance and evictions both are checked in
+- Noninterference is not proved. Its goals task solved steps 0 to 15 with
+  no assertion failed and three of its four goals reached, but the hit of p
+  on a line that p's own install wrote needs about 28 steps, and the
+  engine's step time on two slices had reached 18 minutes at step 15.
+- The pointer property is not proved. Its three tasks reached every goal
+  but the install within the steps they solved (18, 18 and 17), and the
+  install, first reached at step 21, lies beyond what the idle task solved
+  in 50 minutes.
+- Both whole-slice proofs start from a warm cache whose states are not
+  shown to be reachable from reset (see Warm start). Across full rekeys,
+  maintenance and evictions from reset both properties are checked in
   simulation only (``slice_pair.alt``, ``slice_pair.rekey.alt``).
-- ``port_order`` at depth 13, the depth its goals need, did not end within
-  470 s of its proof task on the RTL of commit 0eee6ed (step 11 open) and
-  within 14 minutes on the earlier RTL (step 12 open). It is not in CI, and
-  same-ID order is not shown to hold on the states its goals reach.
-- The slice proof runs with 2 issue credits instead of 14.
-- Every earlier bounded result of the two whole-slice proofs was obtained on
-  a slice whose random streams never filled, which could not install a line.
 - Noninterference after an SAE or a memory error is not claimed by the
   specification and not checked.
 - The grant count at 16 partitions is proved with 1-bit weights only, the

@@ -1,25 +1,23 @@
 [tasks]
-bmc
-cover
+goals
 
 [options]
 vcd_sim on
 mode bmc
-depth 13
-cover: expect fail
+depth 11
 
 [engines]
-abc bmc3
+# -a solves every output, and -x keeps the counterexample of each, without
+# which the engine's write_cex -a crashes.
+abc bmc3 -a -x
 
 [script]
-bmc: read_slang cb_pkg.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order
-cover: read_slang cb_pkg.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Reach=3
+read_slang cb_pkg_line8.sv cb_secded_enc.sv cb_secded_dec.sv cb_fifo.sv cb_rr_arb.sv cb_ram_1r1w.sv cb_port_order.sv cb_port_rob.sv cb_port_wtrack.sv cb_port.sv cb_xbar_ret.sv reach_goals.sv port_order_check.sv port_order.sv --top port_order -G Reach=4
 prep -top port_order
 async2sync
-cover: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
 
 [files]
-rtl/cb_pkg.sv
+rtl/cb_pkg_line8.sv
 rtl/cb_secded_enc.sv
 rtl/cb_secded_dec.sv
 rtl/cb_fifo.sv
