@@ -33,12 +33,20 @@ known_reason() {
 run_check() {
   local name=$1 command=$2
   local log=$log_dir/$name.log
-  local start status seconds reason verdict
+  local start status seconds cpu reason verdict
 
   start=$(date +%s)
   TEST=$name timeout --kill-after=10 "$timeout_s" bash -c "$command" >"$log" 2>&1 </dev/null
   status=$?
   seconds=$(($(date +%s) - start))
+
+  # CPU time of the check and all it started, user and system together. Each
+  # check runs in a subshell of its own, whose count of children starts at zero.
+  times >"$log_dir/$name.times"
+  cpu=$(awk 'NR == 2 {
+      total = 0
+      for (field = 1; field <= 2; field++) { split($field, part, /[ms]/); total += part[1] * 60 + part[2] }
+      printf "%d", total + 0.5 }' "$log_dir/$name.times")
 
   # VERDICT
   # A check passes on exit 0 with no FAIL line, and with NEED_PASS_LINE=1 also
@@ -68,8 +76,8 @@ run_check() {
     verdict="FAIL $name: $reason"
   fi
   echo "$verdict" >"$log_dir/$name.verdict"
-  echo "$verdict (${seconds} s)"
-  if [[ -n ${RESULTS:-} ]]; then echo "$verdict (${seconds} s)" >>"$RESULTS"; fi
+  echo "$verdict (${seconds} s, ${cpu} s CPU)"
+  if [[ -n ${RESULTS:-} ]]; then echo "$verdict (${seconds} s, ${cpu} s CPU)" >>"$RESULTS"; fi
 }
 
 # Up to PARALLEL checks run at once, and each prints its verdict when it ends.
