@@ -60,6 +60,8 @@ CI_MUTANT_UNITS ?= cb_port cb_mem cb_data cb_mshr cb_regs cb_tag
 CI_MUTANT_DEFER ?= M003
 MUTANT_DEFER ?=
 RUN_LIST := dv/run_list.sh
+# CPU seconds of each check in a clean-clone CI run on two cores, which set the order
+CHECK_SECONDS ?= dv/tests/check_seconds.txt
 
 # SYNTHESIS
 # make synth builds the full-size block, and make synth SYNTH_TOP=<unit> one unit.
@@ -175,11 +177,19 @@ lint:
 	@CHECK_TIMEOUT=$(TEST_TIMEOUT) $(RUN_LIST) $(OUT)/lint.list $(OUT)/lint
 
 # The top-level models are built first in the same queue. A top-level test that
-# starts before its model is built waits for it.
+# starts before its model is built waits for it. The other checks follow longest
+# first by the CPU seconds of CHECK_SECONDS, and a check without a figure there
+# goes ahead of them all.
 test:
 	@mkdir -p $(OUT)
 	@{ printf '%s\n' $(foreach size,$(TOP_SIZES),"top.build.$(size) dv/tests/run_top.sh --build $(size)"); \
-	  cat $(TEST_LIST) | { grep -vE '$(or $(ALT_SKIP),^$$)' || true; }; } > $(OUT)/test.list
+	  cat $(TEST_LIST) | { grep -vE '$(or $(ALT_SKIP),^$$)' || true; } | \
+	  awk -v figures=$(or $(wildcard $(CHECK_SECONDS)),/dev/null) \
+	    'FILENAME == figures { if ($$1 !~ /^#/ && NF >= 2) seconds[$$1] = $$2; next } \
+	    /^[[:space:]]*(#|$$)/ { next } \
+	    { print (($$1 in seconds) ? seconds[$$1] : 1000000) "\t" FNR "\t" $$0 }' \
+	    $(or $(wildcard $(CHECK_SECONDS)),/dev/null) - | \
+	  sort -t "$$(printf '\t')" -k1,1nr -k2,2n | cut -f3-; } > $(OUT)/test.list
 	@NEED_PASS_LINE=1 KNOWN_FAILS=$(KNOWN_LIST) CHECK_TIMEOUT=$(TEST_TIMEOUT) \
 	  $(RUN_LIST) $(OUT)/test.list $(OUT)/test
 
@@ -247,24 +257,28 @@ ci-formal:
 	done
 
 # Every stage runs even when an earlier one fails, and the last line counts them all.
-# Lint, elaboration and the mutants run beside the tests, so that they fill the
-# cores the tests leave idle (the serial part of the top-level build, the end of
-# each list). The proofs run after the tests, beside the coverage report, because
-# their time limits are wall-clock ones, which a proof that shares its cores with
-# the tests can run out of. Each stage keeps its own results and output, shown
-# stage by stage once all have ended. A stage that fails without a failed check of
-# its own counts as one.
+# The test stage starts with the build of the top-level model, the one long serial
+# step, and the unit tests and the second simulator's runs take the other core
+# meanwhile. Lint (one check at a time), elaboration, the mutants and the proofs run
+# one after another beside the test stage, so that every core stays busy and the
+# build shares its cores with at most one other check. A proof's wall-clock limit
+# (FORMAL_LIMIT) is over ten times what the longest CI proof takes alone, so sharing
+# two cores with the tests does not bring it near. The coverage report waits for
+# the tests.
+# Each stage keeps its own results and output, shown stage by stage once all have
+# ended. A stage that fails without a failed check of its own counts as one.
 CI_STAGES := lint test coverage elab formal mutants
+CI_SIDE_STAGES := lint elab mutants formal
 
 .PHONY: ci ci-stage
 ci:
 	@mkdir -p $(OUT) && rm -f $(OUT)/ci.results $(OUT)/ci.*.results
 	@find $(OUT) -name coverage.dat -delete
-	@for stage in lint elab mutants; do \
-	  $(MAKE) -s --no-print-directory ci-stage STAGE=$$stage > $(OUT)/$$stage.out 2>&1 & \
-	done; \
+	@{ for stage in $(CI_SIDE_STAGES); do \
+	    $(MAKE) -s --no-print-directory ci-stage STAGE=$$stage \
+	      $$(if [ $$stage = lint ]; then echo PARALLEL=1; fi) > $(OUT)/$$stage.out 2>&1; \
+	  done; } & \
 	$(MAKE) -s --no-print-directory ci-stage STAGE=test > $(OUT)/test.out 2>&1; \
-	$(MAKE) -s --no-print-directory ci-stage STAGE=formal > $(OUT)/formal.out 2>&1 & \
 	$(MAKE) -s --no-print-directory ci-stage STAGE=coverage > $(OUT)/coverage.out 2>&1; \
 	wait; \
 	for stage in $(CI_STAGES); do \

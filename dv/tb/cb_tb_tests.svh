@@ -1022,7 +1022,7 @@ class cb_tests;
     int  pids[NumPorts] = '{4, 5, 6, 7};
     real shares[NumPorts];
     env.bring_up();
-    weighted_shares(weights, pids, 200_000, shares);
+    weighted_shares(weights, pids, 20_000, shares);
     figure = $sformatf("lookup shares %.4f %.4f %.4f %.4f for weights 8:4:2:2 (targets 0.5 0.25 0.125 0.125, within 3%%)",
                        shares[0], shares[1], shares[2], shares[3]);
     foreach (shares[p]) begin

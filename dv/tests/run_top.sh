@@ -98,13 +98,15 @@ build_model() {
     return 0
   fi
 
-  # A failed build is not retried by every test of the list
+  # A failed build is not retried by every test of the list. The build counts as
+  # failed until it ends well, so one stopped by a time limit is not retried either.
   if cmp -s "$wanted" "$build/failed.$variant.txt" && [ ! "$newest" -nt "$build/failed.$variant.txt" ]; then
     flock -u 9
     return 1
   fi
 
-  rm -rf "$obj" "$build/failed.$variant.txt"
+  rm -rf "$obj"
+  cp "$wanted" "$build/failed.$variant.txt"
   local start=$SECONDS
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -j "$jobs" --output-groups 0 "${vl_coverage[@]}" \
@@ -116,17 +118,17 @@ build_model() {
   local status=$?
   echo "INFO: Verilator build of the $variant model took $((SECONDS - start)) s" >> "$build_log"
   if [ $status -ne 0 ]; then
-    cp "$wanted" "$build/failed.$variant.txt"
     flock -u 9
     return 1
   fi
+  rm -f "$build/failed.$variant.txt"
   cp "$wanted" "$stamp"
   flock -u 9
 }
 
 if [ $build_only = 1 ]; then
   [ "$sim" = verilator ] || finish "FAIL $test_name: only the Verilator model is built ahead"
-  build_model || finish "FAIL $test_name: Verilator build failed (see $build_log)"
+  build_model || finish "FAIL $test_name: Verilator build failed or was stopped (see $build_log)"
   tail -1 "$build_log"
   finish "PASS $test_name"
 fi
@@ -139,7 +141,7 @@ log="$run_dir/$test_name.$seed.$size.$sim.log"
 
 case "$sim" in
   verilator)
-    build_model || finish "FAIL $test_name: Verilator build failed (see $build_log)"
+    build_model || finish "FAIL $test_name: Verilator build failed or was stopped (see $build_log)"
     cover_file=()
     [ "$coverage" = 1 ] && cover_file=(+verilator+coverage+file+"$run_dir/coverage.dat")
     (cd "$run_dir" && "$obj/Vcb_tb_top" +TEST="$test_name" +SEED="$seed" +VICTIMS="$run_dir/victims.txt" \
