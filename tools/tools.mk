@@ -99,6 +99,10 @@ VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign un
 CCACHE := $(shell command -v ccache)
 export CCACHE_DIR ?= $(abspath $(OUT))/ccache
 
+# Poppy keeps each compiled design in POPPY_CACHE, keyed by the text of its sources and
+# options, so runs that differ only in their plusargs compile it once.
+POPPY_CACHE ?= $(abspath $(OUT))/poppy-cache
+
 # C models for the simulator are built as a shared library against the standard DPI header.
 DPI_INCLUDE ?= $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
 
@@ -117,7 +121,8 @@ else ifeq ($(SIM),alt)
 	$(if $(CSRC),gcc -shared -fPIC -O2 -I$(DPI_INCLUDE) -o $(SIM_DIR)/dpi.so $(CSRC) $(LIBS))
 	$(POPPY) sim --lint-only $(SIM_SOURCES) --top $(TB) || { echo "NOBUILD $(TEST)"; exit 1; }
 	@echo "RUN $(TEST)"
-	$(POPPY) sim $(SIM_SOURCES) --top $(TB) --seed $(SEED) \
+	@mkdir -p $(POPPY_CACHE)
+	$(POPPY) sim $(SIM_SOURCES) --top $(TB) --seed $(SEED) --cache $(POPPY_CACHE) \
 	  $(if $(CSRC),-sv_lib $(SIM_DIR)/dpi) +test=$(TEST) $(PLUSARGS)
 else
 	@echo "FAIL $(TEST): unknown simulator $(SIM)"; exit 1
