@@ -90,8 +90,12 @@ VERILATOR_QUICK = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT
 
 # Verilator merges its C++ files into one unit per build job by default, and a unit
 # of tens of megabytes compiles far slower than its pieces, so grouping is turned off.
+# By default it also copies a function's body into every call of it and unrolls
+# loops of up to 64 turns, which made the C++ of a unit testbench up to ten times
+# larger, so VERILATOR_SMALL keeps the calls and unrolls loops of up to eight turns.
+VERILATOR_SMALL = -fno-inline-funcs-eager --unroll-count 8
 VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
-  --x-initial unique -j $(JOBS) --output-groups 0 \
+  --x-initial unique -j $(JOBS) --output-groups 0 $(VERILATOR_SMALL) \
   $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) \
   $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE)) $(if $(filter 1,$(QUICK_BUILD)),$(VERILATOR_QUICK))
 
