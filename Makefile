@@ -176,10 +176,10 @@ lint:
 	@$(MAKE) -s --no-print-directory lint-list > $(OUT)/lint.list
 	@CHECK_TIMEOUT=$(TEST_TIMEOUT) $(RUN_LIST) $(OUT)/lint.list $(OUT)/lint
 
-# The top-level models are built first in the same queue. A top-level test that
-# starts before its model is built waits for it. The other checks follow longest
-# first by the CPU seconds of CHECK_SECONDS, and a check without a figure there
-# goes ahead of them all.
+# The top-level models are built first in the same queue, and the checks that do not
+# run on them follow, so that the build never holds up a slot. The Verilator runs of
+# the top level come last. Each group runs longest first by the CPU seconds of
+# CHECK_SECONDS, and a check without a figure there goes ahead of its group.
 test:
 	@mkdir -p $(OUT)
 	@{ printf '%s\n' $(foreach size,$(TOP_SIZES),"top.build.$(size) dv/tests/run_top.sh --build $(size)"); \
@@ -187,9 +187,10 @@ test:
 	  awk -v figures=$(or $(wildcard $(CHECK_SECONDS)),/dev/null) \
 	    'FILENAME == figures { if ($$1 !~ /^#/ && NF >= 2) seconds[$$1] = $$2; next } \
 	    /^[[:space:]]*(#|$$)/ { next } \
-	    { print (($$1 in seconds) ? seconds[$$1] : 1000000) "\t" FNR "\t" $$0 }' \
+	    { top = ($$0 ~ /dv\/tests\/run_(top|chisq)\.sh/ && $$0 !~ /SIM=alt/); \
+	      print top "\t" (($$1 in seconds) ? seconds[$$1] : 1000000) "\t" FNR "\t" $$0 }' \
 	    $(or $(wildcard $(CHECK_SECONDS)),/dev/null) - | \
-	  sort -t "$$(printf '\t')" -k1,1nr -k2,2n | cut -f3-; } > $(OUT)/test.list
+	  sort -t "$$(printf '\t')" -k1,1n -k2,2nr -k3,3n | cut -f4-; } > $(OUT)/test.list
 	@NEED_PASS_LINE=1 KNOWN_FAILS=$(KNOWN_LIST) CHECK_TIMEOUT=$(TEST_TIMEOUT) \
 	  $(RUN_LIST) $(OUT)/test.list $(OUT)/test
 

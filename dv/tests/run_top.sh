@@ -73,12 +73,15 @@ mkdir -p "$build"
 # Verilator groups its C++ files into one unit per build job by default, and a unit of
 # tens of megabytes compiles far slower than its pieces, so grouping is turned off.
 # Construction and reset code runs once and is compiled without optimization.
+# Modules, functions and loops are kept as they are written, not copied into each
+# place of use, which cut the reduced model's C++ to under a third of its size.
 variant=$size
 vl_coverage=()
 if [ "$coverage" = 1 ]; then
   variant=$size.coverage
   vl_coverage=(--coverage-line --coverage-user)
 fi
+vl_shape=(-fno-inline -fno-inline-funcs-eager --unroll-count 8)
 obj="$build/vl_$variant"
 build_log="$build/build.$variant.log"
 cache=()
@@ -91,7 +94,8 @@ build_model() {
   local stamp="$obj/sources.txt" wanted="$build/sources.$variant.txt" newest
   exec 9>"$build/build.$variant.lock"
   flock 9
-  printf '%s\n' "${sources[@]}" "${size_define[@]}" "${vl_coverage[@]}" "${VL_FLAGS:-}" > "$wanted"
+  printf '%s\n' "${sources[@]}" "${size_define[@]}" "${vl_coverage[@]}" "${vl_shape[@]}" "${VL_FLAGS:-}" \
+    > "$wanted"
   newest=$(ls -t "${sources[@]/#-*/}" "$root/dv/tb/"*.svh "$root/dv/model/cb_model.c" 2>/dev/null | head -1)
   if [ -x "$obj/Vcb_tb_top" ] && cmp -s "$wanted" "$stamp" && [ ! "$newest" -nt "$obj/Vcb_tb_top" ]; then
     flock -u 9
@@ -109,7 +113,7 @@ build_model() {
   cp "$wanted" "$build/failed.$variant.txt"
   local start=$SECONDS
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -j "$jobs" --output-groups 0 "${vl_coverage[@]}" \
+    --x-assign unique --x-initial unique -j "$jobs" --output-groups 0 "${vl_coverage[@]}" "${vl_shape[@]}" \
     "${size_define[@]}" --top-module cb_tb_top -I"$root/dv/tb" ${VL_FLAGS:-} \
     "${sources[@]}" "$root/dv/model/cb_model.c" \
     -CFLAGS "-I$include" -LDFLAGS -lcrypto \
