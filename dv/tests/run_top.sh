@@ -70,18 +70,19 @@ mkdir -p "$build"
 
 # VERILATOR MODEL
 # One model per size, and one more with coverage, shared by every test of that size.
-# Verilator groups its C++ files into one unit per build job by default, and a unit of
-# tens of megabytes compiles far slower than its pieces, so grouping is turned off.
 # Construction and reset code runs once and is compiled without optimization.
 # Modules, functions and loops are kept as they are written, not copied into each
 # place of use, which cut the reduced model's C++ to under a third of its size.
+# Every C++ unit loads the model's precompiled header of over 100 MB, about a second
+# each, so the files are joined into units of a few megabytes. One unit per build
+# job, Verilator's default, gives units of tens of megabytes, which compile far slower.
 variant=$size
 vl_coverage=()
 if [ "$coverage" = 1 ]; then
   variant=$size.coverage
   vl_coverage=(--coverage-line --coverage-user)
 fi
-vl_shape=(-fno-inline -fno-inline-funcs-eager --unroll-count 8)
+vl_shape=(-fno-inline -fno-inline-funcs-eager --unroll-count 8 --output-groups 24)
 obj="$build/vl_$variant"
 build_log="$build/build.$variant.log"
 cache=()
@@ -113,7 +114,7 @@ build_model() {
   cp "$wanted" "$build/failed.$variant.txt"
   local start=$SECONDS
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -j "$jobs" --output-groups 0 "${vl_coverage[@]}" "${vl_shape[@]}" \
+    --x-assign unique --x-initial unique -j "$jobs" "${vl_coverage[@]}" "${vl_shape[@]}" \
     "${size_define[@]}" --top-module cb_tb_top -I"$root/dv/tb" ${VL_FLAGS:-} \
     "${sources[@]}" "$root/dv/model/cb_model.c" \
     -CFLAGS "-I$include" -LDFLAGS -lcrypto \
