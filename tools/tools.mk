@@ -90,10 +90,11 @@ VERILATOR_QUICK = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT
 
 # Verilator merges its C++ files into one unit per build job by default, and a unit
 # of tens of megabytes compiles far slower than its pieces, so grouping is turned off.
-# By default it also copies a function's body into every call of it and unrolls
-# loops of up to 64 turns, which made the C++ of a unit testbench up to ten times
-# larger, so VERILATOR_SMALL keeps the calls and unrolls loops of up to eight turns.
-VERILATOR_SMALL = -fno-inline-funcs-eager --unroll-count 8
+# By default it also unrolls loops of up to 64 turns, which made the C++ of a unit
+# testbench up to ten times larger, so VERILATOR_SMALL unrolls loops of up to eight.
+# Keeping every function call out of line as well (-fno-inline-funcs-eager) is not
+# done, because tb_cb_arb then saw a partition queue reported full that was not.
+VERILATOR_SMALL = --unroll-count 8
 VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
   --x-initial unique -j $(JOBS) --output-groups 0 $(VERILATOR_SMALL) \
   $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) \
