@@ -71,8 +71,10 @@ mkdir -p "$build"
 # VERILATOR MODEL
 # One model per size, and one more with coverage, shared by every test of that size.
 # Construction and reset code runs once and is compiled without optimization.
-# Modules, functions and loops are kept as they are written, not copied into each
-# place of use, which cut the reduced model's C++ to under a third of its size.
+# Modules are kept as they are written, not copied into each instance, and loops
+# of more than eight turns are not unrolled, which cut the reduced model's C++ to
+# under half of its size. Function calls stay inlined, because keeping them out of
+# line (-fno-inline-funcs-eager) changed what tb_cb_arb saw of the crossbar.
 # Every C++ unit loads the model's precompiled header of over 100 MB, about a second
 # each, so the files are joined into units of a few megabytes. One unit per build
 # job, Verilator's default, gives units of tens of megabytes, which compile far slower.
@@ -82,7 +84,7 @@ if [ "$coverage" = 1 ]; then
   variant=$size.coverage
   vl_coverage=(--coverage-line --coverage-user)
 fi
-vl_shape=(-fno-inline -fno-inline-funcs-eager --unroll-count 8 --output-groups 24)
+vl_shape=(-fno-inline --unroll-count 8 --output-groups 24)
 obj="$build/vl_$variant"
 build_log="$build/build.$variant.log"
 cache=()
