@@ -278,24 +278,33 @@ Targets not measured or not met
   before the last candidate changes, at +18 ps from port to port with the
   port delay on both sides. In the slice both of its ends are registers of
   ``cb_maint``.
-- CI time. A clean-clone ``.ci/run`` of commit 890289d with an empty
-  ``HOME`` took 24 minutes (1,426 s) on eight cores and ended with 159
-  passed, 0 failed and no known failure. It used 128 minutes of user and 8
-  of system processor time, so on two cores it cannot take less than about
-  68 minutes, against the aim of thirty. The two-hour limit is kept by that
-  figure, but no clean-clone run pinned to two cores was completed on the
-  final RTL. One on commit e9c22c9, before the flow-control change, had
-  passed 30 of 108 checks of ``make test`` with no failure after 40
-  minutes, with the machine loaded to between 11 and 24. The second
-  simulator now runs in CI only where it adds to Verilator (the full-size
-  runs and the runs with the proofs' checkers bound in), and two seeds of
-  ``r4_fill_error_capacity`` and ``r3_tag_uncorrectable`` left CI while
-  their other seeds stay. The top-level model is not built in parts,
-  because the testbench's hierarchical references and binds rule out
-  Verilator's hierarchical build. ``s3_noninterference.alt`` took 45
-  minutes in the second simulator, so it runs from
-  ``dv/tests/top_full.list`` outside CI. The same test runs in Verilator in
-  CI.
+- CI time. A clean-clone ``.ci/run`` of commit 66b049a with an empty
+  ``HOME``, pinned to two cores (``taskset -c 0,1``), took 60 minutes
+  (3,583 s) and ended with ``158 passed, 1 failed``, against the aim of thirty.
+  The failed check was ``cb_xbar.arb.reduced``. With calls kept out of
+  line its testbench saw a partition queue reported full that was not, and
+  with loops of over eight turns left rolled its rewind phase lost requests,
+  so since commit 0e784fd it is built with Verilator's own unrolling.
+  The checks used 6,448 s of processor time, so two cores cannot end
+  them in under 54 minutes. Most of it goes to the second simulator's
+  full-size top-level runs (about 1,700 s, of which
+  ``r8_rekey_throughput.alt`` takes 750 to 950 s), the Verilator top-level
+  tests (about 1,700 s) and the top-level model's build (1,172 s). No
+  check was dropped or shortened to come nearer the aim. The builds were
+  made smaller instead: the unit testbenches but ``tb_cb_arb`` unroll loops
+  of up to eight turns (``tb_cb_data`` fell from 53 MB of C++ to under
+  6 MB), and the top-level model keeps its modules apart and joins its C++
+  files into about 75 units, each of which loads a precompiled header of
+  over 100 MB. A pinned run of commit 0f2ac2c with the builds as before
+  took 75 minutes (4,491 s). The second simulator runs in CI only where it
+  adds to Verilator (the full-size runs and the runs with the proofs'
+  checkers bound in), and two seeds of ``r4_fill_error_capacity`` and
+  ``r3_tag_uncorrectable`` left CI while their other seeds stay. The
+  top-level model is not built in parts, because the testbench's
+  hierarchical references and binds rule out Verilator's hierarchical
+  build. ``s3_noninterference.alt`` took 45 minutes in the second
+  simulator, so it runs from ``dv/tests/top_full.list`` outside CI. The
+  same test runs in Verilator in CI.
 
 Mutants that survive
 --------------------

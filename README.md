@@ -69,9 +69,9 @@ in [tools/README.rst](tools/README.rst).
 
 Every testbench runs in Verilator in CI. The top-level testbench is built once for the reduced configuration
 (`dv/tests/run_top.sh --build reduced`, the first check of `make test`), and every test of
-`dv/tests/top.list` then runs from that model with its own `+TEST` and seed, up to `JOBS` at a time. A
-top-level test that starts while the model is being built waits for it, and the unit tests fill the other
-core meanwhile. Each list is ordered longest first, so that no long test starts near the end. Every
+`dv/tests/top.list` then runs from that model with its own `+TEST` and seed, up to `JOBS` at a time. The
+unit tests and the second simulator's runs go ahead of the top-level tests, so that they fill the other core
+while the model is built. Each group is ordered longest first, so that no long test starts near the end. Every
 measurement runs at the reduced size in Verilator (the `_reduced` entries of `dv/tests/top.list`), where the
 latency and share targets apply and the rate targets are reported (see the known issues).
 
@@ -102,12 +102,13 @@ each must have its reason in `dv/coverage/exclusions.txt`, which may also waive 
 reason. The report, with a count for every cover point, is `build/ci/coverage.txt`. `make coverage` sums the
 same figures over the Verilator runs of the CI lists and the full-size unit runs, in `build/coverage/`.
 
-Lint, `make elab` and the mutants run beside `make test`, so that they take the time a core would otherwise
-stand idle, such as while the top-level model is verilated. The proofs run after the tests, beside the
-coverage report, because their time limits are wall-clock ones. In a run with the proofs beside the tests
-at a lower priority, on a loaded machine, three of them ran out of time. The output of every stage is
-shown once all have ended, and a stage that ends in error without a failed check of its own counts as one
-failure.
+Lint, `make elab`, the mutants and the proofs run one after another beside `make test`, so that they
+take the time a core would otherwise stand idle. `make test` builds the top-level model first, runs the
+unit tests and the second simulator's runs beside the build, and then the Verilator runs of the top level.
+Each group runs longest first by the CPU seconds of `dv/tests/check_seconds.txt`. A proof's wall-clock
+limit is over ten times what the longest CI proof takes alone, so sharing the cores with the tests does
+not bring it near. The output of every stage is shown once all have ended, and a stage that ends in error
+without a failed check of its own counts as one failure.
 
 CI runs the seven proofs that reach their goals and end within a few minutes on two jobs: `slice_persist`,
 `mshr_lines`, `issue_arb_grants`, `issue_arb_slots`, `issue_arb_grants8`, `issue_arb_grants16` and
@@ -115,9 +116,10 @@ CI runs the seven proofs that reach their goals and end within a few minutes on 
 `make formal`, where they do not yet reach their goals within a depth that ends (see
 [doc/proofs.rst](doc/proofs.rst) and the known issues).
 
-A clean-clone `.ci/run` of commit 890289d with an empty `HOME` took 24 minutes on eight cores and ended
-with `159 passed, 0 failed`, on a machine whose load fell from about 28 to 1 during the run. A clean-clone
-run pinned to two cores was not completed on the final RTL (see the known issues).
+A clean-clone `.ci/run` of commit 66b049a with an empty `HOME`, pinned to two cores (`taskset -c 0,1`),
+took 60 minutes (3,583 s) and ended with `158 passed, 1 failed`. The failed check, `cb_xbar.arb.reduced`,
+is built since commit 0e784fd with the loop unrolling it passed with. That is over the aim of thirty minutes
+(see the known issues).
 
 ## Measured results
 
