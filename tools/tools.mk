@@ -90,14 +90,23 @@ VERILATOR_QUICK = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT
 
 # Verilator merges its C++ files into one unit per build job by default, and a unit
 # of tens of megabytes compiles far slower than its pieces, so grouping is turned off.
+# By default it also unrolls loops of up to 64 turns, which made the C++ of a unit
+# testbench up to ten times larger, so VERILATOR_SMALL unrolls loops of up to eight.
+# Keeping every function call out of line as well (-fno-inline-funcs-eager) is not
+# done, because tb_cb_arb then saw a partition queue reported full that was not.
+VERILATOR_SMALL = --unroll-count 8
 VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
-  --x-initial unique -j $(JOBS) --output-groups 0 \
+  --x-initial unique -j $(JOBS) --output-groups 0 $(VERILATOR_SMALL) \
   $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) \
   $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE)) $(if $(filter 1,$(QUICK_BUILD)),$(VERILATOR_QUICK))
 
 # Tests share the compiled simulator runtime through ccache where it is installed.
 CCACHE := $(shell command -v ccache)
 export CCACHE_DIR ?= $(abspath $(OUT))/ccache
+
+# Poppy keeps each compiled design in POPPY_CACHE, keyed by the text of its sources and
+# options, so runs that differ only in their plusargs compile it once.
+POPPY_CACHE ?= $(abspath $(OUT))/poppy-cache
 
 # C models for the simulator are built as a shared library against the standard DPI header.
 DPI_INCLUDE ?= $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
@@ -117,7 +126,8 @@ else ifeq ($(SIM),alt)
 	$(if $(CSRC),gcc -shared -fPIC -O2 -I$(DPI_INCLUDE) -o $(SIM_DIR)/dpi.so $(CSRC) $(LIBS))
 	$(POPPY) sim --lint-only $(SIM_SOURCES) --top $(TB) || { echo "NOBUILD $(TEST)"; exit 1; }
 	@echo "RUN $(TEST)"
-	$(POPPY) sim $(SIM_SOURCES) --top $(TB) --seed $(SEED) \
+	@mkdir -p $(POPPY_CACHE)
+	$(POPPY) sim $(SIM_SOURCES) --top $(TB) --seed $(SEED) --cache $(POPPY_CACHE) \
 	  $(if $(CSRC),-sv_lib $(SIM_DIR)/dpi) +test=$(TEST) $(PLUSARGS)
 else
 	@echo "FAIL $(TEST): unknown simulator $(SIM)"; exit 1

@@ -70,15 +70,21 @@ mkdir -p "$build"
 
 # VERILATOR MODEL
 # One model per size, and one more with coverage, shared by every test of that size.
-# Verilator groups its C++ files into one unit per build job by default, and a unit of
-# tens of megabytes compiles far slower than its pieces, so grouping is turned off.
 # Construction and reset code runs once and is compiled without optimization.
+# Modules are kept as they are written, not copied into each instance, and loops
+# of more than eight turns are not unrolled, which cut the reduced model's C++ to
+# under half of its size. Function calls stay inlined, because keeping them out of
+# line (-fno-inline-funcs-eager) changed what tb_cb_arb saw of the crossbar.
+# Every C++ unit loads the model's precompiled header of over 100 MB, about a second
+# each, so the files are joined into units of a few megabytes. One unit per build
+# job, Verilator's default, gives units of tens of megabytes, which compile far slower.
 variant=$size
 vl_coverage=()
 if [ "$coverage" = 1 ]; then
   variant=$size.coverage
   vl_coverage=(--coverage-line --coverage-user)
 fi
+vl_shape=(-fno-inline --unroll-count 8 --output-groups 24)
 obj="$build/vl_$variant"
 build_log="$build/build.$variant.log"
 cache=()
@@ -91,23 +97,26 @@ build_model() {
   local stamp="$obj/sources.txt" wanted="$build/sources.$variant.txt" newest
   exec 9>"$build/build.$variant.lock"
   flock 9
-  printf '%s\n' "${sources[@]}" "${size_define[@]}" "${vl_coverage[@]}" "${VL_FLAGS:-}" > "$wanted"
+  printf '%s\n' "${sources[@]}" "${size_define[@]}" "${vl_coverage[@]}" "${vl_shape[@]}" "${VL_FLAGS:-}" \
+    > "$wanted"
   newest=$(ls -t "${sources[@]/#-*/}" "$root/dv/tb/"*.svh "$root/dv/model/cb_model.c" 2>/dev/null | head -1)
   if [ -x "$obj/Vcb_tb_top" ] && cmp -s "$wanted" "$stamp" && [ ! "$newest" -nt "$obj/Vcb_tb_top" ]; then
     flock -u 9
     return 0
   fi
 
-  # A failed build is not retried by every test of the list
+  # A failed build is not retried by every test of the list. The build counts as
+  # failed until it ends well, so one stopped by a time limit is not retried either.
   if cmp -s "$wanted" "$build/failed.$variant.txt" && [ ! "$newest" -nt "$build/failed.$variant.txt" ]; then
     flock -u 9
     return 1
   fi
 
-  rm -rf "$obj" "$build/failed.$variant.txt"
+  rm -rf "$obj"
+  cp "$wanted" "$build/failed.$variant.txt"
   local start=$SECONDS
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -j "$jobs" --output-groups 0 "${vl_coverage[@]}" \
+    --x-assign unique --x-initial unique -j "$jobs" "${vl_coverage[@]}" "${vl_shape[@]}" \
     "${size_define[@]}" --top-module cb_tb_top -I"$root/dv/tb" ${VL_FLAGS:-} \
     "${sources[@]}" "$root/dv/model/cb_model.c" \
     -CFLAGS "-I$include" -LDFLAGS -lcrypto \
@@ -116,17 +125,17 @@ build_model() {
   local status=$?
   echo "INFO: Verilator build of the $variant model took $((SECONDS - start)) s" >> "$build_log"
   if [ $status -ne 0 ]; then
-    cp "$wanted" "$build/failed.$variant.txt"
     flock -u 9
     return 1
   fi
+  rm -f "$build/failed.$variant.txt"
   cp "$wanted" "$stamp"
   flock -u 9
 }
 
 if [ $build_only = 1 ]; then
   [ "$sim" = verilator ] || finish "FAIL $test_name: only the Verilator model is built ahead"
-  build_model || finish "FAIL $test_name: Verilator build failed (see $build_log)"
+  build_model || finish "FAIL $test_name: Verilator build failed or was stopped (see $build_log)"
   tail -1 "$build_log"
   finish "PASS $test_name"
 fi
@@ -139,7 +148,7 @@ log="$run_dir/$test_name.$seed.$size.$sim.log"
 
 case "$sim" in
   verilator)
-    build_model || finish "FAIL $test_name: Verilator build failed (see $build_log)"
+    build_model || finish "FAIL $test_name: Verilator build failed or was stopped (see $build_log)"
     cover_file=()
     [ "$coverage" = 1 ] && cover_file=(+verilator+coverage+file+"$run_dir/coverage.dat")
     (cd "$run_dir" && "$obj/Vcb_tb_top" +TEST="$test_name" +SEED="$seed" +VICTIMS="$run_dir/victims.txt" \
