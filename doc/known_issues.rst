@@ -301,24 +301,31 @@ Targets not measured or not met
 Mutants that survive
 --------------------
 
-No row of ``dv/mutants/mutants.tsv`` survives on the runs listed here. Of
-the 30 rows, 26 are caught by a test, two are proved equivalent with eqy by
-scripts in ``dv/mutants/equiv`` that ``make mutants`` runs on the faulty copy,
-and two are waived as equivalent by inspection. A proof that fails or does
-not end within the proof time-out (2,400 s) counts as a survivor. Row M006
-left the table, because the ID compare of its line moved into a register of
-the port's order logic, and M034 was drawn in cb_port in its place
-(``draw.py --units cb_port --count 1 --seed 34``). It is killed by
-``cb_port.alt``. Rows whose text moved into the split units follow it, with
-the same faults. The units cb_port, cb_mem, cb_data, cb_mshr, cb_regs and
-cb_tag run their mutants in CI. cb_tag's proof row M003 runs only in
-``make mutants`` (``CI_MUTANT_DEFER``), because it took 16 to 40 minutes
-before. On the split cb_tag it ended proved in one run of
-``make mutants UNITS=cb_tag`` on a working copy of the change, and it was
-undecided after 2,400 s in a run on the earlier RTL with the machine loaded
-to about 30. ``make mutants UNITS=cb_tag MUTANT_DEFER=M003`` killed the
-other six rows on commit d0cbfb7. The ten rows that survived the first run
-were closed as follows.
+No row of ``dv/mutants/mutants.tsv`` survives.
+``make mutants UNITS="cb_port cb_tag cb_data cb_mem cb_mshr cb_regs"``, with
+no row deferred, was run on commit 1668b5b (the RTL of 63e20cc, with the
+per-port copies of the tag init walk) and ended with 28 passed, 0 failed and
+2 waived. Of the 30 rows, 26 are caught by a test, two are proved
+equivalent with eqy by scripts in ``dv/mutants/equiv`` that
+``make mutants`` runs on the faulty copy, and two are waived as equivalent
+by inspection. A proof that fails or does not end within the proof time-out
+(2,400 s) counts as a survivor. The units cb_port, cb_mem, cb_data,
+cb_mshr, cb_regs and cb_tag run their mutants in CI, and the other units
+have no rows. cb_tag's proof row M003 runs only in
+``make mutants`` (``CI_MUTANT_DEFER``), because it took 16 to 40 minutes on
+the unsplit cb_tag. On the split cb_tag it is proved in 9 to 23 s, and
+M016's proof took 149 to 205 s, with the machine loaded to about 50.
+
+Rows M002, M006, M022 and M028 left the table when their lines were gone,
+and M031 to M034 were drawn in their place. Rows whose text moved into the
+split units follow it, with the same faults. The runner takes the nearest
+line within 20 of a row's line that holds its old text, so on commit
+1668b5b the rows were pointed at the lines that their drawn lines moved to.
+Before that, M033 had moved 49 lines and no longer ran, and M020 landed on
+another copy of its text five lines above its own. Both are killed on
+their own lines. M004's line lost its text when cb_tag was split, and the
+row now names the line that the runner had taken since then. The ten rows
+that survived the first run were closed as follows.
 
 .. list-table::
    :header-rows: 1
