@@ -70,10 +70,13 @@ and a slow slice never blocks a fast one's responses. The reorder buffer and
 the write tracker keep their entries of one ID in a list, and the entries that
 hold the ID of the next allocation are found a cycle ahead, from a copy of the
 address queue's IDs, so the ID compare is not on the path from the address
-queue into the lists. The port computes the slice hash and a one-hot
-partition of each line request before its output register. The reorder buffer takes
-one write and one read per cycle, because each read line is written once and
-read once and a single-port array would cap the port at half a line per
+queue into the lists. The compare is made for both heads that the queue can
+show in the next cycle, with and without a pop, and the pop, which comes late
+from the burst split, only chooses between them. The port computes the slice
+hash and a one-hot partition of each line request before its output register.
+The reorder buffer takes one write and one read per cycle, because each read
+line is written once and read once and a single-port array would cap the port
+at half a line per
 cycle. A write burst is tracked until every line has been acknowledged, and
 its B carries the worst response. Reserved or malformed bursts are answered
 SLVERR inside the port.
@@ -161,10 +164,12 @@ arbiter does not drive the RAM pins. Every port's head is registered with the
 one-hot port grant, and the granted head is selected after the register, so
 the grant reaches only a few flops in its own cycle. An ingress FIFO stores an
 accepted request before it is known whether the enqueue takes it at once, and
-only its pointers wait for the grant. In that cycle the partition may already
-be granted the new entry. Such a grant takes the staged word in place of the
-RAM's read data, and whether a partition's issue row is the staged row is
-known before the grant, so the bypass adds nothing to the grant path. Apart
+only its pointers wait for the grant. Its count is formed from the arrival
+alone, both with and without a take, and the grant only chooses between the
+two. In that cycle the partition may already be granted the new entry. Such a
+grant takes the staged word in place of the RAM's read data, and whether a
+partition's issue row is the staged row is known before the grant, so the
+bypass adds nothing to the grant path. Apart
 from that case a row is never read and written in the same cycle, because an
 entry's position is not reused before its request commits.
 
@@ -234,6 +239,17 @@ install, by a round robin of its own, so the DRR pointer does not move. A
 maintenance op by address needs both cipher datapaths and takes the ordinary
 service share. The refill flag leaves with the issue register as
 ``issue_refill_o``.
+
+The slice offers its service op from a register (``svc_valid``, ``svc_op``),
+so the refill choice, which reads the op's kind, and the install take that
+follows it start from flops. The walker and maintenance share that register
+by a round robin in ``cb_slice_ctl``. The winner's op is loaded when the
+register is empty or its op is taken, and counts as taken by its source from
+then on, so a service op waits one cycle more than it would without the
+register. A relocation or maintenance op that needs a writeback entry is
+offered only while an entry is free, and it takes the entry, whose number
+it carries, when the crossbar takes the op. The entry is not taken at the
+load, because an install may take the same free entry in that cycle.
 
 A retry rewinds the partition's issue pointer to its commit row. The entries
 between commit and write pointers are still in the RAM, so the next grant
@@ -645,6 +661,14 @@ leaves the crossbar's issue register.
      - 1
      - This cycle is a refill cycle of a rekey. Passed to the cipher as its
        refill slot.
+   * - ``svc_valid``, ``svc_op``
+     - slice, crossbar
+     - 1, op
+     - The service op of the walker or maintenance, held until the crossbar
+       takes it (``svc_take``, which is not a flop). For an op that needs a
+       writeback entry the valid also waits for a free entry, and the op's
+       entry number is the free one. Both are decoded from the entries'
+       state flops.
    * - ``credit``
      - slice, crossbar
      - 1
@@ -1155,8 +1179,40 @@ round key after that register. A path from one round unit into the next is
 then about half a round on each side of the border. The round keys of every
 key in use are expanded by ``cb_aes_keyexp`` and held in registers. Each
 stage carries a key select (current, next or random, with the random key's
-generation), and ``cb_cipher`` registers the selected round key one stage
-ahead, so the select is not on the path between round units.
+generation), and the selected round key is registered one stage ahead, so
+the select is not on the path between round units.
+
+``cb_cipher`` only connects units, so that each can be laid out on its own
+under the layout limit. The units are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Unit
+     - Copies
+     - Contains
+   * - ``cb_aes_keyexp``
+     - 4
+     - Schedules of the current and next index keys and of both random key
+       generations
+   * - ``cb_cipher_key``
+     - 1
+     - Random key switch: generation in effect, pending shadow expansion,
+       switch pulse and ``key_loaded_o``
+   * - ``cb_cipher_pipe``
+     - 1
+     - Datapath inputs up to C1, stage information of both datapaths, the op
+       pipe and the assembly of ``c11_o``
+   * - ``cb_cipher_round_key``
+     - 10
+     - Round-key registers of one round for both datapaths
+   * - ``cb_aes_round``
+     - 20
+     - One round of one datapath
+   * - ``cb_cipher_stream``
+     - 1
+     - Refill rotation, block counters, stream FIFOs and draw counts
 
 Refill
 ~~~~~~
@@ -1376,12 +1432,16 @@ every slice is neither busy nor waiting on a writeback.
 
 ADDR scope runs in the one slice that the hash names, as one op by address
 (``OpMaintAddr``) that finds its line at T3. PARTITION, ALL and REASSIGN walk
-the clusters in scope in ascending order. The engine fetches one 32-bit word
-of the free bitmap per cycle and sends one op by data line (``OpMaintLine``)
-per used line of the word, lowest first, one op per service slot. Empty words
-cost one cycle each and empty lines cost nothing, so no search of a whole
-cluster is made in one cycle. The service slots are shared with the rekey
-walker by a round robin in ``cb_slice``.
+the clusters in scope in ascending order. The engine reads the free bitmap
+one 32-bit word at a time and sends one op by data line (``OpMaintLine``)
+per used line of the word, lowest first, one op per service slot. ``cb_data``
+registers the word it selects, so the engine loads a word only after its
+address has stood in the fetch registers for a cycle. The next word is
+fetched while the ops of the current one are sent. Empty words cost two
+cycles each and empty lines cost nothing, so no search of a whole cluster is
+made in one cycle. The service slots are shared with the rekey
+walker by a round robin in ``cb_slice``, in front of the slice's service
+register (see Issue).
 
 Each op follows the hazard rules of a line it evicts.
 
@@ -1438,7 +1498,11 @@ rules. ``cb_regs_ctrl`` holds the configuration, keys and commands and drives
 registers the four slices' per-cycle event structs once and adds them into
 32-bit counters (up to four events per counter per cycle). Occupancy is summed from the slices' levels when it is
 read. Read data is formed in the setup phase and registered, so the access
-phase drives ``PRDATA`` from a flop. ``PREADY`` is held low until the cycle
+phase drives ``PRDATA`` from a flop. A write's address, data and strobes are
+registered in the setup phase too, which APB holds through the access, and
+the write is decoded and checked from those flops against the state of the
+access cycle. The port's input delay is therefore not on the path into the
+owner map. ``PREADY`` is held low until the cycle
 after every slice has finished its init walk.
 
 Errors and reset
