@@ -75,10 +75,38 @@ Tests not yet written or not run
   valid pointer naming that line's tag whatever the code. A pointer that
   names a free way, or a tag whose line is in another cluster, is not tested.
 - The full-size top-level tests in Verilator (``dv/tests/top_full.list``)
-  and ``s3_noninterference`` in the second simulator have not been run on
-  the RTL of the free-running front. ``r7_rekey_crowding`` among them ran
-  802,091 cycles in Verilator with no SAE on the RTL of the relocation SAE,
-  before the other changes of the same round were merged.
+  have not been run on the RTL of the free-running front. Their model was
+  being built on commit f7333ee at the time of writing.
+  ``r7_rekey_crowding`` among them ran 802,091 cycles in Verilator with no
+  SAE on the RTL of the relocation SAE, before the other changes of the
+  same round were merged. The second simulator's entries of the list ran as
+  follows (``make test TEST_LIST=dv/tests/top_full.list ALT_SKIP=``, entry
+  by entry).
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 14 56
+
+     * - Entry
+       - Commit
+       - Result
+     * - ``s3_noninterference.alt``
+       - f7333ee
+       - Passes in 57,812 cycles. 0 of 240 outcomes and 0 of 96 resident
+         lines differ with the neighbour idle and saturating, with no SAE.
+     * - ``rnd_stress_s22.alt``, ``rnd_stress_s23.alt``
+       - f7333ee
+       - Pass in 37,218 and 38,676 cycles, with no SAE.
+     * - ``rnd_stress_sae_s25.alt``
+       - 63e20cc
+       - Passes in 90,819 cycles with 12 SAEs.
+     * - ``m_drr_weights.alt``
+       - 63e20cc
+       - Passes in 204,643 cycles. Shares 0.5000, 0.2500, 0.1250 and
+         0.1250 for weights 8:4:2:2.
+     * - ``r7_rekey_crowding.alt``
+       - f7333ee
+       - Not run to its end (running).
 - Review findings F5, F10, F11 and 16 of the flow-control change
   (*Cutbank-SLC design review*) are covered by ``f_sae_key_switch``,
   ``f_pop_stop_latency``, ``f_queue_buffer`` and ``f_rekey_install_rate``,
@@ -292,10 +320,11 @@ Targets not measured or not met
   ``r4_fill_error_capacity`` and ``r3_tag_uncorrectable`` left CI while
   their other seeds stay. The top-level model is not built in parts,
   because the testbench's hierarchical references and binds rule out
-  Verilator's hierarchical build. ``s3_noninterference.alt`` took 45
+  Verilator's hierarchical build. ``s3_noninterference.alt`` once took 45
   minutes in the second simulator, so it runs from
-  ``dv/tests/top_full.list`` outside CI. The same test runs in Verilator in
-  CI.
+  ``dv/tests/top_full.list`` outside CI. It took 218 s on commit 63e20cc
+  and 502 s on f7333ee, with the machine loaded to about 40, so it could
+  return to CI. The same test runs in Verilator in CI.
 
 Mutants that survive
 --------------------
