@@ -43,24 +43,17 @@ Not built
   gave no answer within 900 s (yices) and 14 minutes (bitwuzla), and abc
   pdr with the same lemmas none within 1,200 s. ``slice_persist`` at 16
   partitions cannot take a queue of one entry, which cb_part_queue refuses.
-- ``make pnr`` lays out cb_port and the crossbar's two units at full size
-  and the slice unit by unit at the reduced configuration (see the README).
-  The blocks of the slice in its table, but for the units of cb_cipher, were
-  laid out on commit 15177fe and have not been laid out again on the RTL of the free-running front. cb_tag,
-  cb_data, cb_mshr and cb_slice now only connect units (a few cells of glue
-  each), and a config for every new unit is in ``pnr/``, but those units
-  have not been laid out, except ``cb_aes_round`` (both variants clean on a
-  working copy of the change). The composed reduced slice of that working
-  copy times at -4,638 ps from ``u_tag.u_init.busy_q`` into every tag bank's
-  RAM enables, an unbuffered fan-out that a copy of the walk register in each
-  ``cb_tag_port`` would remove. That copy is not built.
-- cb_cipher only connects its units too. On commit fa18df7,
-  ``make pnr-account`` gives cb_cipher no cells of its own, and its largest
-  unit, ``cb_cipher_stream``, has 21,565 cells. Its units, the AES units
-  included, met every layout figure on commit 7b461a0 (see the README).
-- Only the netlist of ``make synth`` has been simulated (``make gl-sim``, the
-  reset check and ``d_read_miss_hit``), with zero delays. No routed netlist
-  has been simulated, and no other top-level test has run on a netlist.
+- ``make pnr`` lays out the 51 blocks of its table one by one, and every one
+  passes on the RTL of commit f7333ee (see the README). The composed slice
+  is not laid out as one block, so the wires between its units are timed
+  only by the port delays of ``pnr/block.sdc`` and by ``make synth``. For
+  nine blocks the RTL holds an unknown value (a case with no matching branch,
+  for example), and the equivalence proof of their routed netlists lets the
+  netlist choose any value there.
+- Only the netlist of ``make gl-sim`` has been simulated (the reset check and
+  ``d_read_miss_hit``, on commit f7333ee), with zero delays. No routed
+  netlist has been simulated, and no other top-level test has run on a
+  netlist.
 - CI runs ten proof entries. ``ci_noninterference`` (depth 14) and
   ``ci_pointers`` (depth 15) check the two whole-slice properties with only
   the goals that lie within their depths, and pass without proving either
@@ -505,7 +498,8 @@ Known weaknesses
   the block's other registers, every port path of the block is shifted by
   the difference, which the composed block would not see.
 - Some layouts meet hold at the fast corner by a few picoseconds only
-  (+4.4 ps in cb_mshr_entry, +5.9 ps in cb_rekey). The flow repairs hold to
+  (+2.9 ps in cb_tag_decode, +5.6 ps in cb_rekey, +7.3 ps in
+  cb_cipher_pipe, +8.5 ps in cb_port). The flow repairs hold to
   a margin of 20 ps on wires estimated before detailed routing, and on
   blocks with many inputs it stops at its buffer limit. cb_mem needed a
   second hold repair with more buffers (``pnr/hold_repair.tcl``).

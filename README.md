@@ -139,11 +139,11 @@ by fan-out, and the block's slack counts pin loads alone.
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.47 in slice 0 and 0.65 in slice 1 | `chisq_victims` |
 | 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_tag -362 ps, cb_top with ports and registers -166 ps, cb_data -59 ps, crossbar -5 ps; cb_mshr +19 ps, cb_evict +12 ps, cb_mem +128 ps, cb_rekey +365 ps, cb_cipher +772 ps, cb_aes_round +39 ps, cb_maint +1,087 ps, on commit 0eee6ed | `make synth` |
 | 400 MHz clock, worst slack of the whole block of 7,194,238 cells (0 ps or more) | -176.8 ps, from the walker's `head_q` through the slice's service select and the crossbar's install take into cb_mshr, on commit 0eee6ed (-512 ps on bfe6c17) | `make synth` |
-| Crossbar units at full size under the layout limit (40,000 cells each) | `cb_xbar_slice` 22,861 cells, `cb_xbar_ret` 22,519 cells, on commit 649491c | `make pnr-synth PNR_TOP=cb_xbar_slice`, and the same for `cb_xbar_ret` |
-| Blocks laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | the 25 blocks of the place-and-route table pass, on commits 15177fe and 649491c; the units split for the free-running front are not laid out yet (see the known issues) | `make pnr` |
-| Slice at the reduced configuration under the layout limit (40,000 cells) | 463,084 cells on commit 15177fe, so laid out unit by unit | `make synth SYNTH_TOP=cb_slice SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced` |
-| Synthesis netlist of the whole block at the reduced configuration (1,998,671 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset, on commit 15177fe | `reset_x.gl` of `make gl-sim` |
-| The same netlist passes a top-level test | `d_read_miss_hit` passes in 505 cycles, on commit 15177fe | `d_read_miss_hit.gl` of `make gl-sim` |
+| Crossbar units at full size under the layout limit (40,000 cells each) | `cb_xbar_slice` 22,958 cells, `cb_xbar_ret` 22,696 cells, on commit f7333ee | `make pnr-block PNR_TOP=cb_xbar_slice`, and the same for `cb_xbar_ret` |
+| Blocks laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation, routed netlist proved equal to the RTL) | all 51 blocks of the place-and-route table pass on the RTL of commit f7333ee; the least margins are +93.0 ps of setup (cb_evict, WC) and +2.9 ps of hold (cb_tag_decode, BC) | `make pnr` |
+| Slice at the reduced configuration under the layout limit (40,000 cells) | 496,740 cells on commit fa18df7, so laid out unit by unit, every cell in a laid-out unit | `make pnr-account` |
+| Synthesis netlist of the whole block at the reduced configuration (2,154,849 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset, on commit f7333ee | `reset_x.gl` of `make gl-sim` |
+| The same netlist passes a top-level test | `d_read_miss_hit` passes in 505 cycles, on commit f7333ee | `d_read_miss_hit.gl` of `make gl-sim` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
 | Lines of `rtl/` hit by the Verilator runs of `make test` (90%) | 99.46% (3,717 of 3,737) | `make ci-coverage` after `make test COVERAGE=1` |
 | Branches of `rtl/` hit by the same runs (90%) | 98.95% (1,229 of 1,242) | `make ci-coverage` after `make test COVERAGE=1` |
@@ -167,10 +167,10 @@ as in synthesis, and a minimum delay of 50 ps at an input and -25 ps at an outpu
 the clock pin of one register of the block, which stands for the neighbour's register on the same clock tree.
 
 cb_port and the crossbar are laid out at full size, the crossbar as its two units cb_xbar_slice and
-cb_xbar_ret, each under the layout limit of 40,000 cells. The slice has 463,084 cells at the reduced
-configuration, mostly in cb_cipher (171,776), cb_tag (146,399), cb_data (60,479) and cb_mshr (59,641), so we
-lay it out unit by unit at that configuration. cb_rekey, cb_maint, cb_mem and cb_evict are laid out whole, and
-cb_tag, cb_data, cb_mshr and cb_cipher by their own units, each with the parameters it has in the reduced
+cb_xbar_ret, each under the layout limit of 40,000 cells. The slice has 496,740 cells at the reduced
+configuration (commit fa18df7), so we lay it out unit by unit at that configuration. cb_rekey, cb_maint,
+cb_mem, cb_evict, cb_slice_ctl, cb_slice_evt and cb_front_buf are laid out whole, and cb_tag, cb_data, cb_mshr
+and cb_cipher, which only connect their units, by those units, each with the parameters it has in the reduced
 slice. A unit without a clock input is timed port to port on a virtual clock of the same period, and where a
 block's config names `pnr/hold_repair.tcl` hold is repaired a second time with room for more buffers.
 
@@ -178,61 +178,84 @@ cb_ram_1r1w builds a RAM of 128 entries or more from 64-entry tiles (`fakeregfil
 platform's 128-entry tile. The M4 power stripes of that tile end 24 nm from its pins, and in seven layouts of
 cb_xbar_slice with it the router left 653 to 2,109 violations, nearly all at those pins.
 
-The figures of cb_port, cb_xbar_slice and cb_xbar_ret were measured at full size on commit 649491c, and the
-units of cb_cipher at the reduced configuration on commit 7b461a0, and the others at that configuration on
-commit 15177fe, by `make pnr-block PNR_TOP=<block>` (synthesis, layout and equivalence). Slacks are in ps.
+Every block of `PNR_BLOCKS` passes. The figures come from `make pnr-block PNR_TOP=<block>` (synthesis,
+layout, sign-off and equivalence), cb_port, cb_xbar_slice and cb_xbar_ret at full size and the others at the
+reduced configuration. The RTL of the release is that of commit f7333ee. A block laid out on an earlier
+commit (63e20cc, or 7b461a0 for the units of cb_cipher) has the same files, the same units below it and the
+same `cb_pkg` on f7333ee. Slacks are in ps.
 
-| Block | Cells in synthesis | Setup WC, BC | Hold WC, BC | Signal nets routed | Router DRC | Equivalence |
-|---|---|---|---|---|---|---|
-| cb_port | 32,744 | +678.8, +1,247.3 | +36.1, +16.7 | 53,432 of 53,432 | 0 | proved |
-| cb_xbar_slice | 22,861 | +287.2, +934.2 | +37.0, +17.2 | 49,725 of 49,725 | 0 | proved |
-| cb_xbar_ret | 22,519 | +598.7, +1,190.8 | +46.5, +18.2 | 38,681 of 38,681 | 0 | proved |
-| cb_rekey | 7,276 | +987.4, +1,348.8 | +44.2, +5.9 | 14,025 of 14,025 | 0 | proved |
-| cb_maint | 914 | +1,319.7, +1,390.6 | +38.2, +19.8 | 1,867 of 1,867 | 0 | proved |
-| cb_mem | 14,553 | +370.1, +1,179.4 | +29.5, +15.5 | 26,765 of 26,765 | 0 | proved |
-| cb_evict | 1,483 | +265.1, +869.8 | +46.1, +18.8 | 3,036 of 3,036 | 0 | proved |
-| cb_mshr_entry | 16,143 | +728.1, +1,289.0 | +49.4, +4.4 | 23,403 of 23,403 | 0 | proved |
-| cb_mshr_decide | 916 | +426.5, +954.1 | +87.3, +30.3 | 3,319 of 3,319 | 0 | proved |
-| cb_mshr_mem | 2,012 | +475.8, +977.0 | +51.9, +20.1 | 8,347 of 8,347 | 0 | proved |
-| cb_mshr_wb | 8,732 | +988.6, +1,224.7 | +53.7, +19.1 | 16,727 of 16,727 | 0 | proved |
-| cb_mshr_rsp | 2,811 | +650.2, +1,061.1 | +40.7, +18.8 | 7,704 of 7,704 | 0 | proved |
-| cb_mshr_buf | 17,416 | +540.7, +1,119.5 | +29.5, +16.6 | 31,903 of 31,903 | 0 | proved |
-| cb_mshr_part | 2,624 | +561.8, +1,225.9 | +40.3, +19.6 | 3,918 of 3,918 | 0 | proved |
-| cb_data_track | 11,664 | +682.2, +1,077.2 | +46.3, +19.0 | 20,741 of 20,741 | 0 | proved |
-| cb_data_check | 3,078 | +249.3, +882.2 | +66.6, +18.8 | 6,230 of 6,230 | 0 | proved |
-| cb_data_merge | 2,090 | +334.1, +901.8 | +65.0, +19.7 | 5,140 of 5,140 | 0 | proved |
-| cb_data_bank | 3,105 | +1,129.9, +1,296.6 | +36.5, +17.0 | 7,820 of 7,820 | 0 | proved |
-| cb_data_bank_rptr | 3,168 | +1,156.5, +1,309.2 | +45.1, +19.7 | 5,164 of 5,164 | 0 | proved |
-| cb_data_free | 5,104 | +1,098.7, +1,281.3 | +44.4, +18.7 | 6,313 of 6,313 | 0 | proved |
-| cb_data_resv | 1,506 | +931.6, +1,198.3 | +37.9, +20.3 | 1,823 of 1,823 | 0 | proved |
-| cb_tag_wbuf | 16,578 | +471.7, +972.5 | +48.8, +18.3 | 22,887 of 22,887 | 0 | proved |
-| cb_tag_bank | 24,264 | +1,332.7, +1,647.0 | +39.5, +15.6 | 41,000 of 41,000 | 0 | proved |
-| cb_tag_sel | 1,283 | +647.5, +1,064.1 | +81.7, +26.9 | 3,005 of 3,005 | 0 | proved |
-| cb_aes_keyexp | 6,442 | +1,114.4, +1,346.7 | +53.8, +16.7 | 11,849 of 11,849 | 0 | proved |
-| cb_aes_round | 5,437 | +301.2, +1,147.7 | +71.3, +24.7 | 6,317 of 6,317 | 0 | proved |
-| cb_aes_round_last | 5,019 | +313.3, +1,158.6 | +61.0, +16.7 | 5,992 of 5,992 | 0 | proved |
-| cb_cipher_key | 150 | +1,306.1, +1,382.8 | +50.4, +19.5 | 846 of 846 | 0 | proved |
-| cb_cipher_round_key | 1,042 | +1,548.8, +1,754.5 | +46.8, +18.7 | 3,359 of 3,359 | 0 | proved |
-| cb_cipher_stream | 21,565 | +935.0, +1,261.2 | +54.7, +18.3 | 36,196 of 36,196 | 0 | proved |
-| cb_cipher_pipe | 6,122 | +1,265.4, +1,363.0 | +39.7, +7.3 | 16,340 of 16,340 | 0 | proved |
+| Block | Cells in synthesis | Setup WC, BC | Hold WC, BC | Signal nets routed | Router DRC | Equivalence | RTL commit |
+|---|---|---|---|---|---|---|---|
+| cb_port | 34,465 | +711.4, +1,250.8 | +50.3, +8.5 | 55,352 of 55,352 | 0 | proved | f7333ee |
+| cb_xbar_slice | 22,958 | +200.6, +1,019.1 | +20.6, +10.1 | 50,115 of 50,115 | 0 | proved | f7333ee |
+| cb_xbar_ret | 22,696 | +640.2, +1,164.0 | +51.4, +19.1 | 39,027 of 39,027 | 0 | proved | f7333ee |
+| cb_rekey | 7,278 | +959.2, +1,349.6 | +44.1, +5.6 | 14,010 of 14,010 | 0 | proved | 63e20cc |
+| cb_maint | 932 | +1,314.4, +1,388.0 | +46.1, +18.2 | 1,898 of 1,898 | 0 | proved | f7333ee |
+| cb_mem | 14,553 | +370.1, +1,179.4 | +29.5, +15.5 | 26,765 of 26,765 | 0 | proved | 63e20cc |
+| cb_evict | 2,192 | +93.0, +790.7 | +45.2, +18.2 | 4,537 of 4,537 | 0 | proved | 63e20cc |
+| cb_slice_ctl | 2,669 | +1,059.8, +1,265.8 | +47.8, +14.5 | 10,371 of 10,371 | 0 | proved | f7333ee |
+| cb_slice_evt | 416 | +1,155.9, +1,305.4 | +63.8, +19.6 | 1,813 of 1,813 | 0 | proved | 63e20cc |
+| cb_front_buf | 12,325 | +1,143.2, +1,301.9 | +44.6, +17.1 | 23,237 of 23,237 | 0 | proved | 63e20cc |
+| cb_tag_init | 20 | +1,699.5, +1,836.8 | +47.9, +20.0 | 56 of 56 | 0 | proved | 63e20cc |
+| cb_tag_port | 139 | +966.2, +1,215.5 | +44.5, +15.2 | 490 of 490 | 0 | proved | 63e20cc |
+| cb_tag_port_0_1 | 135 | +1,080.8, +1,268.9 | +46.0, +15.2 | 486 of 486 | 0 | proved | 63e20cc |
+| cb_tag_port_1_0 | 139 | +1,003.0, +1,233.7 | +46.8, +14.8 | 489 of 489 | 0 | proved | 63e20cc |
+| cb_tag_port_1_1 | 135 | +995.1, +1,227.8 | +45.9, +14.9 | 483 of 483 | 0 | proved | 63e20cc |
+| cb_tag_inv | 1,640 | +159.4, +831.9 | +36.0, +19.9 | 5,865 of 5,865 | 0 | proved | 63e20cc |
+| cb_tag_post | 14,809 | +499.9, +989.3 | +44.7, +18.4 | 19,941 of 19,941 | 0 | proved | f7333ee |
+| cb_tag_probe | 987 | +513.1, +992.4 | +54.6, +19.6 | 1,752 of 1,752 | 0 | proved | 63e20cc |
+| cb_tag_decode | 26,768 | +569.8, +1,281.8 | +44.2, +2.9 | 53,405 of 53,405 | 0 | proved | f7333ee |
+| cb_tag_victim | 642 | +516.1, +1,253.5 | +35.5, +18.2 | 1,093 of 1,093 | 0 | proved | f7333ee |
+| cb_tag_pick | 7,950 | +896.1, +1,183.3 | +36.5, +14.8 | 19,988 of 19,988 | 0 | proved | f7333ee |
+| cb_tag_evt | 112 | +1,586.3, +1,774.7 | +39.9, +17.1 | 377 of 377 | 0 | proved | 63e20cc |
+| cb_tag_bank | 24,264 | +1,332.7, +1,647.0 | +39.5, +15.6 | 41,000 of 41,000 | 0 | proved | f7333ee |
+| cb_data_track | 11,913 | +599.0, +1,036.4 | +41.0, +17.2 | 20,895 of 20,895 | 0 | proved | f7333ee |
+| cb_data_merge | 2,080 | +306.1, +902.3 | +64.2, +18.8 | 5,142 of 5,142 | 0 | proved | 63e20cc |
+| cb_data_bank | 3,102 | +1,056.8, +1,260.2 | +40.5, +13.6 | 7,406 of 7,406 | 0 | proved | f7333ee |
+| cb_data_bank_rptr | 3,168 | +1,029.2, +1,245.2 | +49.8, +19.1 | 5,149 of 5,149 | 0 | proved | f7333ee |
+| cb_data_free | 5,365 | +1,337.4, +1,659.5 | +43.3, +18.2 | 6,703 of 6,703 | 0 | proved | f7333ee |
+| cb_data_resv | 1,506 | +931.6, +1,198.3 | +37.9, +20.3 | 1,823 of 1,823 | 0 | proved | 63e20cc |
+| cb_data_stage | 8,690 | +1,342.0, +1,391.3 | +30.3, +18.2 | 23,587 of 23,587 | 0 | proved | f7333ee |
+| cb_data_access | 1,169 | +779.0, +1,125.1 | +42.8, +19.3 | 4,318 of 4,318 | 0 | proved | f7333ee |
+| cb_data_read | 6,053 | +243.3, +870.3 | +44.2, +15.6 | 15,458 of 15,458 | 0 | proved | f7333ee |
+| cb_data_release | 448 | +746.0, +1,113.7 | +48.5, +20.9 | 1,706 of 1,706 | 0 | proved | 63e20cc |
+| cb_data_inval | 2,164 | +567.4, +1,014.1 | +35.1, +17.6 | 7,363 of 7,363 | 0 | proved | f7333ee |
+| cb_data_resp | 1,129 | +665.0, +1,068.2 | +63.0, +19.0 | 3,579 of 3,579 | 0 | proved | 63e20cc |
+| cb_mshr_entry | 18,229 | +368.6, +927.1 | +49.3, +14.1 | 27,253 of 27,253 | 0 | proved | 63e20cc |
+| cb_mshr_decide | 915 | +522.9, +1,000.9 | +89.0, +31.0 | 3,197 of 3,197 | 0 | proved | 63e20cc |
+| cb_mshr_mem | 2,012 | +475.8, +977.0 | +51.9, +20.1 | 8,347 of 8,347 | 0 | proved | 63e20cc |
+| cb_mshr_wb | 14,268 | +966.9, +1,220.1 | +41.4, +16.2 | 23,171 of 23,171 | 0 | proved | 63e20cc |
+| cb_mshr_rsp | 2,701 | +603.6, +1,039.2 | +57.5, +16.5 | 7,588 of 7,588 | 0 | proved | 63e20cc |
+| cb_mshr_buf | 17,551 | +572.1, +1,065.7 | +32.2, +16.1 | 32,016 of 32,016 | 0 | proved | 63e20cc |
+| cb_mshr_part | 2,624 | +561.8, +1,225.9 | +40.3, +19.6 | 3,918 of 3,918 | 0 | proved | 63e20cc |
+| cb_mshr_k | 9,845 | +1,049.5, +1,250.3 | +28.3, +13.2 | 26,741 of 26,741 | 0 | proved | 63e20cc |
+| cb_mshr_stat | 577 | +1,122.1, +1,292.8 | +49.7, +20.1 | 2,507 of 2,507 | 0 | proved | 63e20cc |
+| cb_cipher_key | 150 | +1,306.1, +1,382.8 | +50.4, +19.5 | 846 of 846 | 0 | proved | 7b461a0 |
+| cb_cipher_round_key | 1,042 | +1,548.8, +1,754.5 | +46.8, +18.7 | 3,359 of 3,359 | 0 | proved | 7b461a0 |
+| cb_cipher_stream | 21,565 | +935.0, +1,261.2 | +54.7, +18.3 | 36,196 of 36,196 | 0 | proved | 7b461a0 |
+| cb_cipher_pipe | 6,122 | +1,265.4, +1,363.0 | +39.7, +7.3 | 16,340 of 16,340 | 0 | proved | 7b461a0 |
+| cb_aes_round | 5,437 | +301.2, +1,147.7 | +71.3, +24.7 | 6,317 of 6,317 | 0 | proved | 7b461a0 |
+| cb_aes_round_last | 5,019 | +313.3, +1,158.6 | +61.0, +16.7 | 5,992 of 5,992 | 0 | proved | 7b461a0 |
+| cb_aes_keyexp | 6,442 | +1,114.4, +1,346.7 | +53.8, +16.7 | 11,849 of 11,849 | 0 | proved | 7b461a0 |
+
+The proof of each routed netlist is given the inner stages of the block's synthesis as hints, which guide the
+search and are not believed. Without them the proof of cb_tag_pick found no relation between its registers in
+26 minutes, because synthesis turns the 472 bits of its walk register that hold the ways of the full
+configuration into constants. For nine blocks (cb_front_buf, cb_maint, cb_mem, cb_mshr_k, cb_mshr_wb,
+cb_port, cb_rekey, cb_xbar_ret and cb_xbar_slice) the RTL holds an unknown value, such as a case with no
+matching branch, and the proof lets the netlist choose any value there.
+
+`make gl-sim` synthesizes the whole block at the reduced configuration (2,154,849 cells on commit f7333ee),
+starts the netlist from unknown register values in the second simulator, and finds every control output
+known for the 64 cycles after reset (`reset_x.gl`). `d_read_miss_hit.gl` then passes on that netlist in 505
+cycles. Both ran with zero delays. No routed netlist has been simulated.
 
 `make pnr-account` checks that these blocks hold every cell of the reduced slice. It synthesizes the slice
 with every laid-out unit and every parent (cb_slice, cb_tag, cb_data, cb_mshr and cb_cipher) as a part of its
 own, and lists the cells of each part less the parts it instantiates. Every part with cells of its own must
-be a block of the table, and a parent that only connects its units has none. On commit 649491c the slice
-came to 475,549 cells this way, and five parents still held logic that no block laid out:
-
-| Parent | Cells of its own |
-|---|---|
-| cb_slice | 1,250 |
-| cb_tag | 32,579 |
-| cb_data | 14,686 |
-| cb_mshr | 10,499 |
-| cb_cipher | 152,159 |
-
-The units split from these parents, each with its config in `pnr/`, take that logic. On commit fa18df7 the
-slice comes to 496,740 cells, and `make pnr-account` lists no cells of their own for cb_slice, cb_tag, cb_data,
-cb_mshr and cb_cipher.
+be a block of the table, and a parent that only connects its units has none. On commit fa18df7 the slice
+comes to 496,740 cells this way, and cb_slice, cb_tag, cb_data, cb_mshr and cb_cipher have no cells of
+their own.
 
 
 ## Known issues
