@@ -79,6 +79,21 @@ Tests not yet written or not run
   the RTL of the free-running front. ``r7_rekey_crowding`` among them ran
   802,091 cycles in Verilator with no SAE on the RTL of the relocation SAE,
   before the other changes of the same round were merged.
+- CI leaves out the reduced-size entries of ``dv/tests/top_alt.list``
+  (``ALT_SKIP``), which Verilator runs alike. On the RTL of commit f7333ee,
+  27 of those 78 entries ran in the second simulator, each through
+  ``dv/run_list.sh`` with the 2,400 s limit of ``make test``, and all 27
+  passed: ``c_rekey_writeback``, ``c_rekey_write_around``,
+  ``c_rekey_miss``, ``c_rekey_maint``, ``c_rekey_full_sets``,
+  ``c_rekey_reset``, ``f_maint_in_rekey``, ``f_maint_addr_stream``, the
+  nine ``x_`` entries, ``s1_sae_forced``, ``s1_inval_reclaim``,
+  ``f_sae_empty_stream``, ``f_sae_key_switch``, ``f_draws_neighbour``,
+  ``d_same_id_split``, ``r11_write_order``, ``d_regs``, ``m_ops`` and
+  ``r3_maint_stale_tag``. They took 20 to 1,165 s each and up to 1.6 GB
+  of memory. In four of them the simulator stopped on an internal fault of
+  its own and restarted the run with one of its optimizations off, and each
+  then passed. The other 51 entries, ``chisq_victims.alt`` among them, did
+  not run in the second simulator on that RTL.
 - Review findings F5, F10, F11 and 16 of the flow-control change
   (*Cutbank-SLC design review*) are covered by ``f_sae_key_switch``,
   ``f_pop_stop_latency``, ``f_queue_buffer`` and ``f_rekey_install_rate``,
