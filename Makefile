@@ -49,8 +49,10 @@ ALT_SKIP ?= SIM=alt dv/tests/run_(top\.sh [^ ]+ [0-9]+ reduced|chisq\.sh)
 TOP_SIZES ?= reduced
 # Wall-clock limit of one check of lint, test or elab. The 200,000-cycle share
 # measurement at full size needs about 15 minutes on two loaded cores, and
-# Verilator's lint of the whole block has passed ten minutes on them.
-TEST_TIMEOUT ?= 2400
+# Verilator's lint of the whole block has passed ten minutes on them. In CI on two
+# cores a check shares them with up to three others, and the build of tb_cb_arb
+# (about 1,100 s of processor time) ran past 40 minutes beside the top-level build.
+TEST_TIMEOUT ?= 3600
 # Tests that fail for a known reason, which CI reports without failing
 KNOWN_LIST ?= dv/tests/known_fail.list
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
@@ -180,10 +182,11 @@ lint:
 	@$(MAKE) -s --no-print-directory lint-list > $(OUT)/lint.list
 	@CHECK_TIMEOUT=$(TEST_TIMEOUT) $(RUN_LIST) $(OUT)/lint.list $(OUT)/lint
 
-# The top-level models are built first in the same queue, and the checks that do not
-# run on them follow, so that the build never holds up a slot. The Verilator runs of
-# the top level come last. Each group runs longest first by the CPU seconds of
-# CHECK_SECONDS, and a check without a figure there goes ahead of its group.
+# The top-level models are built first in the same queue. The second simulator's runs
+# follow, so that the build shares the cores with no other build, then the unit tests
+# in Verilator and last the Verilator runs of the top level. Each group runs longest
+# first by the CPU seconds of CHECK_SECONDS, and a check without a figure there goes
+# ahead of its group.
 test:
 	@mkdir -p $(OUT)
 	@{ printf '%s\n' $(foreach size,$(TOP_SIZES),"top.build.$(size) dv/tests/run_top.sh --build $(size)"); \
@@ -191,8 +194,8 @@ test:
 	  awk -v figures=$(or $(wildcard $(CHECK_SECONDS)),/dev/null) \
 	    'FILENAME == figures { if ($$1 !~ /^#/ && NF >= 2) seconds[$$1] = $$2; next } \
 	    /^[[:space:]]*(#|$$)/ { next } \
-	    { top = ($$0 ~ /dv\/tests\/run_(top|chisq)\.sh/ && $$0 !~ /SIM=alt/); \
-	      print top "\t" (($$1 in seconds) ? seconds[$$1] : 1000000) "\t" FNR "\t" $$0 }' \
+	    { group = ($$0 ~ /SIM=alt/) ? 0 : ($$0 ~ /dv\/tests\/run_(top|chisq)\.sh/) ? 2 : 1; \
+	      print group "\t" (($$1 in seconds) ? seconds[$$1] : 1000000) "\t" FNR "\t" $$0 }' \
 	    $(or $(wildcard $(CHECK_SECONDS)),/dev/null) - | \
 	  sort -t "$$(printf '\t')" -k1,1n -k2,2nr -k3,3n | cut -f4-; } > $(OUT)/test.list
 	@NEED_PASS_LINE=1 KNOWN_FAILS=$(KNOWN_LIST) CHECK_TIMEOUT=$(TEST_TIMEOUT) \
