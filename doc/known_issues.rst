@@ -492,6 +492,19 @@ Known weaknesses
   neither the response hold nor the two-read rekey case (see
   *Cutbank-SLC protocol models*).
 
+- ``cb_xbar.arb.reduced`` (``tb_cb_arb``) passes only when Verilator
+  unrolls loops as it does by default. Built with loops of over eight turns
+  left rolled (``--unroll-count 8``), its rewind phase lost 782 requests and
+  saw too few retries and too little traffic after reset. Built with function
+  calls kept out of line as well (``-fno-inline-funcs-eager``), or with that
+  option alone, a partition queue was reported full at cycle 39 with 20
+  requests in it. The cause was not found: it may be an order of evaluation
+  that the testbench or the crossbar's RTL depends on, or the simulator. The
+  other unit testbenches and the top-level model are built with loops of up
+  to eight turns unrolled, and their tests pass so. The runs that failed were
+  the CI run of commit 66b049a and runs by hand of the unit build at
+  ``QUICK_BUILD=1``.
+
 Expected to fail
 ----------------
 
