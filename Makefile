@@ -271,9 +271,8 @@ ci-formal:
 # meanwhile. Lint (one check at a time), elaboration, the mutants and the proofs run
 # one after another beside the test stage, so that every core stays busy and the
 # build shares its cores with at most one other check. A proof's wall-clock limit
-# (FORMAL_LIMIT) is over ten times what the longest CI proof takes alone, so sharing
-# two cores with the tests does not bring it near. The coverage report waits for
-# the tests.
+# (FORMAL_LIMIT, 5,400 s) is over three times the longest CI proof's time on a loaded
+# machine (ci_noninterference, 1,555 s). The coverage report waits for the tests.
 # Each stage keeps its own results and output, shown stage by stage once all have
 # ended. A stage that fails without a failed check of its own counts as one.
 CI_STAGES := lint test coverage elab formal mutants

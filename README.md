@@ -106,8 +106,8 @@ Lint, `make elab`, the mutants and the proofs run one after another beside `make
 take the time a core would otherwise stand idle. `make test` builds the top-level model first, runs the
 unit tests and the second simulator's runs beside the build, and then the Verilator runs of the top level.
 Each group runs longest first by the CPU seconds of `dv/tests/check_seconds.txt`. A proof's wall-clock
-limit is over ten times what the longest CI proof takes alone, so sharing the cores with the tests does
-not bring it near. The output of every stage is shown once all have ended, and a stage that ends in error
+limit (5,400 s) is over three times what the longest CI proof (`ci_noninterference`) took on the shared
+development machine at a load of 65 to 80 (1,555 s). The output of every stage is shown once all have ended, and a stage that ends in error
 without a failed check of its own counts as one failure.
 
 CI runs ten proof entries (`CI_PROOFS` in the `Makefile`): `port_order`, `slice_persist`, `mshr_lines`,
