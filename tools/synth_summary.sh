@@ -26,6 +26,8 @@ while IFS=$'\t' read -r name module params; do
   note=$(grep -m1 'FLOW-040' "$dir/synth.log" 2>/dev/null)
   estimate=$(sed -n -e 's/.* met with \([0-9.]*\) ps to spare.*/+\1/p' \
     -e 's/.* missed by \([0-9.]*\) ps.*/-\1/p' <<<"$note")
+  # A part that only connects units has no timed path, so it has no estimate either.
+  [[ $part_slack == none && -z $estimate ]] && estimate=none
   if [[ -z $seconds || -z $memory || -z $cells || -z $part_slack || -z $estimate ]]; then
     echo "FAIL synth: figures of part $name not read"
     fail=1
