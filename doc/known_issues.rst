@@ -163,24 +163,23 @@ Tests not yet written or not run
 Targets not measured or not met
 -------------------------------
 
-- The 400 MHz clock is not met. ``make synth`` on commit 0eee6ed (the
-  free-running front, before the return-queue destinations of e4fd818)
-  composed the block from its parts into 7,194,238 cells and timed it with
-  pin loads alone at a worst slack of -176.8 ps, against -512 ps on commit
-  bfe6c17 and -1,685 ps on 15177fe. The run took 55 minutes on a machine
-  loaded to between 10 and 50, at a 6.7 GB peak. Every failing path of the
-  composed block runs from the walker's ``head_q`` in cb_rekey through the
-  slice's service select (``svc_op_o``, 182 loads), the crossbar's choice of
-  what may issue in a refill cycle and its install take (``inst_take_o``)
-  into ``inst_q`` of ``cb_mshr_entry``, at -105 to -177 ps in the four
-  slices. Registering the kind of the offered service op in the slice would
-  cut it. That has not been tried. Every other unit meets in the composed
-  block, the worst being cb_data at +22 ps (the K1 register into the
-  free-line candidate) and cb_mem at +80 ps. This is the third redesign of
-  the slice's stall paths, after the two attempts of the registered stall
-  and commit.
+- The composed block's timing is not measured on commit f7333ee.
+  ``make synth`` built every part on it, but on the shared machine the
+  kernel's out-of-memory killer ended the timing of the composed netlist,
+  which needs about 7 GB, and before that the build of cb_data's part. A
+  working tree that held the four changes of e99e78f on 63e20cc, without
+  d4796e4 (the APB write decode) and without the cipher split, was composed
+  by ``make synth`` into 7,213,490 cells and timed with pin loads alone at
+  a worst slack of +14.5 ps, from ``d1_idx_q`` of cb_mshr's K register into
+  ``inst_q`` of ``cb_mshr_entry``, in 1,584 s at a 6.8 GB peak. On commit
+  0eee6ed it was -176.8 ps (-512 ps on bfe6c17). The slice now offers its
+  service op from a register, so the path of 0eee6ed from the walker's
+  ``head_q`` through the service select into the crossbar's install take
+  is gone. The worst unit paths of that composition were cb_mshr +14.5 ps,
+  cb_data +80.9 ps, cb_mem +57.1 ps, the ports +531 ps and cb_tag
+  +474 ps.
 - In their own synthesis, with the block's port delays (a fifth of the
-  period) on their ports and wires by fan-out, four parts miss on the same
+  period) on their ports and wires by fan-out, two parts miss on the same
   commit. The synthesis tool's own layout estimate, which buffers large
   nets, is given beside each.
 
@@ -192,33 +191,46 @@ Targets not measured or not met
        - Slack
        - Estimate
        - Worst path
-     * - ``cb_tag``
-       - -362 ps
-       - +61 ps
-       - ``tinv_q`` of ``cb_tag_inv`` into the tag write buffer's entries,
-         a fan-out that the estimate buffers. In the composed block cb_tag
-         meets at +432 ps.
      * - ``cb_top``
-       - -166 ps
-       - +10 ps
-       - Inside cb_port, the AR queue's read pointer into the order
-         registers ``same_id_q``. In the composed block the ports meet at
-         +471 ps or more.
-     * - ``cb_data``
-       - -59 ps
-       - +4 ps
-       - ``walk_cluster_i`` to ``walk_free_o``, port to port, whose ends are
-         registers of cb_maint.
-     * - ``cb_xbar``
-       - -5 ps
-       - +61 ps
-       - ``lreq_i`` into the ingress FIFO's pointers. It was -262 ps before
-         the enqueue was staged.
+       - -132.2 ps
+       - +1 ps
+       - Inside cb_port, from the AR queue's read pointer through the head
+         select, the burst split and the pop into the order registers
+         ``same_id_q``. About 1,200 ps of it lie between the head's fields
+         and the pop. The compare for both next heads took this path from
+         -166 ps, and now only the pop's select follows the pop. Other paths
+         of the ports miss by up to 25 ps, into ``cur_left_q`` of
+         cb_port_rob from its release register, and from the AR queue's
+         read pointer into the pointer and count of that queue. In the
+         composed block the ports meet (see above).
+     * - ``cb_tag``
+       - -233.3 ps
+       - +74 ps
+       - ``tinv_q`` of ``cb_tag_inv`` through the write buffer's search,
+         the check of the read tag and the slot append into the write
+         buffer's entries, a fan-out that the estimate buffers. In the
+         composed block cb_tag meets (see above), and the layouts of
+         ``cb_tag_inv`` and ``cb_tag_post`` meet.
 
-  The other parts meet: cb_mshr +19 ps, cb_evict +12 ps, cb_mem +128 ps,
-  cb_rekey +365 ps, cb_cipher's own logic +772 ps, ``cb_aes_round`` +39 ps
-  (last round) and +101 ps, ``cb_aes_keyexp`` +557 ps, cb_maint +1,087 ps,
-  and cb_slice, which only connects units, +1,226 ps.
+  The other parts meet: cb_data +7.9 ps, cb_evict +12.2 ps, the crossbar
+  +19.9 ps, cb_mshr +50.2 ps, cb_mem +128.0 ps, cb_rekey +365.2 ps,
+  ``cb_aes_round`` +39.5 ps (last round) and +101.1 ps, ``cb_aes_keyexp``
+  +556.9 ps, cb_cipher's own logic +735.6 ps or more, cb_maint
+  +1,095.2 ps or more, and cb_slice, which only connects units and the
+  service register, +1,442.5 ps.
+- Two further changes were tried on the working tree after commit e99e78f
+  and not landed, because each made its part's own path worse in this
+  synthesis. In cb_port the address queues became two-entry queues whose
+  head is a register, and cb_port_rob stored each entry's beat count after
+  the first beat at allocation. The cb_port unit tests passed and the path
+  into ``cur_left_q`` met, but the cb_top part went to -172.9 ps, because
+  the pop then also enables the queues' head and spare registers. Forming
+  the burst split's values for the first line when a request enters the
+  queue would take the split off the pop's path. In ``cb_tag_wbuf`` the
+  slots were formed with and without the invalidation's push, which then
+  only chose between them. The cb_tag unit tests passed, but cb_tag went to
+  -363.5 ps on a path from the ``tinv_req_i`` port through the bank check
+  to the write buffer's pop, which then drove both sets of slots.
 - The crossbar is above the 40,000-cell limit of ``make pnr`` for a block
   laid out whole, so its layout is taken unit by unit. The cells below count
   every macro tile as one cell, and the slacks are with wires by fan-out and
@@ -273,11 +285,10 @@ Targets not measured or not met
   slice through a damaged release or routing copy, 128 damaged words in all,
   and then finds exactly ``WdataSlots`` slots: a write of another partition
   passes 15 held writes and waits behind 16 (commit 4cdab51).
-- The maintenance walk's free-bitmap word select (one of 2,048 words at full
-  size) was timed in a netlist of ``make synth SYNTH_TOP=cb_data`` taken
-  before the last candidate changes, at +18 ps from port to port with the
-  port delay on both sides. In the slice both of its ends are registers of
-  ``cb_maint``.
+- The maintenance walk's free-bitmap word (one of 2,048 at full size) is
+  selected into a register of ``cb_data_free``, and ``cb_maint`` loads it
+  a cycle after its address. cb_data meets at +7.9 ps in its own
+  synthesis on commit f7333ee.
 - CI time. A clean-clone ``.ci/run`` of commit 890289d with an empty
   ``HOME`` took 24 minutes (1,426 s) on eight cores and ended with 159
   passed, 0 failed and no known failure. It used 128 minutes of user and 8

@@ -61,7 +61,7 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 `make test`, the coverage check, `make elab`, the short proofs and the mutants of the units whose own tests
 pass, and ends with a line `N passed, N failed`. Single steps: `make lint`, `make test`, `make elab`,
 `make model`, `make formal`, `make coverage`, `make mutants UNITS="..."`, and `make sim TB=... FLIST=...`
-for one testbench. `make synth` synthesizes the block (55 minutes and 6.7 GB on two jobs on a loaded machine), and
+for one testbench. `make synth` synthesizes the block (83 minutes and 6.8 GB on six jobs on a machine loaded to about 50), and
 `make pnr` synthesizes, lays out and checks the blocks of the place-and-route table below
 (`make pnr PNR_BLOCKS=cb_port` for one). `make gl-sim` runs two tests on the netlist of the block at the
 reduced configuration. Which tool runs each step is
@@ -135,8 +135,8 @@ by fan-out, and the block's slack counts pin loads alone.
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights.alt` of `dv/tests/top_full.list`, and `m_drr_weights_reduced` in `make test` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.47 in slice 0 and 0.65 in slice 1 | `chisq_victims` |
-| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_tag -362 ps, cb_top with ports and registers -166 ps, cb_data -59 ps, crossbar -5 ps; cb_mshr +19 ps, cb_evict +12 ps, cb_mem +128 ps, cb_rekey +365 ps, cb_cipher +772 ps, cb_aes_round +39 ps, cb_maint +1,087 ps, on commit 0eee6ed | `make synth` |
-| 400 MHz clock, worst slack of the whole block of 7,194,238 cells (0 ps or more) | -176.8 ps, from the walker's `head_q` through the slice's service select and the crossbar's install take into cb_mshr, on commit 0eee6ed (-512 ps on bfe6c17) | `make synth` |
+| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_top with ports and registers -132.2 ps, cb_tag -233.3 ps; cb_data +7.9 ps, cb_evict +12.2 ps, crossbar +19.9 ps, cb_mshr +50.2 ps, cb_mem +128.0 ps, cb_rekey +365.2 ps, cb_aes_round +39.5 ps, cb_cipher +735.6 ps, cb_maint +1,095.2 ps, on commit f7333ee (see the known issues) | `make synth` |
+| 400 MHz clock, worst slack of the whole block (0 ps or more) | not measured on commit f7333ee, whose composed timing ran out of memory; +14.5 ps over 7,213,490 cells on a working tree of e99e78f's four changes without d4796e4 and the cipher split, and -176.8 ps on commit 0eee6ed (see the known issues) | `make synth` |
 | Crossbar units at full size under the layout limit (40,000 cells each) | `cb_xbar_slice` 22,861 cells, `cb_xbar_ret` 22,519 cells, on commit 649491c | `make pnr-synth PNR_TOP=cb_xbar_slice`, and the same for `cb_xbar_ret` |
 | Blocks laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation) | the 25 blocks of the place-and-route table pass, on commits 15177fe and 649491c; the units split for the free-running front are not laid out yet (see the known issues) | `make pnr` |
 | Slice at the reduced configuration under the layout limit (40,000 cells) | 463,084 cells on commit 15177fe, so laid out unit by unit | `make synth SYNTH_TOP=cb_slice SYNTH_PARAMS=Cfg=cb_pkg::CbCfgReduced` |
