@@ -166,7 +166,7 @@ Targets not measured or not met
 - The composed block's timing is not measured on commit f7333ee.
   ``make synth`` built every part on it, but on the shared machine the
   kernel's out-of-memory killer ended the timing of the composed netlist,
-  which needs about 7 GB, and before that the build of cb_data's part. A
+  which needs about 7 GB, twice, so that run has no result. A
   working tree that held the four changes of e99e78f on 63e20cc, without
   d4796e4 (the APB write decode) and without the cipher split, was composed
   by ``make synth`` into 7,213,490 cells and timed with pin loads alone at
