@@ -61,7 +61,7 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 `make test`, the coverage check, `make elab`, the short proofs and the mutants of the units whose own tests
 pass, and ends with a line `N passed, N failed`. Single steps: `make lint`, `make test`, `make elab`,
 `make model`, `make formal`, `make coverage`, `make mutants UNITS="..."`, and `make sim TB=... FLIST=...`
-for one testbench. `make synth` synthesizes the block (55 minutes and 6.7 GB on two jobs on a loaded machine), and
+for one testbench. `make synth` synthesizes the block (83 minutes and 6.8 GB on six jobs on a machine loaded to about 50), and
 `make pnr` synthesizes, lays out and checks the blocks of the place-and-route table below
 (`make pnr PNR_BLOCKS=cb_port` for one). `make gl-sim` runs two tests on the netlist of the block at the
 reduced configuration. Which tool runs each step is
@@ -137,11 +137,11 @@ by fan-out, and the block's slack counts pin loads alone.
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights.alt` of `dv/tests/top_full.list`, and `m_drr_weights_reduced` in `make test` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.47 in slice 0 and 0.65 in slice 1 | `chisq_victims` |
-| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_tag -362 ps, cb_top with ports and registers -166 ps, cb_data -59 ps, crossbar -5 ps; cb_mshr +19 ps, cb_evict +12 ps, cb_mem +128 ps, cb_rekey +365 ps, cb_cipher +772 ps, cb_aes_round +39 ps, cb_maint +1,087 ps, on commit 0eee6ed | `make synth` |
-| 400 MHz clock, worst slack of the whole block of 7,194,238 cells (0 ps or more) | -176.8 ps, from the walker's `head_q` through the slice's service select and the crossbar's install take into cb_mshr, on commit 0eee6ed (-512 ps on bfe6c17) | `make synth` |
+| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_top with ports and registers -132.2 ps, cb_tag -233.3 ps; cb_data +7.9 ps, cb_evict +12.2 ps, crossbar +19.9 ps, cb_mshr +50.2 ps, cb_mem +128.0 ps, cb_rekey +365.2 ps, cb_aes_round +39.5 ps, cb_cipher +735.6 ps, cb_maint +1,095.2 ps, on commit f7333ee (see the known issues) | `make synth` |
+| 400 MHz clock, worst slack of the whole block (0 ps or more) | not measured on commit f7333ee, whose composed timing ran out of memory; +14.5 ps over 7,213,490 cells on a working tree of e99e78f's four changes without d4796e4 and the cipher split, and -176.8 ps on commit 0eee6ed (see the known issues) | `make synth` |
 | Crossbar units at full size under the layout limit (40,000 cells each) | `cb_xbar_slice` 22,958 cells, `cb_xbar_ret` 22,696 cells, on commit f7333ee | `make pnr-block PNR_TOP=cb_xbar_slice`, and the same for `cb_xbar_ret` |
 | Blocks laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation, routed netlist proved equal to the RTL) | all 51 blocks of the place-and-route table pass on the RTL of commit f7333ee; the least margins are +93.0 ps of setup (cb_evict, WC) and +2.9 ps of hold (cb_tag_decode, BC) | `make pnr` |
-| Slice at the reduced configuration under the layout limit (40,000 cells) | 496,740 cells on commit fa18df7, so laid out unit by unit, every cell in a laid-out unit | `make pnr-account` |
+| Slice at the reduced configuration under the layout limit (40,000 cells) | 497,145 cells on commit f7333ee, so laid out unit by unit, every cell in a laid-out unit | `make pnr-account` |
 | Synthesis netlist of the whole block at the reduced configuration (2,154,849 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset, on commit f7333ee | `reset_x.gl` of `make gl-sim` |
 | The same netlist passes a top-level test | `d_read_miss_hit` passes in 505 cycles, on commit f7333ee | `d_read_miss_hit.gl` of `make gl-sim` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
@@ -167,8 +167,8 @@ as in synthesis, and a minimum delay of 50 ps at an input and -25 ps at an outpu
 the clock pin of one register of the block, which stands for the neighbour's register on the same clock tree.
 
 cb_port and the crossbar are laid out at full size, the crossbar as its two units cb_xbar_slice and
-cb_xbar_ret, each under the layout limit of 40,000 cells. The slice has 496,740 cells at the reduced
-configuration (commit fa18df7), so we lay it out unit by unit at that configuration. cb_rekey, cb_maint,
+cb_xbar_ret, each under the layout limit of 40,000 cells. The slice has 497,145 cells at the reduced
+configuration (commit f7333ee), so we lay it out unit by unit at that configuration. cb_rekey, cb_maint,
 cb_mem, cb_evict, cb_slice_ctl, cb_slice_evt and cb_front_buf are laid out whole, and cb_tag, cb_data, cb_mshr
 and cb_cipher, which only connect their units, by those units, each with the parameters it has in the reduced
 slice. A unit without a clock input is timed port to port on a virtual clock of the same period, and where a
@@ -253,9 +253,9 @@ cycles. Both ran with zero delays. No routed netlist has been simulated.
 `make pnr-account` checks that these blocks hold every cell of the reduced slice. It synthesizes the slice
 with every laid-out unit and every parent (cb_slice, cb_tag, cb_data, cb_mshr and cb_cipher) as a part of its
 own, and lists the cells of each part less the parts it instantiates. Every part with cells of its own must
-be a block of the table, and a parent that only connects its units has none. On commit fa18df7 the slice
-comes to 496,740 cells this way, and cb_slice, cb_tag, cb_data, cb_mshr and cb_cipher have no cells of
-their own.
+be a block of the table, and a parent that only connects its units has none. On the RTL of commit f7333ee
+the slice comes to 497,145 cells this way, and cb_slice, cb_tag, cb_data, cb_mshr and cb_cipher have no cells
+of their own.
 
 
 ## Known issues
