@@ -149,7 +149,8 @@ by fan-out, and the block's slack counts pin loads alone.
 | Branches of `rtl/` hit by the same runs (90%) | 98.95% (1,229 of 1,242) | `make ci-coverage` after `make test COVERAGE=1` |
 | Cover points of the top-level testbench hit (every one) | 16 of 16 | `make ci-coverage` after `make test COVERAGE=1` |
 
-The clock is missed in several units and on paths across their borders; see the known issues.
+The clock is missed in the own synthesis of two parts (cb_top's port paths and cb_tag's write buffer), and
+the composed block was not timed on the final RTL; see the known issues. Every laid-out block meets it.
 
 The layout takes the ports and the crossbar at full size and the slice at the reduced configuration
 (`CbCfgReduced`). The SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the data store.
