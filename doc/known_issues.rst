@@ -75,13 +75,13 @@ Tests not yet written or not run
   valid pointer naming that line's tag whatever the code. A pointer that
   names a free way, or a tag whose line is in another cluster, is not tested.
 - The full-size top-level tests in Verilator (``dv/tests/top_full.list``)
-  have not been run on the RTL of the free-running front. Their model was
-  being built on commit f7333ee at the time of writing.
-  ``r7_rekey_crowding`` among them ran 802,091 cycles in Verilator with no
-  SAE on the RTL of the relocation SAE, before the other changes of the
-  same round were merged. The second simulator's entries of the list ran as
-  follows (``make test TEST_LIST=dv/tests/top_full.list ALT_SKIP=``, entry
-  by entry).
+  have not been run on the RTL of the free-running front. On commit
+  f7333ee their model was verilated in 38 minutes on a machine loaded to
+  between 40 and 85, and its C++ compile had not ended when the runs
+  were stopped. ``r7_rekey_crowding`` ran 802,091 cycles in Verilator with
+  no SAE on the RTL of the relocation SAE, before the other changes of the
+  same round were merged. The second simulator's entries of the list ran
+  as follows, each by its command in the list.
 
   .. list-table::
      :header-rows: 1
@@ -98,15 +98,15 @@ Tests not yet written or not run
        - f7333ee
        - Pass in 37,218 and 38,676 cycles, with no SAE.
      * - ``rnd_stress_sae_s25.alt``
-       - 63e20cc
-       - Passes in 90,819 cycles with 12 SAEs.
+       - f7333ee
+       - Passes in 91,092 cycles with 12 SAEs.
      * - ``m_drr_weights.alt``
        - 63e20cc
-       - Passes in 204,643 cycles. Shares 0.5000, 0.2500, 0.1250 and
-         0.1250 for weights 8:4:2:2.
+       - Passes in 204,643 cycles with shares 0.5000, 0.2500, 0.1250 and
+         0.1250 for weights 8:4:2:2. Not repeated on f7333ee.
      * - ``r7_rekey_crowding.alt``
        - f7333ee
-       - Not run to its end (running).
+       - Had not ended after 100 minutes.
 - Review findings F5, F10, F11 and 16 of the flow-control change
   (*Cutbank-SLC design review*) are covered by ``f_sae_key_switch``,
   ``f_pop_stop_latency``, ``f_queue_buffer`` and ``f_rekey_install_rate``,
@@ -331,9 +331,12 @@ Mutants that survive
 
 No row of ``dv/mutants/mutants.tsv`` survives.
 ``make mutants UNITS="cb_port cb_tag cb_data cb_mem cb_mshr cb_regs"``, with
-no row deferred, was run on commit 1668b5b (the RTL of 63e20cc, with the
-per-port copies of the tag init walk) and ended with 28 passed, 0 failed and
-2 waived. Of the 30 rows, 26 are caught by a test, two are proved
+no row deferred, ended with 28 passed, 0 failed and 2 waived on the RTL of
+commit 63e20cc (the per-port copies of the tag init walk, with the table of
+1668b5b) and again on the frozen RTL of f7333ee (the split cipher and the
+timing changes of the ports, the crossbar FIFOs, the free bitmap,
+maintenance and the slice control). Every row was caught by the same check
+in both runs. Of the 30 rows, 26 are caught by a test, two are proved
 equivalent with eqy by scripts in ``dv/mutants/equiv`` that
 ``make mutants`` runs on the faulty copy, and two are waived as equivalent
 by inspection. A proof that fails or does not end within the proof time-out
@@ -342,14 +345,14 @@ cb_mshr, cb_regs and cb_tag run their mutants in CI, and the other units
 have no rows. cb_tag's proof row M003 runs only in
 ``make mutants`` (``CI_MUTANT_DEFER``), because it took 16 to 40 minutes on
 the unsplit cb_tag. On the split cb_tag it is proved in 9 to 23 s, and
-M016's proof took 149 to 205 s, with the machine loaded to about 50.
+M016's proof took 149 to 222 s, with the machine loaded to about 50.
 
 Rows M002, M006, M022 and M028 left the table when their lines were gone,
 and M031 to M034 were drawn in their place. Rows whose text moved into the
 split units follow it, with the same faults. The runner takes the nearest
-line within 20 of a row's line that holds its old text, so on commit
-1668b5b the rows were pointed at the lines that their drawn lines moved to.
-Before that, M033 had moved 49 lines and no longer ran, and M020 landed on
+line within 20 of a row's line that holds its old text, so on commits
+1668b5b and 2fc8fd4 the rows were pointed at the lines that their drawn
+lines moved to. Before that, M033 had moved 49 lines and no longer ran, and M020 landed on
 another copy of its text five lines above its own. Both are killed on
 their own lines. M004's line lost its text when cb_tag was split, and the
 row now names the line that the runner had taken since then. The ten rows

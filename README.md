@@ -87,8 +87,8 @@ The second simulator runs in CI where it adds to the Verilator runs:
 The reduced-size tests of `dv/tests/top_alt.list` repeat tests that Verilator runs in CI, so `make test`
 leaves them out (`ALT_SKIP` in the `Makefile`), and `make test ALT_SKIP=` runs them. The second simulator's
 runs of unit tests that Verilator runs alike are in `dv/tests/alt.list`, which the mutants use. The full-size
-share measurement (about seven minutes on two cores in the second simulator), `s3_noninterference` in the
-second simulator (about 45 minutes) and the full-size top-level tests in Verilator are in
+share measurement (20 minutes in the second simulator on a loaded machine), `s3_noninterference` in the
+second simulator (4 to 9 minutes, once 45) and the full-size top-level tests in Verilator are in
 `dv/tests/top_full.list`, which CI does not run (`make test TEST_LIST=dv/tests/top_full.list`). Unit
 testbenches whose build is most of their time are compiled without optimization (`QUICK_BUILD=1` in
 `dv/tests/tests.list`).
@@ -133,7 +133,7 @@ by fan-out, and the block's slack counts pin loads alone.
 | All-hit four-port stream (0.9 lookups per cycle per slice) | 1.000 | `m_all_hit` |
 | The same stream during a rekey (0.75) | 0.797 to 0.798 | `m_rekey_lookups` |
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
-| Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `m_drr_weights.alt` of `dv/tests/top_full.list`, and `m_drr_weights_reduced` in `make test` |
+| Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250, on commit 63e20cc | `m_drr_weights.alt` of `dv/tests/top_full.list`, and `m_drr_weights_reduced` in `make test` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.47 in slice 0 and 0.65 in slice 1 | `chisq_victims` |
 | 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_tag -362 ps, cb_top with ports and registers -166 ps, cb_data -59 ps, crossbar -5 ps; cb_mshr +19 ps, cb_evict +12 ps, cb_mem +128 ps, cb_rekey +365 ps, cb_cipher +772 ps, cb_aes_round +39 ps, cb_maint +1,087 ps, on commit 0eee6ed | `make synth` |
 | 400 MHz clock, worst slack of the whole block of 7,194,238 cells (0 ps or more) | -176.8 ps, from the walker's `head_q` through the slice's service select and the crossbar's install take into cb_mshr, on commit 0eee6ed (-512 ps on bfe6c17) | `make synth` |
