@@ -75,12 +75,16 @@ Tests not yet written or not run
   valid pointer naming that line's tag whatever the code. A pointer that
   names a free way, or a tag whose line is in another cluster, is not tested.
 - The full-size top-level tests in Verilator (``dv/tests/top_full.list``)
-  have not been run on the RTL of the free-running front. On commit
-  f7333ee their model was verilated in 38 minutes on a machine loaded to
-  between 40 and 85, and its C++ compile had not ended when the runs
-  were stopped. ``r7_rekey_crowding`` ran 802,091 cycles in Verilator with
-  no SAE on the RTL of the relocation SAE, before the other changes of the
-  same round were merged. The second simulator's entries of the list ran
+  have not been run to their end on the RTL of the free-running front. On
+  commit f7333ee their model took 38 minutes to verilate and about 50 more
+  to compile, on a machine loaded to between 30 and 85, where the memory
+  limit also ended the first compile. The entries then ran one at a time,
+  and ``r7_rekey_crowding``, the first, had not ended after 16 minutes when
+  this list was written. The other full-size Verilator entries and the
+  list's three reduced-size Verilator entries of ``rnd_stress`` did not
+  run on that commit. ``r7_rekey_crowding`` earlier ran 802,091 cycles in
+  Verilator with no SAE on the RTL of the relocation SAE, before the other
+  changes of the same round were merged. The second simulator's entries of the list ran
   as follows, each by its command in the list.
 
   .. list-table::
@@ -106,7 +110,7 @@ Tests not yet written or not run
          0.1250 for weights 8:4:2:2. Not repeated on f7333ee.
      * - ``r7_rekey_crowding.alt``
        - f7333ee
-       - Had not ended after 100 minutes.
+       - Stopped for memory after 76 minutes, without a result.
 - Review findings F5, F10, F11 and 16 of the flow-control change
   (*Cutbank-SLC design review*) are covered by ``f_sae_key_switch``,
   ``f_pop_stop_latency``, ``f_queue_buffer`` and ``f_rekey_install_rate``,
