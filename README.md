@@ -116,10 +116,12 @@ whole-slice properties at depths 14 and 15 with the goals that lie within them. 
 and `pointers` entries run only in `make formal`, where they do not reach all their goals within the time
 they were given (see [doc/proofs.rst](doc/proofs.rst) and the known issues).
 
-A clean-clone `.ci/run` of commit 66b049a with an empty `HOME`, pinned to two cores (`taskset -c 0,1`),
-took 60 minutes (3,583 s) and ended with `158 passed, 1 failed`. The failed check, `cb_xbar.arb.reduced`,
-is built since commit 0e784fd with the loop unrolling it passed with. That is over the aim of thirty minutes
-(see the known issues).
+A clean-clone `.ci/run` of commit 7886ade with an empty `HOME` ended with `169 passed, 0 failed` and no
+known failure in 2,308 s (38 minutes), pinned to five and then six cores of the shared machine
+(`taskset -c 2-6`, widened to `2-7` after 18 minutes), beside other runs. The commits after it change
+documents, a comment of the `Makefile` and the synthesis summary script only, which CI does not run. Pinned
+to two cores, the best completed run is that of commit 66b049a, which took 60 minutes (3,583 s) and ended
+with `158 passed, 1 failed`, over the aim of thirty minutes (see the known issues for both runs).
 
 ## Measured results
 
@@ -145,9 +147,9 @@ by fan-out, and the block's slack counts pin loads alone.
 | Synthesis netlist of the whole block at the reduced configuration (2,154,849 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset, on commit f7333ee | `reset_x.gl` of `make gl-sim` |
 | The same netlist passes a top-level test | `d_read_miss_hit` passes in 505 cycles, on commit f7333ee | `d_read_miss_hit.gl` of `make gl-sim` |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `cb_tag_sae.alt` |
-| Lines of `rtl/` hit by the Verilator runs of `make test` (90%) | 99.46% (3,717 of 3,737) | `make ci-coverage` after `make test COVERAGE=1` |
-| Branches of `rtl/` hit by the same runs (90%) | 98.95% (1,229 of 1,242) | `make ci-coverage` after `make test COVERAGE=1` |
-| Cover points of the top-level testbench hit (every one) | 16 of 16 | `make ci-coverage` after `make test COVERAGE=1` |
+| Lines of `rtl/` hit by the Verilator runs of `make test` (90%) | 99.37% (3,771 of 3,795), on commit 7886ade | `make ci-coverage` after `make test COVERAGE=1` |
+| Branches of `rtl/` hit by the same runs (90%) | 98.97% (1,251 of 1,264), on commit 7886ade | `make ci-coverage` after `make test COVERAGE=1` |
+| Cover points of the top-level testbench hit (every one) | 16 of 16, on commit 7886ade | `make ci-coverage` after `make test COVERAGE=1` |
 
 The clock is missed in the own synthesis of two parts (cb_top's port paths and cb_tag's write buffer), and
 the composed block was not timed on the final RTL; see the known issues. Every laid-out block meets it.
