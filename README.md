@@ -133,10 +133,10 @@ by fan-out, and the block's slack counts pin loads alone.
 
 | Target | Figure | Test |
 |---|---|---|
-| Hit latency, AR acceptance to first R beat (28 cycles) | 27 cycles | `m_hit_latency` |
-| All-hit four-port stream (0.9 lookups per cycle per slice) | 1.000 | `m_all_hit` |
-| The same stream during a rekey (0.75) | 0.797 to 0.798 | `m_rekey_lookups` |
-| All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `r12_write_hit_throughput` |
+| Hit latency, AR acceptance to first R beat (28 cycles) | 27 cycles, on commit 7886ade | `m_hit_latency` |
+| All-hit four-port stream (0.9 lookups per cycle per slice) | 1.000, on commit 7886ade | `m_all_hit` |
+| The same stream during a rekey (0.75) | 0.803 in every slice, on commit 7886ade | `m_rekey_lookups` |
+| All-write-hit stream in one 8-cluster partition (0.9) | 1.000, on commit 7886ade | `r12_write_hit_throughput` |
 | Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250, on commit 63e20cc | `m_drr_weights.alt` of `dv/tests/top_full.list`, and `m_drr_weights_reduced` in `make test` |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.47 in slice 0 and 0.65 in slice 1 | `chisq_victims` |
 | 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_top with ports and registers -132.2 ps, cb_tag -233.3 ps; cb_data +7.9 ps, cb_evict +12.2 ps, crossbar +19.9 ps, cb_mshr +50.2 ps, cb_mem +128.0 ps, cb_rekey +365.2 ps, cb_aes_round +39.5 ps, cb_cipher +735.6 ps, cb_maint +1,095.2 ps, on commit f7333ee (see the known issues) | `make synth` |
