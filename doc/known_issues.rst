@@ -339,9 +339,11 @@ Targets not measured or not met
   ``HOME``, passed (``169 passed, 0 failed``) in 2,308 s on five and then six
   cores of the shared machine, beside other runs. It holds the ten proof
   entries, of which ``ci_noninterference`` took 782 s and ``ci_pointers``
-  537 s. A run of commit 32dcb18 pinned to two cores had passed 85 checks with no
-  failure after 56 minutes and had not ended when this list was written, so
-  the best completed two-core figure is the following.
+  537 s. A clean-clone run of commit 32dcb18 pinned to two cores, before those
+  proof entries were merged, took 71 minutes (4,237 s) and ended with
+  ``166 passed, 0 failed``. Its checks used 7,655 s of processor time
+  without the proofs and mutants, which report wall time only, so two
+  cores cannot end them in under about 64 minutes. An earlier run follows.
   A clean-clone ``.ci/run`` of commit 66b049a with an empty
   ``HOME``, pinned to two cores (``taskset -c 0,1``), took 60 minutes
   (3,583 s) and ended with ``158 passed, 1 failed``, against the aim of thirty.

@@ -120,8 +120,9 @@ A clean-clone `.ci/run` of commit 7886ade with an empty `HOME` ended with `169 p
 known failure in 2,308 s (38 minutes), pinned to five and then six cores of the shared machine
 (`taskset -c 2-6`, widened to `2-7` after 18 minutes), beside other runs. The commits after it change
 documents, a comment of the `Makefile` and the synthesis summary script only, which CI does not run. Pinned
-to two cores, the best completed run is that of commit 66b049a, which took 60 minutes (3,583 s) and ended
-with `158 passed, 1 failed`, over the aim of thirty minutes (see the known issues for both runs).
+to two cores (`taskset -c 0,1`), a clean-clone run of commit 32dcb18, before the proofs' whole-slice CI
+entries were merged, took 71 minutes (4,237 s) and ended with `166 passed, 0 failed`, over the aim of thirty
+minutes (see the known issues).
 
 ## Measured results
 
