@@ -858,3 +858,11 @@ Not proved
 - No fault was planted for the whole-slice proofs themselves. The two faults
   above were run against their simulation twin only.
 - The arbiter and queue harnesses are not run in a simulator.
+
+Earlier runs
+------------
+
+In the clean-clone CI run of commit 7886ade (``.ci/run`` on five and then
+six cores of the shared machine, beside other runs), all ten entries of
+``CI_PROOFS`` passed, and ``ci_noninterference`` took 782 s and
+``ci_pointers`` 537 s.
