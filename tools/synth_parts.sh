@@ -6,6 +6,11 @@ parts=$out/parts
 rm -rf "$parts"
 mkdir -p "$parts"
 : > "$parts/list"
+# Part builds that run at once, sharing the SYN_THREADS threads. The timing of
+# the composed netlist takes them all.
+parallel=${SYN_PARALLEL:-1}
+part_threads=$(( SYN_THREADS / parallel > 0 ? SYN_THREADS / parallel : 1 ))
+trap 'kill $(jobs -p) 2>/dev/null' EXIT
 
 fail() {
   echo "FAIL synth: $*"
@@ -14,18 +19,25 @@ fail() {
 
 # BUILD ONE PART
 # $1 folder, $2 module, $3 parameters. Every part named in SYN_PARTS below the
-# module stays a black box, and each distinct box with its parameters is queued.
+# module stays a black box. Runs in the background, so it only writes its folder.
 build() {
   local dir=$parts/$1 start
   mkdir -p "$dir"
   echo "$2" > "$dir/module"
   echo "$3" > "$dir/params"
   start=$(date +%s)
-  SYN_TOP=$2 SYN_PARAMS=$3 SYN_OUT=$dir SYN_BOXES=$SYN_PARTS SYN_ENDPOINTS=0 \
-    timeout "$SYN_TIMEOUT" "$GATESYN" tools/synth.tcl > "$dir/synth.log" 2>&1 \
-    || { tail -20 "$dir/synth.log"; fail "part $1 ($2) did not build"; }
+  SYN_TOP=$2 SYN_PARAMS=$3 SYN_OUT=$dir SYN_BOXES=$SYN_PARTS SYN_ENDPOINTS=0 SYN_THREADS=$part_threads \
+    timeout "$SYN_TIMEOUT" "$GATESYN" tools/synth.tcl > "$dir/synth.log" 2>&1 || return 1
   echo $(( $(date +%s) - start )) > "$dir/seconds"
-  [[ -s $dir/$2.v && -s $dir/results.txt ]] || fail "part $1 wrote no netlist or results"
+}
+
+# QUEUE THE BOXES OF A BUILT PART
+# Each distinct box with its parameters is queued once. Only the scheduler
+# below calls this, so the list has one writer.
+queue_boxes() {
+  local dir=$parts/$1 module params count
+  [[ -s $dir/$2.v && -s $dir/results.txt && -s $dir/seconds ]] \
+    || { tail -20 "$dir/synth.log"; fail "part $1 ($2) did not build"; }
   python3 tools/synth_compose.py boxes "$dir/$2.v" $SYN_PARTS > "$dir/boxes" \
     || fail "boxes of part $1 not read"
   while IFS=$'\t' read -r module params; do
@@ -38,12 +50,21 @@ build() {
 }
 
 # PARTS
+# A part starts as soon as the part above it has named it and a place is free.
 printf '%s\t%s\t%s\n' "$SYN_TOP" "$SYN_TOP" "$SYN_PARAMS" >> "$parts/list"
-done_count=0
-while (( done_count < $(wc -l < "$parts/list") )); do
-  done_count=$(( done_count + 1 ))
-  IFS=$'\t' read -r name module params < <(sed -n "${done_count}p" "$parts/list")
-  build "$name" "$module" "$params"
+started=0
+declare -A running=()
+while (( started < $(wc -l < "$parts/list") )) || (( ${#running[@]} )); do
+  while (( started < $(wc -l < "$parts/list") && ${#running[@]} < parallel )); do
+    started=$(( started + 1 ))
+    IFS=$'\t' read -r name module params < <(sed -n "${started}p" "$parts/list")
+    build "$name" "$module" "$params" &
+    running[$!]="$name $module"
+  done
+  wait -n -p finished
+  read -r name module <<<"${running[$finished]}"
+  unset "running[$finished]"
+  queue_boxes "$name" "$module"
 done
 
 # COMPOSE AND TIME

@@ -163,6 +163,9 @@ SYNTH_TIMEOUT ?= 2400
 SYNTH_ENDPOINTS ?= 100000000
 # 1 writes the inner stages of every part build, for the equivalence check
 SYNTH_STAGES ?=
+# Part builds at once, which share the JOBS threads. The four slices are
+# built as separate parts, so several builds at once shorten the wall time
+SYNTH_PARALLEL ?= 1
 
 .PHONY: synth
 synth:
@@ -173,7 +176,7 @@ synth:
 	@SYN_TOP=$(SYNTH_TOP) SYN_FLISTS="$(SYNTH_FLIST) $(MACRO_FLIST)" SYN_DEFINES=$(MACRO_DEFINE) \
 	  SYN_PARAMS="$(SYNTH_PARAMS)" SYN_PARTS="$(SYNTH_PARTS)" SYN_SDC=$(SYNTH_SDC) \
 	  SYN_OUT=$(SYNTH_OUT) SYN_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" \
-	  SYN_DONT_USE="$(ASAP7_DONT_USE)" SYN_THREADS=$(JOBS) SYN_STAGES=$(SYNTH_STAGES) \
+	  SYN_DONT_USE="$(ASAP7_DONT_USE)" SYN_THREADS=$(JOBS) SYN_PARALLEL=$(SYNTH_PARALLEL) SYN_STAGES=$(SYNTH_STAGES) \
 	  SYN_TIMEOUT=$(SYNTH_TIMEOUT) SYN_ENDPOINTS=$(SYNTH_ENDPOINTS) GATESYN=$(GATESYN) TMPDIR=/tmp \
 	  tools/synth_parts.sh
 	@tools/synth_summary.sh $(SYNTH_OUT) "$(SYNTH_UNITS)" $(SYNTH_ENDPOINTS)
