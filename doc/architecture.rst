@@ -71,15 +71,28 @@ the write tracker keep their entries of one ID in a list, and the entries that
 hold the ID of the next allocation are found a cycle ahead, from a copy of the
 address queue's IDs, so the ID compare is not on the path from the address
 queue into the lists. The compare is made for both heads that the queue can
-show in the next cycle, with and without a pop, and the pop, which comes late
-from the burst split, only chooses between them. The port computes the slice
-hash and a one-hot partition of each line request before its output register.
-The reorder buffer takes one write and one read per cycle, because each read
-line is written once and read once and a single-port array would cap the port
-at half a line per
-cycle. A write burst is tracked until every line has been acknowledged, and
-its B carries the worst response. Reserved or malformed bursts are answered
-SLVERR inside the port.
+show in the next cycle, with and without a pop, and the pop only chooses
+between them.
+
+The port computes the slice hash and a one-hot partition of each line request
+before its output register. The reorder buffer takes one write and one read per
+cycle, because each read line is written once and read once and a single-port
+array would cap the port at half a line per cycle. A write burst is tracked
+until every line has been acknowledged, and its B carries the worst response.
+Reserved or malformed bursts are answered SLVERR inside the port.
+
+The burst split is formed a cycle ahead of its use, so the pop and the
+allocation in the lists read registers only. When a request enters its address
+queue, the split of its first line is formed and kept beside its ID. That is
+the number of beats up to the end of the line, whether the line is the burst's
+last, the beats left after it and the address of the next line. In the cycle a
+line is sent, the split of the line after it is formed into the split
+registers. Every later line starts at a line boundary, so it takes the smaller
+of the beats left and the beats of a whole line. A WRAP burst that spans lines
+goes back to the first line of its container. The write side keeps in the same
+way, for the next W beat, whether it ends its burst and whether it closes its
+line. The reorder buffer counts down a line's beats only while the line is
+current, so the count of a newly granted entry goes to its register unchanged.
 
 Crossbar and partition queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -35,6 +35,7 @@ module cb_port #(
 
   typedef logic [PageW-1:0] page_off_t;
   typedef logic [BeatsW-1:0] beats_t;
+  typedef logic [PageW-LineOffW-1:0] page_line_t;
 
   typedef logic [$clog2(QueueDepth)-1:0] queue_ptr_t;
 
@@ -67,6 +68,77 @@ module cb_port #(
     wrap_ok = ((len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15)) &&
         ((offset & LineOffW'(size_mask(size))) == '0);
     return (burst == BurstReserved) || (size > MaxSize) || ((burst == BurstWrap) && !wrap_ok);
+  endfunction
+
+  // A good INCR burst, or a good WRAP burst over more than one line
+  function automatic logic burst_spans(logic [1:0] burst, logic [2:0] size, logic [7:0] len,
+                                       logic [LineOffW-1:0] offset);
+    return !burst_bad(burst, size, len, offset) &&
+        ((burst == BurstIncr) ||
+         ((burst == BurstWrap) && ((wrap_mask(len[3:0], size) >> LineOffW) != '0)));
+  endfunction
+
+  // Line after the given one. A WRAP burst goes back to the start of its container.
+  function automatic page_line_t next_line(page_line_t line, logic [1:0] burst, logic [2:0] size,
+                                           logic [3:0] len);
+    page_line_t line_mask;
+    line_mask = page_line_t'(wrap_mask(len, size) >> LineOffW);
+    return (burst == BurstWrap) ? ((line & ~line_mask) | ((line + 1'b1) & line_mask)) : line + 1'b1;
+  endfunction
+
+  // The beat at this offset is the last one of its line.
+  function automatic logic line_end(logic [LineOffW-1:0] offset, logic [2:0] size);
+    return &(offset | LineOffW'(size_mask(size)));
+  endfunction
+
+  // FIRST SPLIT
+  // The split of a burst's first line, or its first W beat, is formed as the
+  // request enters its address queue, so the pop and the order lists read
+  // registers only. Every later line starts at a line boundary.
+  typedef struct packed {
+    logic       bad;
+    logic       last;   // the first line is the last
+    logic [7:0] beats;  // beats of the first line minus one
+    beats_t     rest;   // beats after the first line
+    page_line_t next;   // line of the second line
+  } read_split_t;
+
+  typedef struct packed {
+    logic bad;
+    logic spans;
+    logic last;    // a single beat
+    logic closes;  // the first beat closes its line
+  } write_split_t;
+
+  function automatic read_split_t read_first(page_off_t addr, logic [1:0] burst, logic [2:0] size,
+                                             logic [7:0] len);
+    read_split_t                split;
+    logic        [LineOffW-1:0] offset;
+    logic        [  LineOffW:0] line_rest;
+    beats_t                     to_end;
+    beats_t                     total;
+    beats_t                     first;
+    offset      = addr[LineOffW-1:0] & ~LineOffW'(size_mask(size));
+    line_rest   = (LineOffW + 1)'(LineBytes) - {1'b0, offset};
+    to_end      = BeatsW'(line_rest >> size);
+    total       = BeatsW'(len) + 1'b1;
+    split.bad   = burst_bad(burst, size, len, addr[LineOffW-1:0]);
+    split.last  = !burst_spans(burst, size, len, addr[LineOffW-1:0]) || (total <= to_end);
+    first       = split.last ? total : to_end;
+    split.beats = 8'(first - 1'b1);
+    split.rest  = total - first;
+    split.next  = next_line(addr[PageW-1:LineOffW], burst, size, len[3:0]);
+    return split;
+  endfunction
+
+  function automatic write_split_t write_first(logic [LineOffW-1:0] offset, logic [1:0] burst,
+                                               logic [2:0] size, logic [7:0] len);
+    write_split_t split;
+    split.bad    = burst_bad(burst, size, len, offset);
+    split.spans  = burst_spans(burst, size, len, offset);
+    split.last   = len == '0;
+    split.closes = split.last || (split.spans && line_end(offset, size));
+    return split;
   endfunction
 
   // ADDRESS QUEUES
@@ -119,24 +191,28 @@ module cb_port #(
       .count_o()
   );
 
-  // NEXT HEAD IDS
+  // NEXT HEAD IDS AND FIRST SPLITS
   // The order lists compare the ID of the next allocation a cycle ahead, so
   // each address queue's IDs are kept again here. Both possible heads of the
   // next cycle are offered, because the pop is known late.
-  logic       [QueueDepth-1:0][UpIdW-1:0] ar_id_q;
-  logic       [QueueDepth-1:0][UpIdW-1:0] aw_id_q;
-  queue_ptr_t                             ar_write_q;
-  queue_ptr_t                             ar_read_q;
-  queue_ptr_t                             aw_write_q;
-  queue_ptr_t                             aw_read_q;
-  queue_ptr_t                             ar_read_after;
-  queue_ptr_t                             aw_read_after;
-  logic                                   ar_push;
-  logic                                   aw_push;
-  logic       [     UpIdW-1:0]            ar_stay_id;
-  logic       [     UpIdW-1:0]            ar_pop_id;
-  logic       [     UpIdW-1:0]            aw_stay_id;
-  logic       [     UpIdW-1:0]            aw_pop_id;
+  logic         [QueueDepth-1:0][UpIdW-1:0] ar_id_q;
+  logic         [QueueDepth-1:0][UpIdW-1:0] aw_id_q;
+  read_split_t  [QueueDepth-1:0]            ar_first_q;
+  write_split_t [QueueDepth-1:0]            aw_first_q;
+  read_split_t                              rd_first;
+  write_split_t                             wr_first;
+  queue_ptr_t                               ar_write_q;
+  queue_ptr_t                               ar_read_q;
+  queue_ptr_t                               aw_write_q;
+  queue_ptr_t                               aw_read_q;
+  queue_ptr_t                               ar_read_after;
+  queue_ptr_t                               aw_read_after;
+  logic                                     ar_push;
+  logic                                     aw_push;
+  logic         [     UpIdW-1:0]            ar_stay_id;
+  logic         [     UpIdW-1:0]            ar_pop_id;
+  logic         [     UpIdW-1:0]            aw_stay_id;
+  logic         [     UpIdW-1:0]            aw_pop_id;
 
   function automatic queue_ptr_t next_ptr(queue_ptr_t ptr);
     return (ptr == queue_ptr_t'(QueueDepth - 1)) ? '0 : ptr + 1'b1;
@@ -168,9 +244,22 @@ module cb_port #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (ar_push) ar_id_q[ar_write_q] <= axi_req_i.ar.id;
-    if (aw_push) aw_id_q[aw_write_q] <= axi_req_i.aw.id;
+    if (ar_push) begin
+      ar_id_q[ar_write_q] <= axi_req_i.ar.id;
+      ar_first_q[ar_write_q] <= read_first(
+          axi_req_i.ar.addr[PageW-1:0], axi_req_i.ar.burst, axi_req_i.ar.size, axi_req_i.ar.len
+      );
+    end
+    if (aw_push) begin
+      aw_id_q[aw_write_q] <= axi_req_i.aw.id;
+      aw_first_q[aw_write_q] <= write_first(
+          axi_req_i.aw.addr[LineOffW-1:0], axi_req_i.aw.burst, axi_req_i.aw.size, axi_req_i.aw.len
+      );
+    end
   end
+
+  assign rd_first = ar_first_q[ar_read_q];
+  assign wr_first = aw_first_q[aw_read_q];
 
   // LINE REQUEST QUEUE
   logic        lreq_full;
@@ -206,66 +295,75 @@ module cb_port #(
   // READ SPLIT
   // The head of the AR queue is split in place, one line per cycle. Every
   // line takes a reorder-buffer entry, and a bad burst takes one entry for
-  // all its beats and sends nothing.
-  logic            rd_started_q;
-  page_off_t       rd_addr_q;
-  beats_t          rd_left_q;
-  page_off_t       rd_addr;
-  beats_t          rd_left;
-  logic            rd_bad;
-  logic      [5:0] rd_offset;
-  logic      [6:0] rd_to_end;
-  logic            rd_spans;
-  beats_t          rd_beats;
-  logic            rd_last_line;
-  page_off_t       rd_line_start;
-  page_off_t       rd_wrap_mask;
-  page_off_t       rd_next;
-  logic            rob_ready;
-  rob_tag_t        rob_tag;
-  logic            rd_want;
-  logic            rd_grant;
-  logic            rd_go;
+  // all its beats and sends nothing. The line after the one sent is split
+  // into the split registers in the same cycle.
+  logic             rd_started_q;
+  page_line_t       rd_line_q;
+  page_line_t       rd_next_q;
+  logic             rd_last_q;
+  logic       [7:0] rd_beats_q;
+  beats_t           rd_rest_q;
+  page_line_t       rd_line;
+  page_line_t       rd_next;
+  logic             rd_bad;
+  logic       [7:0] rd_beats;  // minus one
+  logic             rd_last_line;
+  beats_t           rd_rest;
+  beats_t           line_beats;
+  logic             after_last;
+  beats_t           after_beats;
+  logic             rob_ready;
+  rob_tag_t         rob_tag;
+  logic             rd_want;
+  logic             rd_grant;
+  logic             rd_go;
 
-  assign rd_addr = rd_started_q ? rd_addr_q : ar_head.addr[PageW-1:0];
-  assign rd_left = rd_started_q ? rd_left_q : BeatsW'(ar_head.len) + 1'b1;
-  assign rd_bad = burst_bad(ar_head.burst, ar_head.size, ar_head.len, ar_head.addr[LineOffW-1:0]);
-  assign rd_offset = rd_addr[LineOffW-1:0] & ~LineOffW'(size_mask(ar_head.size));
-  assign rd_to_end = 7'((7'(LineBytes) - {1'b0, rd_offset}) >> ar_head.size);
-  assign rd_wrap_mask = wrap_mask(ar_head.len[3:0], ar_head.size);
-  assign rd_spans      = !rd_bad && ((ar_head.burst == BurstIncr) ||
-      ((ar_head.burst == BurstWrap) && (rd_wrap_mask[PageW-1:LineOffW] != '0)));
-  assign rd_beats = (rd_spans && (BeatsW'(rd_to_end) < rd_left)) ? BeatsW'(rd_to_end) : rd_left;
-  assign rd_last_line = (rd_beats == rd_left);
-  assign rd_line_start = {rd_addr[PageW-1:LineOffW], LineOffW'(0)};
-  assign rd_next       = (ar_head.burst == BurstWrap) ?
-      ((rd_line_start & ~rd_wrap_mask) | ((rd_line_start + PageW'(LineBytes)) & rd_wrap_mask)) :
-      (rd_line_start + PageW'(LineBytes));
+  assign rd_bad       = rd_first.bad;
+  assign rd_line      = rd_started_q ? rd_line_q : ar_head.addr[PageW-1:LineOffW];
+  assign rd_next      = rd_started_q ? rd_next_q : rd_first.next;
+  assign rd_last_line = rd_started_q ? rd_last_q : rd_first.last;
+  assign rd_beats     = rd_started_q ? rd_beats_q : rd_first.beats;
+  assign rd_rest      = rd_started_q ? rd_rest_q : rd_first.rest;
 
-  assign rd_want = !ar_empty && rob_ready && !rd_bad;
-  assign rd_go = !ar_empty && rob_ready && (rd_bad || rd_grant);
-  assign rd_push = rd_go && !rd_bad;
-  assign ar_pop = rd_go && rd_last_line;
+  // Split of the following line
+  assign line_beats   = BeatsW'(7'(LineBytes) >> ar_head.size);
+  assign after_last   = rd_rest <= line_beats;
+  assign after_beats  = after_last ? rd_rest : line_beats;
+
+  assign rd_want      = !ar_empty && rob_ready && !rd_bad;
+  assign rd_go        = !ar_empty && rob_ready && (rd_bad || rd_grant);
+  assign rd_push      = rd_go && !rd_bad;
+  assign ar_pop       = rd_go && rd_last_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_started_q <= 1'b0;
-      rd_addr_q    <= '0;
-      rd_left_q    <= '0;
+      rd_line_q    <= '0;
+      rd_next_q    <= '0;
+      rd_last_q    <= 1'b0;
+      rd_beats_q   <= '0;
+      rd_rest_q    <= '0;
     end else if (rd_go) begin
       rd_started_q <= !rd_last_line;
-      rd_addr_q    <= rd_next;
-      rd_left_q    <= rd_left - rd_beats;
+      rd_line_q    <= rd_next;
+      rd_next_q    <= next_line(rd_next, ar_head.burst, ar_head.size, ar_head.len[3:0]);
+      rd_last_q    <= after_last;
+      rd_beats_q   <= 8'(after_beats - 1'b1);
+      rd_rest_q    <= rd_rest - after_beats;
     end
   end
 
   // WRITE MERGE
   // W beats of the burst at the head of the AW queue are merged into a line
   // image. A line leaves with the beat that closes it, so a W beat that
-  // closes a line is taken only with a free line-request slot.
+  // closes a line is taken only with a free line-request slot. Whether the
+  // next beat ends its burst or closes its line is registered with the beat
+  // before it.
   logic      wr_started_q;
   page_off_t wr_addr_q;
   beats_t    wr_left_q;
+  logic      wr_last_q;
+  logic      wr_closes_q;
   rob_tag_t  wr_tag_q;
   line_t     acc_data_q;
   strb_t     acc_mask_q;
@@ -279,6 +377,7 @@ module cb_port #(
   page_off_t wr_next;
   logic      wr_last_beat;
   logic      wr_closes;
+  logic      after_last_beat;
   strb_t     wr_lanes;
   strb_t     beat_mask;
   line_t     merged_data;
@@ -294,7 +393,7 @@ module cb_port #(
   assign wr_addr = wr_started_q ? wr_addr_q : aw_head.addr[PageW-1:0];
   assign wr_left = wr_started_q ? wr_left_q : BeatsW'(aw_head.len) + 1'b1;
   assign wr_tag = wr_started_q ? wr_tag_q : wtrack_tag;
-  assign wr_bad = burst_bad(aw_head.burst, aw_head.size, aw_head.len, aw_head.addr[LineOffW-1:0]);
+  assign wr_bad = wr_first.bad;
   assign wr_aligned = wr_addr & ~size_mask(aw_head.size);
   assign wr_wrap_mask = wrap_mask(aw_head.len[3:0], aw_head.size);
   assign wr_incr = wr_aligned + size_bytes(aw_head.size);
@@ -307,8 +406,9 @@ module cb_port #(
     endcase
   end
 
-  assign wr_last_beat = (wr_left == BeatsW'(1));
-  assign wr_closes    = wr_last_beat || (wr_next[PageW-1:LineOffW] != wr_addr[PageW-1:LineOffW]);
+  assign wr_last_beat    = wr_started_q ? wr_last_q : wr_first.last;
+  assign wr_closes       = wr_started_q ? wr_closes_q : wr_first.closes;
+  assign after_last_beat = wr_left == BeatsW'(2);
 
   // Lanes from the beat address up to the end of its aligned beat
   always_comb begin
@@ -339,14 +439,20 @@ module cb_port #(
       wr_started_q <= 1'b0;
       wr_addr_q    <= '0;
       wr_left_q    <= '0;
+      wr_last_q    <= 1'b0;
+      wr_closes_q  <= 1'b0;
       wr_tag_q     <= '0;
       acc_mask_q   <= '0;
     end else if (w_take) begin
       wr_started_q <= !wr_last_beat;
-      wr_addr_q    <= wr_next;
-      wr_left_q    <= wr_left - 1'b1;
-      wr_tag_q     <= wr_tag;
-      acc_mask_q   <= wr_closes ? '0 : merged_mask;
+      wr_addr_q <= wr_next;
+      wr_left_q <= wr_left - 1'b1;
+      wr_last_q <= after_last_beat;
+      wr_closes_q <= after_last_beat || (wr_first.spans && line_end(
+          wr_next[LineOffW-1:0], aw_head.size
+      ));
+      wr_tag_q <= wr_tag;
+      acc_mask_q <= wr_closes ? '0 : merged_mask;
     end
   end
 
@@ -376,7 +482,7 @@ module cb_port #(
     lreq_in.req.stash = wr_push && aw_head.user[PidW];
     lreq_in.req.pid = wr_push ? aw_head.user[PidW-1:0] : ar_head.user[PidW-1:0];
     lreq_in.req.line  = wr_push ? {aw_head.addr[AddrW-1:PageW], wr_addr[PageW-1:LineOffW]} :
-        {ar_head.addr[AddrW-1:PageW], rd_addr[PageW-1:LineOffW]};
+        {ar_head.addr[AddrW-1:PageW], rd_line};
     lreq_in.req.mask = wr_push ? merged_mask : '0;
     lreq_in.req.tag = wr_push ? wr_tag : rob_tag;
     lreq_in.data = merged_data;
@@ -400,7 +506,7 @@ module cb_port #(
       .stay_id_i    (ar_stay_id),
       .pop_id_i     (ar_pop_id),
       .pop_i        (ar_pop),
-      .alloc_beats_i(8'(rd_beats - 1'b1)),
+      .alloc_beats_i(rd_beats),
       .alloc_last_i (rd_last_line),
       .alloc_err_i  (rd_bad),
       .alloc_ready_o(rob_ready),
@@ -503,16 +609,29 @@ module cb_port #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lreq_valid_o && lreq_o.write |-> lreq_o.mask != '0);
 
-  read_line_beats_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_go |-> rd_beats != '0 && rd_beats <= rd_left);
-
   read_progress_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_started_q |-> !ar_empty);
+
+  read_last_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_started_q |-> !ar_empty && rd_left_q != '0);
+      !ar_empty |-> rd_last_line == (rd_rest == '0));
+
+  later_line_beats_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_started_q |-> BeatsW'(rd_beats_q) < line_beats);
 
   write_progress_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_started_q |-> !aw_empty && wr_left_q != '0);
+
+  write_last_beat_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !aw_empty |-> wr_last_beat == (wr_left == BeatsW'(1)));
+
+  // A beat of a good burst closes its line exactly where the next beat's line differs.
+  write_closes_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !aw_empty && !wr_bad |->
+      wr_closes == (wr_last_beat || (wr_next[PageW-1:LineOffW] != wr_addr[PageW-1:LineOffW])));
 
 endmodule

@@ -126,11 +126,10 @@ module cb_port_rob #(
   logic                 grant_valid;
   logic                 cur_active_q;
   index_t               cur_idx_q;
-  logic   [        7:0] cur_left_q;
+  logic   [        7:0] cur_left_q;  // beats of the current line still to issue
   logic                 cur_last_q;
   logic                 credit;
   logic                 issue;
-  logic   [        7:0] beats_left;
   logic                 entry_done;
 
   assign ready_entries = entry_valid & entry_head & done_q;
@@ -166,7 +165,6 @@ module cb_port_rob #(
     end
   end
 
-  assign beats_left    = cur_active_q ? cur_left_q : grant_beats;
   assign issue         = credit && (cur_active_q || grant_valid);
   assign read_enable   = issue;
   // The last beat is known from flags, so the release does not wait for a count compare
@@ -175,6 +173,8 @@ module cb_port_rob #(
   assign release_valid = issue && entry_done;
   assign release_idx   = read_idx;
 
+  // The count is decremented only while a line is current, because the granted
+  // entry's count arrives late from the arbiter.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_active_q <= 1'b0;
@@ -184,8 +184,8 @@ module cb_port_rob #(
     end else if (issue) begin
       cur_active_q <= !entry_done;
       cur_idx_q    <= read_idx;
-      cur_left_q   <= beats_left - 8'd1;
-      cur_last_q   <= beats_left == 8'd1;
+      cur_left_q   <= cur_active_q ? cur_left_q - 8'd1 : grant_beats;
+      cur_last_q   <= cur_active_q ? cur_left_q == 8'd2 : grant_beats == 8'd1;
     end
   end
 
@@ -256,7 +256,7 @@ module cb_port_rob #(
 
   last_flag_matches_count_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cur_active_q |-> cur_last_q == (cur_left_q == '0));
+      cur_active_q |-> cur_last_q == (cur_left_q == 8'd1));
 
   current_entry_ready_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
