@@ -19,10 +19,7 @@ module cb_tag_post
     input  logic                           epoch_i,
     // invalidation
     input  logic                           tinv_read_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the bank of the location is compared.
-    input  cb_tag_loc_t                    tinv_read_loc_i,
-    // verilator lint_on UNUSEDSIGNAL
+    input  cb_tag_loc_t                    tinv_read_loc_i,  // searched, answered next cycle
     input  logic                           tinv_write_i,
     input  cb_tag_loc_t                    tinv_loc_i,       // location read last cycle
     output logic                           find_hit_o,
@@ -107,7 +104,7 @@ module cb_tag_post
       .head_loc_o  (head_loc),
       .head_entry_o(head_entry),
       .count_o     (count_o),
-      .find_loc_i  (tinv_loc_i),
+      .find_loc_i  (tinv_read_loc_i),
       .find_hit_o  (find_hit_o),
       .find_entry_o(find_entry_o),
       .probe_skew_i(probe_skew_i),

@@ -5,8 +5,7 @@ module cb_tag_wbuf
     parameter int unsigned Depth = 16,
     localparam int unsigned CountWidth = $clog2(Depth + 1),
     parameter int unsigned Lanes = 2,
-    parameter int unsigned Probes = NumSkews,
-    localparam int unsigned SlotWidth = $clog2(Depth)
+    parameter int unsigned Probes = NumSkews
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -18,8 +17,8 @@ module cb_tag_wbuf
     output logic                           head_valid_o,
     output cb_tag_loc_t                    head_loc_o,
     output cb_tag_entry_t                  head_entry_o,
-    output logic          [CountWidth-1:0] count_o,
-    // youngest pending write to one location
+    output logic          [CountWidth-1:0] count_o,       // staged writes included
+    // youngest pending write to one location, answered in the next cycle
     input  cb_tag_loc_t                    find_loc_i,
     output logic                           find_hit_o,
     output cb_tag_entry_t                  find_entry_o,
@@ -35,9 +34,29 @@ module cb_tag_wbuf
   cb_tag_entry_t entry_d [Depth];
   logic [CountWidth-1:0] count_q;
   logic [CountWidth-1:0] count_d;
-  logic [CountWidth-1:0] base;
   logic [CountWidth-1:0] slot_next;
   logic [Depth-1:0] occupied;
+
+  // STAGE
+  // A push waits here for one cycle and is appended from the register, so that
+  // no search result reaches the slot enables in the cycle it is formed.
+  // Searches take the stage as younger than every slot.
+  logic          [Lanes-1:0] stage_valid_q;
+  cb_tag_loc_t   [Lanes-1:0] stage_loc_q;
+  cb_tag_entry_t [Lanes-1:0] stage_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= push_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_loc_q   <= push_loc_i;
+    stage_entry_q <= push_entry_i;
+  end
 
   always_comb begin
     for (int unsigned slot = 0; slot < Depth; slot++) begin
@@ -47,29 +66,44 @@ module cb_tag_wbuf
 
   // SHIFT AND APPEND
   // Entries stay in age order with the oldest at slot 0, so the youngest match
-  // of a search is the highest matching slot.
+  // of a search is the highest matching slot. The retirement comes from an
+  // invalidation read late in the cycle, so every slot's next value is formed
+  // from registers both with and without a retirement, and the pop only picks
+  // one of the two.
+  logic [Lanes-1:0][CountWidth-1:0] place;  // slot of each staged write if none retires
+  cb_tag_loc_t keep_loc[Depth];
+  cb_tag_entry_t keep_entry[Depth];
+  cb_tag_loc_t shift_loc[Depth];
+  cb_tag_entry_t shift_entry[Depth];
+
+  always_comb begin
+    slot_next = count_q;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      place[lane] = slot_next;
+      if (stage_valid_q[lane]) slot_next = slot_next + 1'b1;
+    end
+  end
+
   always_comb begin
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      if (pop_i && slot + 1 < Depth) begin
-        loc_d[slot]   = loc_q[slot+1];
-        entry_d[slot] = entry_q[slot+1];
-      end else begin
-        loc_d[slot]   = loc_q[slot];
-        entry_d[slot] = entry_q[slot];
+      keep_loc[slot]    = loc_q[slot];
+      keep_entry[slot]  = entry_q[slot];
+      shift_loc[slot]   = loc_q[(slot+1)%Depth];
+      shift_entry[slot] = entry_q[(slot+1)%Depth];
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (stage_valid_q[lane] && place[lane] == CountWidth'(slot)) begin
+          keep_loc[slot]   = stage_loc_q[lane];
+          keep_entry[slot] = stage_entry_q[lane];
+        end
+        if (stage_valid_q[lane] && place[lane] == CountWidth'(slot + 1)) begin
+          shift_loc[slot]   = stage_loc_q[lane];
+          shift_entry[slot] = stage_entry_q[lane];
+        end
       end
+      loc_d[slot]   = pop_i ? shift_loc[slot] : keep_loc[slot];
+      entry_d[slot] = pop_i ? shift_entry[slot] : keep_entry[slot];
     end
-
-    base      = count_q - CountWidth'(pop_i);
-    slot_next = base;
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (push_i[lane]) begin
-        loc_d[SlotWidth'(slot_next)]   = push_loc_i[lane];
-        entry_d[SlotWidth'(slot_next)] = push_entry_i[lane];
-        slot_next = slot_next + 1'b1;
-      end
-    end
-
-    count_d = slot_next;
+    count_d = slot_next - CountWidth'(pop_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -90,16 +124,55 @@ module cb_tag_wbuf
   assign head_valid_o = (count_q != '0);
   assign head_loc_o   = loc_q[0];
   assign head_entry_o = entry_q[0];
-  assign count_o      = count_q;
+  assign count_o      = count_q + CountWidth'($countones(stage_valid_q));
 
   // SEARCHES
+  // The search by location is registered. In the next cycle only the stage is
+  // compared again, because it then holds every write posted since the search,
+  // and a match there is younger than the registered one.
+  logic find_hit;
+  cb_tag_entry_t find_entry;
+  logic find_hit_q;
+  cb_tag_loc_t find_loc_q;
+  cb_tag_entry_t find_entry_q;
+
   always_comb begin
-    find_hit_o   = 1'b0;
-    find_entry_o = '0;
+    find_hit   = 1'b0;
+    find_entry = '0;
     for (int unsigned slot = 0; slot < Depth; slot++) begin
       if (occupied[slot] && loc_q[slot] == find_loc_i) begin
+        find_hit   = 1'b1;
+        find_entry = entry_q[slot];
+      end
+    end
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (stage_valid_q[lane] && stage_loc_q[lane] == find_loc_i) begin
+        find_hit   = 1'b1;
+        find_entry = stage_entry_q[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      find_hit_q <= 1'b0;
+    end else begin
+      find_hit_q <= find_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    find_loc_q   <= find_loc_i;
+    find_entry_q <= find_entry;
+  end
+
+  always_comb begin
+    find_hit_o   = find_hit_q;
+    find_entry_o = find_entry_q;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (stage_valid_q[lane] && stage_loc_q[lane] == find_loc_q) begin
         find_hit_o   = 1'b1;
-        find_entry_o = entry_q[slot];
+        find_entry_o = stage_entry_q[lane];
       end
     end
   end
@@ -113,6 +186,12 @@ module cb_tag_wbuf
           probe_hit_o[probe] = 1'b1;
         end
       end
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (stage_valid_q[lane] && stage_loc_q[lane].skew == probe_skew_i[probe] &&
+            stage_loc_q[lane].set == probe_set_i[probe]) begin
+          probe_hit_o[probe] = 1'b1;
+        end
+      end
     end
   end
 
@@ -122,9 +201,12 @@ module cb_tag_wbuf
 
   no_overflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(count_q) - 32'(pop_i) + 32'($countones(push_i)) <= Depth);
+      32'(count_o) - 32'(pop_i) + 32'($countones(push_i)) <= Depth);
 
   count_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth);
+
+  staged_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_o) <= Depth);
 
 endmodule
