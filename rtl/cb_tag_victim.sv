@@ -52,9 +52,11 @@ module cb_tag_victim
   logic draw_empty;
   logic [DrawCountWidth-1:0] draw_count_q;
   rand_t [DrawDepth-1:0] draw_q;
-  logic [DrawCountWidth-1:0] draw_keep;
+  logic [DrawCountWidth-1:0] draw_keep;  // without the head
+  logic [DrawCountWidth-1:0] draw_keep_head;
   logic [DrawCountWidth-1:0] draw_left;  // after this cycle's SAE
   logic [DrawCountWidth-1:0] draw_base;
+  logic [DrawCountWidth-1:0] draw_base_head;
   logic [DrawCountWidth-1:0] installs_ahead;
 
   assign draw_full = draw_count_q == DrawCountWidth'(DrawDepth);
@@ -62,21 +64,26 @@ module cb_tag_victim
   assign sys_pop_o = sys_avail_i && !draw_full && !rand_switch_i;
 
   assign installs_ahead = DrawCountWidth'(t1_install_i) + DrawCountWidth'(t2_install_i);
-  assign draw_keep = DrawCountWidth'(t1_install_i) + DrawCountWidth'(hold_back_i && t2_install_i) +
-      DrawCountWidth'(head_install_i && head_take_i);
+  assign draw_keep = DrawCountWidth'(t1_install_i) + DrawCountWidth'(hold_back_i && t2_install_i);
+  assign draw_keep_head = draw_keep + DrawCountWidth'(head_install_i);
 
   // No draw is popped in a switch cycle, so the store is written at draw_left
-  // and the switch trims only the count.
+  // and the switch trims only the count. The head's advance comes late from
+  // the conflict, so the count is formed for both outcomes and it picks one.
   assign draw_left = draw_count_q - DrawCountWidth'(draw_pop_i);
 
   always_comb begin
     draw_base = draw_left;
+    draw_base_head = draw_left;
     if (rand_switch_i && draw_left > draw_keep) draw_base = draw_keep;
+    if (rand_switch_i && draw_left > draw_keep_head) draw_base_head = draw_keep_head;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       draw_count_q <= '0;
+    end else if (head_take_i) begin
+      draw_count_q <= draw_base_head + DrawCountWidth'(sys_pop_o);
     end else begin
       draw_count_q <= draw_base + DrawCountWidth'(sys_pop_o);
     end
