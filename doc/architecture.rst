@@ -740,13 +740,32 @@ consistent.
   waiting only for writes already in flight would let the older data land
   last.
 
-Tag writes are posted to a 24-entry in-order buffer and retire one per cycle.
+Tag writes are posted to a 32-entry in-order buffer and retire one per cycle.
 Each tag bank serves, in priority order, the init walk, a tag-invalidation read,
 a posted write and a lookup read, and a lookup that loses its bank stays at the
-head of the front buffer for a cycle. Data and reverse-pointer banks are
-single-port with no write mask. Each keeps a one-entry pending write that retires in
-the bank's next idle cycle and forwards to D1 reads, and a full-line write skips
-the data read.
+head of the front buffer for a cycle.
+
+The writes posted in one cycle (at most four) wait one cycle in a stage
+register before they are appended to the buffer's slots, so that the slots are
+written only from registered decisions. The invalidation's check of its read
+tag, which decides its own write, therefore never reaches the slot enables.
+Every search treats the stage as younger than the slots.
+
+- A lookup waits while a write to one of its sets is pending in the stage or
+  in the slots.
+- An invalidation searches the buffer by location in the cycle of its request,
+  and the result is registered. In the next cycle only the stage is compared
+  again, because it then holds every write posted since the search, and a match
+  there replaces the registered one.
+- The buffer's count, which the front compares with its hold level, includes
+  the stage.
+- The retirement depends on the invalidation read of the same cycle, which
+  arrives late. Each slot's next value is therefore formed with and without
+  the retirement, and the retirement selects one of the two.
+
+Data and reverse-pointer banks are single-port with no write mask. Each keeps a
+one-entry pending write that retires in the bank's next idle cycle and forwards
+to D1 reads, and a full-line write skips the data read.
 
 Commit and retry
 ~~~~~~~~~~~~~~~~
