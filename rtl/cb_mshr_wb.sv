@@ -233,6 +233,19 @@ module cb_mshr_wb
   assign b_idx = $clog2(Entries)'(bret_i.id - MemIdWbBase);
   assign b_line_o = line_q[b_idx];
 
+  // Entry indices are cut to the entries built. A reduced buffer has fewer
+  // entries than an ID can name, and before reset the ID inputs and their
+  // enables can hold any value.
+  logic [IdxW-1:0] reserve_idx;
+  logic [IdxW-1:0] resolve_idx;
+  logic [IdxW-1:0] release_idx;
+  logic [IdxW-1:0] victim_idx;
+
+  assign reserve_idx = IdxW'(reserve_id_i);
+  assign resolve_idx = IdxW'(resolve_id_i);
+  assign release_idx = IdxW'(release_id_i);
+  assign victim_idx  = IdxW'(victim_i.wb);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q  <= '{default: WbFree};
@@ -241,13 +254,13 @@ module cb_mshr_wb
     end else begin
       poison_o <= 1'b0;
       if (reserve_i) begin
-        state_q[reserve_id_i] <= WbReserved;
-        maint_q[reserve_id_i] <= reserve_maint_i;
+        state_q[reserve_idx] <= WbReserved;
+        maint_q[reserve_idx] <= reserve_maint_i;
       end
-      if (resolve_i) state_q[resolve_id_i] <= resolve_sae_i ? WbWaitData : WbFree;
-      if (release_i) state_q[release_id_i] <= WbFree;
+      if (resolve_i) state_q[resolve_idx] <= resolve_sae_i ? WbWaitData : WbFree;
+      if (release_i) state_q[release_idx] <= WbFree;
       if (takes_victim) begin
-        state_q[victim_i.wb] <= victim_i.dirty ? WbSend : WbFree;
+        state_q[victim_idx] <= victim_i.dirty ? WbSend : WbFree;
         poison_o <= victim_i.dirty && victim_i.uncorr;
       end
       if (wr_take_i) state_q[pick_idx_q] <= WbWaitB;
@@ -256,15 +269,21 @@ module cb_mshr_wb
   end
 
   always_ff @(posedge clk_i) begin
-    if (resolve_i && resolve_sae_i) line_q[resolve_id_i] <= resolve_line_i;
-    if (takes_victim) pid_q[victim_i.wb] <= victim_i.pid;
+    if (resolve_i && resolve_sae_i) line_q[resolve_idx] <= resolve_line_i;
+    if (takes_victim) pid_q[victim_idx] <= victim_i.pid;
     // A maintenance victim learns its address from the tag it read
-    if (victim_i.valid && victim_i.kind == VictimMaint) line_q[victim_i.wb] <= victim_i.line;
-    if (victim_i.valid && victim_i.kind == VictimSae) poison_line_o <= line_q[victim_i.wb];
+    if (victim_i.valid && victim_i.kind == VictimMaint) line_q[victim_idx] <= victim_i.line;
+    if (victim_i.valid && victim_i.kind == VictimSae) poison_line_o <= line_q[victim_idx];
     if (victim_i.valid && victim_i.kind == VictimMaint) poison_line_o <= victim_i.line;
   end
 
   // ASSERTIONS
+  ids_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!reserve_i || reserve_id_i < Entries) && (!resolve_i || resolve_id_i < Entries) &&
+      (!release_i || release_id_i < Entries) && (!victim_i.valid || victim_i.kind == VictimMiss ||
+      victim_i.wb < Entries));
+
   reserve_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       reserve_i |-> state_q[reserve_id_i] == WbFree);
