@@ -729,6 +729,47 @@ int cbm_alloc_holds(int slice, long long line) {
   return 0;
 }
 
+/* UPSTREAM BURSTS
+ * Beat addresses follow the AXI4 rules for FIXED, INCR and WRAP. The port
+ * refuses a reserved type, a size of 7 and a WRAP that is not 2, 4, 8 or 16
+ * beats or starts unaligned, and an INCR past a 4 KiB boundary simply goes on
+ * counting. */
+enum { BurstFixed = 0, BurstIncr = 1, BurstWrap = 2 };
+
+int cbm_burst_refused(long long addr, int len, int size, int burst) {
+  uint64_t beats = (uint64_t)len + 1;
+  if (burst > BurstWrap || size > 6) return 1;
+  if (burst != BurstWrap) return 0;
+  if (beats != 2 && beats != 4 && beats != 8 && beats != 16) return 1;
+  return ((uint64_t)addr & ((1ULL << size) - 1)) != 0;
+}
+
+long long cbm_beat_addr(long long addr, int len, int size, int burst, int n) {
+  uint64_t start = (uint64_t)addr;
+  uint64_t bytes = 1ULL << size;
+  uint64_t aligned = start & ~(bytes - 1);
+  if (n == 0 || burst == BurstFixed) return addr;
+  if (burst == BurstWrap) {
+    uint64_t window = bytes * ((uint64_t)len + 1);
+    uint64_t lower = start - start % window;
+    return (long long)(lower + (aligned - lower + (uint64_t)n * bytes) % window);
+  }
+  return (long long)(aligned + (uint64_t)n * bytes);
+}
+
+/* Byte lanes of beat n within its line, from the beat address up to the end
+ * of its size-aligned container */
+long long cbm_beat_lanes(long long addr, int len, int size, int burst, int n) {
+  uint64_t beat = (uint64_t)cbm_beat_addr(addr, len, size, burst, n);
+  uint64_t bytes = 1ULL << size;
+  int first = (int)(beat % LINE_BYTES);
+  int last = (int)((beat & ~(bytes - 1)) % LINE_BYTES + bytes - 1);
+  uint64_t lanes = 0;
+  if (size > 6) return 0;
+  for (int k = first; k <= last; k++) lanes |= 1ULL << k;
+  return (long long)lanes;
+}
+
 #ifdef __cplusplus
 }
 #endif

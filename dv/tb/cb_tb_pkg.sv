@@ -100,6 +100,26 @@ package cb_tb_pkg;
     output bit [127:0] cipher
   );
   import "DPI-C" function int cbm_aes_selftest();
+  import "DPI-C" function int cbm_burst_refused(
+    input longint addr,
+    input int len,
+    input int size,
+    input int burst
+  );
+  import "DPI-C" function longint cbm_beat_addr(
+    input longint addr,
+    input int len,
+    input int size,
+    input int burst,
+    input int n
+  );
+  import "DPI-C" function longint cbm_beat_lanes(
+    input longint addr,
+    input int len,
+    input int size,
+    input int burst,
+    input int n
+  );
 
   // TESTBENCH CONSTANTS
   localparam int unsigned LineBytes = 64;
@@ -179,6 +199,8 @@ package cb_tb_pkg;
     int         port;
     logic [511:0] wdata[];
     logic [63:0]  wstrb[];
+    logic [63:0]  wstrb_bus[];  // driven on W when stray_strobes is set
+    bit         stray_strobes;  // keep strobes outside the beat's lanes on the bus
     longint     release_at;  // earliest cycle its address may be presented
 
     bit [47:0]  beat_addr[];
@@ -204,7 +226,7 @@ package cb_tb_pkg;
     // Bursts the port answers with SLVERR without touching the cache
     function bit refused();
       longint unsigned bytes = 64'd1 << size;
-      if (burst == BurstReserved) return 1;
+      if (burst == BurstReserved || size == 3'd7) return 1;
       if (burst == BurstWrap) return !(len inside {1, 3, 7, 15}) || (addr & (bytes - 1)) != 0;
       return 0;
     endfunction
@@ -216,6 +238,7 @@ package cb_tb_pkg;
       longint unsigned total = bytes * (len + 1);
       longint unsigned lower = (addr / total) * total;
       longint unsigned a = addr;
+      if (write && stray_strobes && wstrb_bus.size() == 0) wstrb_bus = wstrb;
       beat_addr = new[len + 1];
       beat_lanes = new[len + 1];
       rdata = new[len + 1];
@@ -482,7 +505,8 @@ package cb_tb_pkg;
       req.w_valid = w_presenting;
       if (w_presenting) begin
         req.w.data = w_queue[0].wdata[w_beat];
-        req.w.strb = w_queue[0].wstrb[w_beat];
+        req.w.strb = w_queue[0].stray_strobes ? w_queue[0].wstrb_bus[w_beat] :
+            w_queue[0].wstrb[w_beat];
         req.w.last = w_beat == int'(w_queue[0].len);
       end else begin
         req.w = '0;
@@ -496,6 +520,7 @@ package cb_tb_pkg;
       int n = b.beats_seen;
       bit [41:0] line = b.beat_addr[n][47:6];
       bit [63:0] bad;
+      b.rdata[n] = r.data;
       if (r.last != (n == int'(b.len))) begin
         log.error($sformatf("port %0d: RLAST %0d on beat %0d of %s", port, r.last, n,
                             b.describe()));
@@ -522,7 +547,6 @@ package cb_tb_pkg;
         end
         return;
       end
-      b.rdata[n] = r.data;
       slice_beats[slice_of(line)]++;
       if (check_data && cbm_rd_check(longint'(line), b.beat_lanes[n], r.data, b.t_accept, now,
                                      bad)) begin
@@ -1028,5 +1052,6 @@ package cb_tb_pkg;
   `include "cb_tb_service.svh"
   `include "cb_tb_flow.svh"
   `include "cb_tb_review.svh"
+  `include "cb_tb_bursts.svh"
 
 endpackage
