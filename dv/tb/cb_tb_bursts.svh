@@ -155,7 +155,8 @@ class cb_burst_tests extends cb_review_tests;
     burst_checks();
   endtask
 
-  // Touched lines are read back whole, in runs of up to 16 lines
+  // Touched lines are read back whole, in runs of up to 16 lines that stay
+  // inside one 4 KiB page
   task read_back_lines();
     bit [41:0] lines[$];
     int        runs = 0;
@@ -163,7 +164,7 @@ class cb_burst_tests extends cb_review_tests;
     for (int i = 0; i < lines.size();) begin
       int count = 1;
       while (i + count < lines.size() && count < 16 && lines[i+count] == lines[i] + 42'(count) &&
-             line_owner[lines[i+count]] == line_owner[lines[i]]) begin
+             lines[i+count][5:0] != 0 && line_owner[lines[i+count]] == line_owner[lines[i]]) begin
         count++;
       end
       issue(env.new_read(runs % NumPorts, {lines[i], 6'd0}, line_owner[lines[i]], count - 1, 6,
