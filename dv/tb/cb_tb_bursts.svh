@@ -20,6 +20,10 @@ class cb_burst_tests extends cb_review_tests;
   cb_burst   refused_reads[$];
   shape_t    shapes[$];
   int        window = 8;  // bursts outstanding per port
+  cb_burst   read_order[NumPorts][256][$];  // reads of each port and ID in issue order
+  cb_burst   last_read[NumPorts];
+  int        last_beat[NumPorts];
+  int        id_switches;  // R beats of another ID between two reads' beats
 
   function new(cb_env env);
     super.new(env);
@@ -36,6 +40,36 @@ class cb_burst_tests extends cb_review_tests;
       env.up[i].bready_pct = $urandom_range(100, 30);
       env.up[i].avalid_pct = $urandom_range(100, 60);
       env.up[i].wvalid_pct = $urandom_range(100, 60);
+    end
+    fork
+      watch_interleave();
+    join_none
+  endtask
+
+  // R INTERLEAVING
+  // Another ID's beat may come only where the previous read's next beat
+  // starts a new line request. The monitor runs at the clock edge, after the
+  // BFM has taken the beat, so the burst's count already includes it.
+  task watch_interleave();
+    forever begin
+      env.tick();
+      foreach (env.up[p]) begin
+        bit [7:0] id = env.up[p].rsp.r.id;
+        if (env.up[p].rsp.r_valid && env.up[p].req.r_ready && read_order[p][id].size() > 0) begin
+          cb_burst b = read_order[p][id][0];
+          cb_burst previous = last_read[p];
+          int      n = last_beat[p];
+          if (previous != null && previous != b && !previous.done) id_switches++;
+          if (previous != null && previous != b && !previous.done && !previous.refused() &&
+              previous.beat_addr[n+1][47:6] == previous.beat_addr[n][47:6]) begin
+            fail($sformatf("port %0d: ID 0x%02h beat inside line 0x%011h of beats %0d and %0d: %s",
+                           p, id, previous.beat_addr[n][47:6], n, n + 1, previous.describe()));
+          end
+          last_read[p] = b;
+          last_beat[p] = b.beats_seen - 1;
+          if (b.done) void'(read_order[p][id].pop_front());
+        end
+      end
     end
   endtask
 
@@ -86,6 +120,7 @@ class cb_burst_tests extends cb_review_tests;
   task issue(cb_burst b);
     while (env.up[b.port].outstanding >= window) env.tick();
     env.send(b);
+    if (!b.write) read_order[b.port][b.id].push_back(b);
     requests_expected[b.pid] += model_requests(b);
     foreach (b.lines[i]) begin
       if (!b.refused() || !line_owner.exists(b.lines[i])) line_owner[b.lines[i]] = b.pid;
@@ -181,7 +216,8 @@ class cb_burst_tests extends cb_review_tests;
   task burst_checks();
     logic [31:0] hits, misses;
     env.wait_idle();
-    $display("INFO: %0d refused reads checked for zero data", refused_reads.size());
+    $display("INFO: %0d refused reads checked for zero data, %0d R ID switches inside a burst",
+             refused_reads.size(), id_switches);
     foreach (refused_reads[i]) begin
       foreach (refused_reads[i].rdata[n]) begin
         if (refused_reads[i].rdata[n] != '0) begin
