@@ -203,17 +203,16 @@ starts inside a line and wraps back into it makes two line requests for that
 line, and a FIXED burst makes one. For a narrow read beat only the addressed
 byte lanes are defined.
 
-- A burst whose type is reserved (``burst`` = 3), whose ``size`` is 7, or a WRAP
+- A burst whose type is reserved (``burst`` = 3), whose ``size`` is 7, a WRAP
   burst whose length is not 2, 4, 8 or 16 beats or whose address is not aligned
-  to ``size``, is answered SLVERR on every R beat (with zero data) or on its B,
-  and does not reach the cache.
+  to ``size``, or an INCR burst that crosses a 4 KiB boundary (its last beat's
+  aligned address lies in a later 4 KiB page than its start), is answered SLVERR
+  on every R beat (with zero data) or on its B, and does not reach the cache.
 - A write line request whose beats set no strobe within their byte lanes is
   not sent and does not affect the B response. Strobes outside a beat's byte
   lanes are ignored.
 - R beats with different IDs may interleave at line boundaries. The beats of
   one line request are never split.
-- A burst that crosses a 4 KiB boundary is outside AXI4. The port follows the
-  burst's address arithmetic and reports no error.
 - W beats may arrive before their AW. The port may hold ``w_ready`` low until
   the AW is accepted.
 - A write burst gets one B after every one of its line requests has been

@@ -60,19 +60,24 @@ module cb_port #(
     return page_off_t'((page_off_t'(len) << size) | size_mask(size));
   endfunction
 
-  // Reserved burst type, a beat wider than the bus, or a WRAP of a length
-  // other than 2, 4, 8 or 16 beats or from an unaligned start.
+  // Reserved burst type, a beat wider than the bus, a WRAP of a length other
+  // than 2, 4, 8 or 16 beats or from an unaligned start, or an INCR burst
+  // whose last beat lies past its 4 KiB page.
   function automatic logic burst_bad(logic [1:0] burst, logic [2:0] size, logic [7:0] len,
-                                     logic [LineOffW-1:0] offset);
-    logic wrap_ok;
+                                     page_off_t offset);
+    logic                  wrap_ok;
+    logic [PageW+BeatsW:0] last_beat;
     wrap_ok = ((len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15)) &&
-        ((offset & LineOffW'(size_mask(size))) == '0);
-    return (burst == BurstReserved) || (size > MaxSize) || ((burst == BurstWrap) && !wrap_ok);
+        ((offset & size_mask(size)) == '0);
+    last_beat = (PageW + BeatsW + 1)'(offset & ~size_mask(size)) +
+        ((PageW + BeatsW + 1)'(len) << size);
+    return (burst == BurstReserved) || (size > MaxSize) || ((burst == BurstWrap) && !wrap_ok) ||
+        ((burst == BurstIncr) && (last_beat >> PageW) != '0);
   endfunction
 
   // A good INCR burst, or a good WRAP burst over more than one line
   function automatic logic burst_spans(logic [1:0] burst, logic [2:0] size, logic [7:0] len,
-                                       logic [LineOffW-1:0] offset);
+                                       page_off_t offset);
     return !burst_bad(burst, size, len, offset) &&
         ((burst == BurstIncr) ||
          ((burst == BurstWrap) && ((wrap_mask(len[3:0], size) >> LineOffW) != '0)));
@@ -122,8 +127,8 @@ module cb_port #(
     line_rest   = (LineOffW + 1)'(LineBytes) - {1'b0, offset};
     to_end      = BeatsW'(line_rest >> size);
     total       = BeatsW'(len) + 1'b1;
-    split.bad   = burst_bad(burst, size, len, addr[LineOffW-1:0]);
-    split.last  = !burst_spans(burst, size, len, addr[LineOffW-1:0]) || (total <= to_end);
+    split.bad   = burst_bad(burst, size, len, addr);
+    split.last  = !burst_spans(burst, size, len, addr) || (total <= to_end);
     first       = split.last ? total : to_end;
     split.beats = 8'(first - 1'b1);
     split.rest  = total - first;
@@ -131,13 +136,13 @@ module cb_port #(
     return split;
   endfunction
 
-  function automatic write_split_t write_first(logic [LineOffW-1:0] offset, logic [1:0] burst,
-                                               logic [2:0] size, logic [7:0] len);
+  function automatic write_split_t write_first(page_off_t addr, logic [1:0] burst, logic [2:0] size,
+                                               logic [7:0] len);
     write_split_t split;
-    split.bad    = burst_bad(burst, size, len, offset);
-    split.spans  = burst_spans(burst, size, len, offset);
+    split.bad    = burst_bad(burst, size, len, addr);
+    split.spans  = burst_spans(burst, size, len, addr);
     split.last   = len == '0;
-    split.closes = split.last || (split.spans && line_end(offset, size));
+    split.closes = split.last || (split.spans && line_end(addr[LineOffW-1:0], size));
     return split;
   endfunction
 
@@ -253,7 +258,7 @@ module cb_port #(
     if (aw_push) begin
       aw_id_q[aw_write_q] <= axi_req_i.aw.id;
       aw_first_q[aw_write_q] <= write_first(
-          axi_req_i.aw.addr[LineOffW-1:0], axi_req_i.aw.burst, axi_req_i.aw.size, axi_req_i.aw.len
+          axi_req_i.aw.addr[PageW-1:0], axi_req_i.aw.burst, axi_req_i.aw.size, axi_req_i.aw.len
       );
     end
   end
