@@ -531,6 +531,21 @@ from one unit's hold through another unit's logic.
    * - Maintenance D3 progress
      - ``cb_maint``
      - Registers only, the service op does not depend on ``hold_back``
+   * - Draw pop of an allocating miss
+     - ``cb_mshr``
+     - A flop in ``cb_mshr_k``, one cycle after the miss leaves K1
+
+**Draw pop.** An allocating miss takes the draw at the head of its
+partition's stream at K1, and the stream pops that draw one cycle later, from
+the register ``part_pop_o`` of ``cb_mshr``. In the cycle of the pop,
+``cb_slice_ctl`` shows K the draw after the head of that stream
+(``rand_next_o``) in place of the head, so a miss of the same partition right
+behind takes the following draw. The refill counts a block whose last draw is
+popped in that cycle as free. Every partition therefore takes the same draws
+in the same cycles as with a pop at K1, and refill times do not change. A pop
+that arrives with ``rand_switch_o`` is dropped, because the switch has emptied
+every stream. An assertion in ``cb_slice_ctl`` checks that the popped draw is
+at the head and is the draw that K took.
 
 **Return queue.** The pipeline puts at most one read response and one write
 acknowledge per cycle into the return queues, at D3. A read that merges into
@@ -759,8 +774,9 @@ K is where a queued request commits or retries.
   check the words it merges, so an uncorrectable word can turn the
   acknowledgement into SLVERR.
 - A miss commits if it merges into an MSHR or allocates one. An allocating
-  miss that will install pops one 32-bit draw of its partition's stream and
-  chooses its data line at K (see Data placement).
+  miss that will install takes one 32-bit draw of its partition's stream and
+  chooses its data line at K (see Data placement). The stream pops the draw
+  a cycle later (see Draw pop under Flow control).
 - Otherwise the request retries. The partition's issue pointer rewinds to its
   commit pointer, its generation count is bumped, and K drops every younger op
   of that partition whose generation is stale, before any side effect. The
@@ -833,7 +849,8 @@ stated:
   while the buffer is empty. The DRR quantum of 8 that the heaviest weight of
   ``m_drr_weights`` needs is covered while b stays below 7.
 
-Claims, the draw pop, the line choice and the quota stay in the K1 cycle.
+Claims, the line choice and the quota stay in the K1 cycle, and the draw pop
+follows in the next cycle from a register (see Flow control).
 The free-line claim moves the partition's candidate in ``cb_data`` in the
 same edge as the decision, so the next miss of the partition sees the
 following line. A claim always takes its cluster's queue head, so
@@ -967,8 +984,8 @@ through it, because the partition and the draw arrive late from K1.
 ``cb_evict`` therefore registers the map twice. The second stage keeps, for
 every cluster, its owner and its rank among the owner's usable clusters, and
 the usable count of every partition. Clusters have one owner each, so one
-table serves every partition. In every cycle the draw at the head of each
-partition's stream, which its next allocating miss will take, is scaled by
+table serves every partition. In every cycle the draw that each partition's
+next allocating miss will take, as ``cb_slice_ctl`` shows it, is scaled by
 that partition's count, and the cluster whose rank equals the result and
 whose owner is the partition is that partition's victim cluster. The
 partition at K only selects one of them. A change of
@@ -1220,7 +1237,9 @@ Refill
 Refill follows a fixed rotation over the streams of partitions that own a
 cluster in the slice, plus the system stream. The stream of each slot is
 chosen a cycle ahead. A slot whose stream FIFO is full, counting the blocks
-in flight, stays idle and is not given to another stream.
+in flight, stays idle and is not given to another stream. A partition's pop
+reaches the FIFO a cycle after K took the draw, so a block whose last draw
+it pops counts as free in the slot of that cycle.
 
 - Outside a rekey datapath B makes a block in every cycle, and the rotation
   moves one slot per cycle.
@@ -1276,6 +1295,9 @@ that ``c11_o`` carries its next-key sets only while ``rekey_mode_i`` is set.
      - The op issued 11 cycles earlier, with its sets
    * - ``rand_avail_o``, ``rand_head_o``
      - Per stream, a draw is held and its value
+   * - ``rand_next_avail_o``, ``rand_next_o``
+     - Per partition stream, a second draw is held and the value of the draw
+       after the head
    * - ``sys_draws_o``
      - Draws of the system stream held (4 per block less those taken)
    * - ``key_loaded_o``

@@ -273,7 +273,10 @@ We read the RTL with four changes, each in a file of its own under
   word n mod 4 of the random key, XORed with a constant of the stream. A
   stream refills whenever the harness input ``refill_i`` of its slice copy
   says so, in each copy on its own. The real refill order is fixed by the
-  rotation and never by demand, so free refill covers it. The front pipeline
+  rotation and never by demand, so free refill covers it. A stream holds one
+  draw, so the draw after the head (``rand_next_o``) is never held. A
+  partition's pop comes a cycle after K took the draw, and a refill in the
+  cycle of that pop is kept, as when the pop came at K. The front pipeline
   is one stage instead of 11. Like the real one it never holds, so its
   length moves ops in time without changing their order or spacing, and the
   issue credits keep the front buffer from overflowing at any length. A

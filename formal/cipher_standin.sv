@@ -23,6 +23,8 @@ module cb_cipher
     input  cb_rand_pop_t                  rand_pop_i,
     output logic         [NumStreams-1:0] rand_avail_o,
     output rand_t        [NumStreams-1:0] rand_head_o,
+    output logic         [  NumParts-1:0] rand_next_avail_o,
+    output rand_t        [  NumParts-1:0] rand_next_o,
     output logic         [$clog2(BlockW / RandW * Cfg.RandFifoBlocks + 1)-1:0] sys_draws_o,
     output logic                          key_loaded_o,
     output logic                          rand_switch_o,
@@ -139,13 +141,17 @@ module cb_cipher
       stored_q <= '0;
       count_q  <= '0;
     end else begin
+      // A partition's pop comes a cycle after K took its draw, so a refill in
+      // that cycle is kept, as it was when the pop came at K.
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-        if (pop[stream]) begin
-          stored_q[stream] <= 1'b0;
-          count_q[stream]  <= count_q[stream] + 1'b1;
-        end else if (refill[stream] && (stream == SysStream || stream_en_i[stream])) begin
+        logic refill_here;
+        refill_here = refill[stream] && (stream == SysStream || stream_en_i[stream]);
+        if (refill_here && (stream != SysStream || !pop[stream])) begin
           stored_q[stream] <= 1'b1;
+        end else if (pop[stream]) begin
+          stored_q[stream] <= 1'b0;
         end
+        if (pop[stream]) count_q[stream] <= count_q[stream] + 1'b1;
       end
     end
   end
@@ -173,6 +179,16 @@ module cb_cipher
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_head
     assign rand_avail_o[stream] = stored_q[stream];
     assign rand_head_o[stream] = key_rand_q[RandW*count_q[stream][1:0]+:RandW] ^
+        RandW'(stream * 32'h9e37_79b9);
+  end
+
+  // A stream holds one draw, so the draw after the head is never there
+  for (genvar stream = 0; stream < NumParts; stream++) begin : g_next
+    logic [1:0] next_word;
+
+    assign next_word = count_q[stream][1:0] + 1'b1;
+    assign rand_next_avail_o[stream] = 1'b0;
+    assign rand_next_o[stream] = key_rand_q[RandW*next_word+:RandW] ^
         RandW'(stream * 32'h9e37_79b9);
   end
 

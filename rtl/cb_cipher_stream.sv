@@ -23,6 +23,8 @@ module cb_cipher_stream
     input  cb_rand_pop_t                                                       rand_pop_i,
     output logic         [                                     NumStreams-1:0] rand_avail_o,
     output rand_t        [                                     NumStreams-1:0] rand_head_o,
+    output logic         [                                       NumParts-1:0] rand_next_avail_o,
+    output rand_t        [                                       NumParts-1:0] rand_next_o,
     output logic         [$clog2(BlockW / RandW * Cfg.RandFifoBlocks + 1)-1:0] sys_draws_o
 );
 
@@ -54,6 +56,7 @@ module cb_cipher_stream
   logic [NumStreams-1:0][1:0] carry_q;  // a counter segment wrapped, the next one counts
   logic [NumStreams-1:0][FifoCountW-1:0] stored_q;
   logic [NumStreams-1:0][FifoCountW-1:0] inflight_q;
+  logic [NumStreams-1:0] late_free;  // a partition pop takes the last draw of a block
 
   assign stream_enable = {1'b1, stream_en_i};
 
@@ -62,9 +65,11 @@ module cb_cipher_stream
   assign refill_cycle = rekey_mode_i ? refill_slot_i : 1'b1;
   assign rotation_move = key_loaded_i && !switch_i && refill_cycle;
 
-  // A slot whose stream has no room stays idle, so refill times never depend on demand
-  assign slot_has_room = (32'(stored_q[slot_stream]) + 32'(inflight_q[slot_stream])) < FifoDepth &&
-      carry_q[slot_stream] == '0;
+  // A slot whose stream has no room stays idle, so refill times never depend on demand.
+  // The pop of an allocating miss arrives a cycle after K took its draw, so a
+  // block that it empties counts as free in that cycle, as it would at K.
+  assign slot_has_room = (32'(stored_q[slot_stream]) + 32'(inflight_q[slot_stream]) -
+      32'(late_free[slot_stream])) < FifoDepth && carry_q[slot_stream] == '0;
   assign rand_issue = rotation_move && slot_has_room;
 
   // The next slot's stream is the first enabled stream at or after the pointer
@@ -142,6 +147,14 @@ module cb_cipher_stream
     return (32'(ptr) == FifoDepth - 1) ? '0 : ptr + 1'b1;
   endfunction
 
+  always_comb begin
+    late_free = '0;
+    for (int unsigned stream = 0; stream < NumParts; stream++) begin
+      late_free[stream] = rand_pop_i.part_pop && rand_pop_i.part_pid == pid_t'(stream) &&
+          word_q[stream] == WordW'(DrawsPerBlock - 1);
+    end
+  end
+
   // At the switch every stream restarts at counter zero and drops what it holds
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,6 +223,19 @@ module cb_cipher_stream
     assign rand_head_o[stream]  = blocks_q[stream][read_ptr_q[stream]][RandW*word_q[stream]+:RandW];
   end
 
+  // The draw after the head, which K takes while the head's pop is on its way
+  for (genvar stream = 0; stream < NumParts; stream++) begin : gen_next
+    logic last_word;
+    logic [FifoPtrW-1:0] next_ptr;
+    logic [WordW-1:0] next_word;
+
+    assign last_word = word_q[stream] == WordW'(DrawsPerBlock - 1);
+    assign next_ptr = last_word ? ptr_next(read_ptr_q[stream]) : read_ptr_q[stream];
+    assign next_word = word_q[stream] + 1'b1;
+    assign rand_next_avail_o[stream] = last_word ? 32'(stored_q[stream]) >= 2 : stored_q[stream] != '0;
+    assign rand_next_o[stream] = blocks_q[stream][next_ptr][RandW*next_word+:RandW];
+  end
+
   assign sys_draws_o = sys_draws_q;
 
   // ASSERTIONS
@@ -233,6 +259,19 @@ module cb_cipher_stream
     FifoBound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(stored_q[stream]) + 32'(inflight_q[stream]) <= FifoDepth);
+  end
+
+  // The pop is read from the word pointer, because a testbench that drives
+  // the pop input from the clock edge would show the assertion the next pop.
+  for (genvar stream = 0; stream < NumParts; stream++) begin : gen_next_assert
+    NextBecomesHead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+        word_q[stream]
+    ) && $past(
+        rand_next_avail_o[stream] && !switch_i
+    ) |-> rand_avail_o[stream] && rand_head_o[stream] == $past(
+        rand_next_o[stream]
+    ));
   end
 
 endmodule

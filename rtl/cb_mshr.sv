@@ -283,6 +283,7 @@ module cb_mshr
       .commit_k1_o     (commit_k1),
       .inst_idx_o      (inst_idx),
       .part_pop_o      (part_pop_o),
+      .part_pop_pid_o  (part_pop_pid_o),
       .part_alloc_o    (part_alloc),
       .part_retry_o    (part_retry),
       .k1_wbuf_read_o  (k1_wbuf_read),
@@ -317,7 +318,6 @@ module cb_mshr
   );
 
   assign hit_o = hit_q;
-  assign part_pop_pid_o = k1_q.op.pid;
   assign wb_free_any_o = wb_free_any;
   assign wb_free_id_o = wb_free_id;
 

@@ -61,7 +61,8 @@ module cb_mshr_k
     // K1, what the commit does
     output logic                               commit_k1_o,
     output logic                [    IdxW-1:0] inst_idx_o,
-    output logic                               part_pop_o,
+    output logic                               part_pop_o,      // one cycle after K1
+    output pid_t                               part_pop_pid_o,
     output logic                               part_alloc_o,
     output logic                               part_retry_o,
     output logic                               k1_wbuf_read_o,
@@ -231,9 +232,28 @@ module cb_mshr_k
 
   assign commit_k1_o = commit_k1;
   assign inst_idx_o = inst_idx;
-  assign part_pop_o = commit_k1 && act_i == ActAlloc;
   assign part_alloc_o = commit_k1 && alloc_new_i;
   assign part_retry_o = commit_k1 && is_request_i && !stale_i && act_i == ActRetry;
+
+  // DRAW POP
+  // The stream pops the draw of an allocating miss a cycle after K1, from
+  // these flops, so hold_back goes no further than this register. Until then
+  // the slice shows K1 the draw that follows the pending one.
+  logic part_pop_q;
+  pid_t part_pop_pid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_pop_q     <= 1'b0;
+      part_pop_pid_q <= '0;
+    end else begin
+      part_pop_q     <= commit_k1 && act_i == ActAlloc;
+      part_pop_pid_q <= op.pid;
+    end
+  end
+
+  assign part_pop_o = part_pop_q;
+  assign part_pop_pid_o = part_pop_pid_q;
 
   // The crossbar sees the commit and the wake a cycle after K1, so its
   // generation count is a cycle late for the op right behind a retry. That op

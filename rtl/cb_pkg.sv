@@ -528,7 +528,7 @@ package cb_pkg;
 
   // CIPHER RANDOMNESS
   typedef struct packed {
-    logic part_pop;  // K: pop one draw of part_pid's stream
+    logic part_pop;  // a cycle after K: pop one draw of part_pid's stream
     pid_t part_pid;
     logic sys_pop;   // T3: pop one draw of the system stream
   } cb_rand_pop_t;

@@ -61,6 +61,10 @@ module cb_slice
   // RANDOMNESS
   logic          [   NumStreams-1:0] rand_avail;
   rand_t         [   NumStreams-1:0] rand_head;
+  logic          [     NumParts-1:0] rand_next_avail;
+  rand_t         [     NumParts-1:0] rand_next;
+  logic          [   NumStreams-1:0] draw_avail;
+  rand_t         [   NumStreams-1:0] draw_head;
   logic          [SysDrawsWidth-1:0] sys_draws;
   logic                              key_loaded;
   logic                              rand_switch;
@@ -128,11 +132,18 @@ module cb_slice
       .front_empty_o     (front_empty),
       .k_i               (k_stage),
       .walker_op_done_o  (walker_op_done),
+      .rand_avail_i      (rand_avail),
+      .rand_head_i       (rand_head),
+      .rand_next_avail_i (rand_next_avail),
+      .rand_next_i       (rand_next),
+      .rand_switch_i     (rand_switch),
       .part_pop_i        (part_pop),
       .part_pop_pid_i    (part_pop_pid),
       .tag_sys_pop_i     (tag_sys_pop),
       .rekey_sys_pop_i   (rekey_sys_pop),
       .rand_pop_o        (rand_pop),
+      .draw_avail_o      (draw_avail),
+      .draw_head_o       (draw_head),
       .stream_en_o       (stream_en),
       .key_loaded_i      (key_loaded),
       .evict_part_cfg_o  (evict_part_cfg),
@@ -220,28 +231,30 @@ module cb_slice
       .Cfg    (Cfg),
       .SliceId(SliceId)
   ) u_cipher (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .issue_valid_i  (issue_valid_i),
-      .issue_op_i     (issue_op_i),
-      .refill_slot_i  (issue_refill_i),
-      .c11_o          (c11),
-      .key_load_i     (rekey_ctl.key_load),
-      .key_i          (rekey_ctl.next_key),
-      .next_load_i    (rekey_ctl.next_load),
-      .next_key_i     (rekey_ctl.next_key),
-      .rekey_mode_i   (rekey_ctl.rekey_mode),
-      .rand_key_load_i(cfg_i.rand_key_load),
-      .rand_key_i     (cfg_i.rand_key),
-      .stream_en_i    (stream_en),
-      .rand_pop_i     (rand_pop),
-      .rand_avail_o   (rand_avail),
-      .rand_head_o    (rand_head),
-      .sys_draws_o    (sys_draws),
-      .key_loaded_o   (key_loaded),
-      .rand_switch_o  (rand_switch),
-      .empty_o        (cipher_empty),
-      .key_busy_o     (key_busy)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .issue_valid_i    (issue_valid_i),
+      .issue_op_i       (issue_op_i),
+      .refill_slot_i    (issue_refill_i),
+      .c11_o            (c11),
+      .key_load_i       (rekey_ctl.key_load),
+      .key_i            (rekey_ctl.next_key),
+      .next_load_i      (rekey_ctl.next_load),
+      .next_key_i       (rekey_ctl.next_key),
+      .rekey_mode_i     (rekey_ctl.rekey_mode),
+      .rand_key_load_i  (cfg_i.rand_key_load),
+      .rand_key_i       (cfg_i.rand_key),
+      .stream_en_i      (stream_en),
+      .rand_pop_i       (rand_pop),
+      .rand_avail_o     (rand_avail),
+      .rand_head_o      (rand_head),
+      .rand_next_avail_o(rand_next_avail),
+      .rand_next_o      (rand_next),
+      .sys_draws_o      (sys_draws),
+      .key_loaded_o     (key_loaded),
+      .rand_switch_o    (rand_switch),
+      .empty_o          (cipher_empty),
+      .key_busy_o       (key_busy)
   );
 
   // TAGS
@@ -332,8 +345,8 @@ module cb_slice
       .wd_rd_o         (wd_rd_o),
       .wd_rd_data_i    (wd_rd_data_i),
       .wd_rd_uncorr_i  (wd_rd_uncorr_i),
-      .rand_avail_i    (rand_avail),
-      .rand_head_i     (rand_head),
+      .rand_avail_i    (draw_avail),
+      .rand_head_i     (draw_head),
       .part_pop_o      (part_pop),
       .part_pop_pid_o  (part_pop_pid),
       .alloc_req_o     (alloc_req),
@@ -449,7 +462,7 @@ module cb_slice
       .part_cfg_i (evict_part_cfg),
       .draining_i (cfg_i.draining),
       .free_cand_i(free_cand),
-      .part_draw_i(rand_head[NumParts-1:0]),
+      .part_draw_i(draw_head[NumParts-1:0]),
       .free_any_i (free_any),
       .alloc_req_i(alloc_req),
       .alloc_rsp_o(alloc_rsp),

@@ -2,62 +2,69 @@
 module cb_slice_ctl
   import cb_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  cb_part_cfg_t  [NumParts-1:0] part_cfg_i,
-    input  logic                         rsp_hold_i,
-    input  logic                         data_hold_i,
-    output logic                         hold_back_o,
-    output logic                         advance_o,           // T1 to D3 move on
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  cb_part_cfg_t  [  NumParts-1:0] part_cfg_i,
+    input  logic                           rsp_hold_i,
+    input  logic                           data_hold_i,
+    output logic                           hold_back_o,
+    output logic                           advance_o,           // T1 to D3 move on
     // service ops of the walker and maintenance
-    input  logic                         rekey_svc_valid_i,
-    input  cb_op_t                       rekey_svc_op_i,
-    output logic                         rekey_svc_take_o,
-    input  logic                         maint_svc_valid_i,
-    input  cb_op_t                       maint_svc_op_i,
-    output logic                         maint_svc_take_o,
-    output logic                         svc_valid_o,
-    output cb_op_t                       svc_op_o,
-    input  logic                         svc_take_i,
+    input  logic                           rekey_svc_valid_i,
+    input  cb_op_t                         rekey_svc_op_i,
+    output logic                           rekey_svc_take_o,
+    input  logic                           maint_svc_valid_i,
+    input  cb_op_t                         maint_svc_op_i,
+    output logic                           maint_svc_take_o,
+    output logic                           svc_valid_o,
+    output cb_op_t                         svc_op_o,
+    input  logic                           svc_take_i,
     // writeback entry of a service op, taken with the op at issue
-    input  logic                         wb_free_any_i,
-    input  wb_id_t                       wb_free_id_i,
-    output logic                         reloc_wb_take_o,
-    output logic                         maint_wb_take_o,
+    input  logic                           wb_free_any_i,
+    input  wb_id_t                         wb_free_id_i,
+    output logic                           reloc_wb_take_o,
+    output logic                           maint_wb_take_o,
     // issue stop and rekey mode for the crossbar
-    input  logic                         rekey_issue_hold_i,
-    input  logic                         rekey_mode_i,
-    input  logic                         tag_init_done_i,
-    input  logic                         issue_valid_i,
-    input  logic                         cipher_empty_i,
-    input  logic                         tag_empty_i,         // front buffer and T1 to T3
-    output logic                         issue_stop_o,
-    output logic                         rekey_mode_o,
-    output logic                         front_empty_o,
+    input  logic                           rekey_issue_hold_i,
+    input  logic                           rekey_mode_i,
+    input  logic                           tag_init_done_i,
+    input  logic                           issue_valid_i,
+    input  logic                           cipher_empty_i,
+    input  logic                           tag_empty_i,         // front buffer and T1 to T3
+    output logic                           issue_stop_o,
+    output logic                           rekey_mode_o,
+    output logic                           front_empty_o,
     // walker ops leaving the K register
     // verilator lint_off UNUSEDSIGNAL
     // Only valid and kind are read.
-    input  cb_pipe_t                     k_i,
+    input  cb_pipe_t                       k_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                         walker_op_done_o,
+    output logic                           walker_op_done_o,
     // randomness
-    input  logic                         part_pop_i,
-    input  pid_t                         part_pop_pid_i,
-    input  logic                         tag_sys_pop_i,
-    input  logic                         rekey_sys_pop_i,
-    output cb_rand_pop_t                 rand_pop_o,
-    output logic          [NumParts-1:0] stream_en_o,
-    input  logic                         key_loaded_i,
-    output cb_part_cfg_t  [NumParts-1:0] evict_part_cfg_o,
+    input  logic          [NumStreams-1:0] rand_avail_i,
+    input  rand_t         [NumStreams-1:0] rand_head_i,
+    input  logic          [  NumParts-1:0] rand_next_avail_i,
+    input  rand_t         [  NumParts-1:0] rand_next_i,
+    input  logic                           rand_switch_i,
+    input  logic                           part_pop_i,          // one cycle after K1
+    input  pid_t                           part_pop_pid_i,
+    input  logic                           tag_sys_pop_i,
+    input  logic                           rekey_sys_pop_i,
+    output cb_rand_pop_t                   rand_pop_o,
+    output logic          [NumStreams-1:0] draw_avail_o,        // as K sees them
+    output rand_t         [NumStreams-1:0] draw_head_o,
+    output logic          [  NumParts-1:0] stream_en_o,
+    input  logic                           key_loaded_i,
+    output cb_part_cfg_t  [  NumParts-1:0] evict_part_cfg_o,
     // free-line claim at K1
     // verilator lint_off UNUSEDSIGNAL
-    // The draw goes to cb_evict, not to the claim.
-    input  cb_alloc_req_t                alloc_req_i,
+    // The draw goes to cb_evict, not to the claim, and is read here by an assertion.
+    input  cb_alloc_req_t                  alloc_req_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  cb_alloc_rsp_t                alloc_rsp_i,
-    input  cb_free_cand_t [NumParts-1:0] free_cand_i,
-    output logic                         claim_o,
-    output line_idx_t                    claim_line_o
+    input  cb_alloc_rsp_t                  alloc_rsp_i,
+    input  cb_free_cand_t [  NumParts-1:0] free_cand_i,
+    output logic                           claim_o,
+    output line_idx_t                      claim_line_o
 );
 
   // BACK HOLD
@@ -165,11 +172,29 @@ module cb_slice_ctl
   assign walker_op_done_o = walker_op_done_q;
 
   // RANDOMNESS
+  // The pop of an allocating miss leaves a flop of cb_mshr a cycle after K1.
+  // Until it reaches the stream, K sees the draw after that stream's head. A
+  // pop in the cycle of rand_switch_i is dropped, because the switch has
+  // already emptied every stream.
+  logic part_pop;
+
+  assign part_pop = part_pop_i && !rand_switch_i;
   assign rand_pop_o = '{
-          part_pop: part_pop_i,
+          part_pop: part_pop,
           part_pid: part_pop_pid_i,
           sys_pop: tag_sys_pop_i || rekey_sys_pop_i
       };
+
+  always_comb begin
+    draw_avail_o = rand_avail_i;
+    draw_head_o  = rand_head_i;
+    for (int unsigned part = 0; part < NumParts; part++) begin
+      if (part_pop && part_pop_pid_i == pid_t'(part)) begin
+        draw_avail_o[part] = rand_next_avail_i[part];
+        draw_head_o[part]  = rand_next_i[part];
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned part = 0; part < NumParts; part++) begin
@@ -229,6 +254,14 @@ module cb_slice_ctl
       rekey_mode_q
   ) |-> $past(
       issue_stop_q
+  ));
+
+  popped_draw_taken_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rand_pop_o.part_pop |->
+      rand_avail_i[part_pop_pid_i] && part_pop_pid_i == $past(
+      alloc_req_i.pid
+  ) && rand_head_i[part_pop_pid_i] == $past(
+      alloc_req_i.draw
   ));
 
   no_allocation_before_key_a :

@@ -41,6 +41,8 @@ module tb_cipher;
   cb_pipe_t [NumDuts-1:0] c11;
   logic [NumDuts-1:0][NumStreams-1:0] rand_avail;
   rand_t [NumDuts-1:0][NumStreams-1:0] rand_head;
+  logic [NumDuts-1:0][NumParts-1:0] rand_next_avail;
+  rand_t [NumDuts-1:0][NumParts-1:0] rand_next;
   logic [NumDuts-1:0][DrawsW-1:0] sys_draws;
   logic [NumDuts-1:0] key_loaded;
   logic [NumDuts-1:0] rand_switch;
@@ -71,6 +73,8 @@ module tb_cipher;
         .rand_pop_i     (rand_pop[d]),
         .rand_avail_o   (rand_avail[d]),
         .rand_head_o    (rand_head[d]),
+        .rand_next_avail_o(rand_next_avail[d]),
+        .rand_next_o    (rand_next[d]),
         .sys_draws_o    (sys_draws[d]),
         .key_loaded_o   (key_loaded[d]),
         .rand_switch_o  (rand_switch[d]),
@@ -108,6 +112,7 @@ module tb_cipher;
   int unsigned checked_next;
   int unsigned refill_ops;
   int unsigned checked_draws;
+  int unsigned checked_next_draws;
   int unsigned draws_since_switch;
   int unsigned switches;
   int unsigned watch_pops[NumDuts];
@@ -119,12 +124,15 @@ module tb_cipher;
     return result;
   endfunction
 
-  function automatic rand_t expected_draw(int unsigned d, int unsigned stream);
+  function automatic rand_t expected_draw(int unsigned d, int unsigned stream,
+                                         int unsigned ahead = 0);
     block_t plain;
     block_t cipher;
-    plain  = {8'(stream), 8'(d), 48'b0, 64'(counter_model[d][stream])};
+    longint unsigned position;
+    position = 4 * counter_model[d][stream] + word_model[d][stream] + ahead;
+    plain  = {8'(stream), 8'(d), 48'b0, 64'(position / 4)};
     cipher = aes(stream_key, plain);
-    return cipher[RandW*word_model[d][stream]+:RandW];
+    return cipher[RandW*(position%4)+:RandW];
   endfunction
 
   task automatic consume_draw(int unsigned d, int unsigned stream);
@@ -229,6 +237,20 @@ module tb_cipher;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int d = 0; d < NumDuts; d++) begin
+        // The draw after the head, which K takes while the head's pop is on its way
+        for (int p = 0; p < NumParts; p++) begin
+          if (rand_next_avail[d][p] && !rand_avail[d][p]) begin
+            $display("ERROR cycle %0d dut %0d stream %0d has a second draw and no head", cycle, d,
+                     p);
+            errors++;
+          end
+          if (rand_next_avail[d][p] && rand_next[d][p] !== expected_draw(d, p, 1)) begin
+            $display("ERROR cycle %0d dut %0d stream %0d draw after the head %h expected %h",
+                     cycle, d, p, rand_next[d][p], expected_draw(d, p, 1));
+            errors++;
+          end
+          if (rand_next_avail[d][p]) checked_next_draws++;
+        end
         if (rand_pop[d].part_pop) consume_draw(d, int'(rand_pop[d].part_pid));
         if (rand_pop[d].sys_pop) consume_draw(d, SysStream);
         if (rand_pop[d].part_pop && rand_pop[d].part_pid == pid_t'(WatchStream)) watch_pops[d]++;
@@ -560,6 +582,8 @@ module tb_cipher;
     end else if (checked_draws < 1000 || switches < 10) begin
       $display("FAIL tb_cipher: only %0d draws checked over %0d key switches", checked_draws,
                switches);
+    end else if (checked_next_draws < 1000) begin
+      $display("FAIL tb_cipher: only %0d draws after the head checked", checked_next_draws);
     end else if (watch_pops[DutAlone] != watch_pops[DutBusy] ||
                  watch_pops[DutAlone] != watch_pops[DutIdle]) begin
       $display("FAIL tb_cipher: stream %0d draws %0d alone, %0d with neighbours, %0d idle",
@@ -569,6 +593,7 @@ module tb_cipher;
     end else begin
       $display("tb_cipher: %0d indices, %0d next-key indices and %0d draws over %0d key switches",
                checked_index, checked_next, checked_draws, switches);
+      $display("tb_cipher: %0d draws after the head", checked_next_draws);
       $display("PASS tb_cipher");
     end
     $finish;

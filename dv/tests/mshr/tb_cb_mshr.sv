@@ -466,7 +466,7 @@ module tb_cb_mshr;
   end
 
   always @(posedge clk) begin
-    if (rst_n && part_pop && !hold_back) pops[part_pop_pid]++;
+    if (rst_n && part_pop) pops[part_pop_pid]++;
   end
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_rand
