@@ -67,6 +67,8 @@ module cb_slice_ctl
     output line_idx_t                      claim_line_o
 );
 
+  localparam int unsigned StreamW = $clog2(NumStreams);
+
   // BACK HOLD
   // Both holds are flops in their own units, so the OR is the only gate
   // between them and the stages they freeze.
@@ -258,9 +260,9 @@ module cb_slice_ctl
 
   popped_draw_taken_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rand_pop_o.part_pop |->
-      rand_avail_i[part_pop_pid_i] && part_pop_pid_i == $past(
+      rand_avail_i[StreamW'(part_pop_pid_i)] && part_pop_pid_i == $past(
       alloc_req_i.pid
-  ) && rand_head_i[part_pop_pid_i] == $past(
+  ) && rand_head_i[StreamW'(part_pop_pid_i)] == $past(
       alloc_req_i.draw
   ));
 
