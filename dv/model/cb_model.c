@@ -13,6 +13,7 @@ extern "C" {
 
 /* SIZES */
 #define LINE_BYTES 64
+#define PAGE_BYTES 4096
 #define NUM_PARTS 16
 #define NO_TIME UINT64_MAX
 
@@ -731,17 +732,21 @@ int cbm_alloc_holds(int slice, long long line) {
 
 /* UPSTREAM BURSTS
  * Beat addresses follow the AXI4 rules for FIXED, INCR and WRAP. The port
- * refuses a reserved type, a size of 7 and a WRAP that is not 2, 4, 8 or 16
- * beats or starts unaligned, and an INCR past a 4 KiB boundary simply goes on
- * counting. */
+ * refuses a reserved type, a size of 7, a WRAP that is not 2, 4, 8 or 16
+ * beats or starts unaligned, and an INCR whose last beat lies in a later
+ * 4 KiB page than its start. */
 enum { BurstFixed = 0, BurstIncr = 1, BurstWrap = 2 };
 
 int cbm_burst_refused(long long addr, int len, int size, int burst) {
   uint64_t beats = (uint64_t)len + 1;
+  uint64_t bytes = 1ULL << (size & 7);
+  uint64_t start = (uint64_t)addr;
+  uint64_t last = (start & ~(bytes - 1)) + (uint64_t)len * bytes;
   if (burst > BurstWrap || size > 6) return 1;
+  if (burst == BurstIncr) return last / PAGE_BYTES != start / PAGE_BYTES;
   if (burst != BurstWrap) return 0;
   if (beats != 2 && beats != 4 && beats != 8 && beats != 16) return 1;
-  return ((uint64_t)addr & ((1ULL << size) - 1)) != 0;
+  return (start & (bytes - 1)) != 0;
 }
 
 long long cbm_beat_addr(long long addr, int len, int size, int burst, int n) {

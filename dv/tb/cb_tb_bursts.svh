@@ -35,16 +35,20 @@ class cb_burst_tests extends cb_review_tests;
     env.program_part(CachedPid, clusters(0, clusters_up_to(2)));
     page_cursor = first_page;
     foreach (requests_expected[p]) requests_expected[p] = 0;
+    pick_backpressure();
+    fork
+      watch_interleave();
+    join_none
+  endtask
+
+  function void pick_backpressure();
     foreach (env.up[i]) begin
       env.up[i].rready_pct = $urandom_range(100, 30);
       env.up[i].bready_pct = $urandom_range(100, 30);
       env.up[i].avalid_pct = $urandom_range(100, 60);
       env.up[i].wvalid_pct = $urandom_range(100, 60);
     end
-    fork
-      watch_interleave();
-    join_none
-  endtask
+  endfunction
 
   // R INTERLEAVING
   // Another ID's beat may come only where the previous read's next beat
@@ -362,20 +366,13 @@ class cb_burst_tests extends cb_review_tests;
     return b;
   endfunction
 
-  function cb_burst good_burst(bit write, int port, int id, bit cross_page);
+  function cb_burst good_burst(bit write, int port, int id);
     int        size = $urandom_range(6);
     int        bytes = 1 << size;
-    int        beats = $urandom_range(cross_page ? 256 : 16, cross_page ? 2 : 1);
-    bit [47:0] page = new_page(cross_page ? 2 + (beats * bytes) / PageBytes : 1);
-    bit [47:0] addr;
+    int        beats = $urandom_range(16, 1);
+    bit [47:0] page = new_page();
     shape_t    s;
-    if (cross_page) begin
-      addr = page + 48'(PageBytes - bytes * $urandom_range(beats - 1, 1) +
-                        $urandom_range(bytes - 1));
-    end else begin
-      addr = page + 48'($urandom_range(PageBytes - beats * bytes));
-    end
-    s.addr = addr;
+    s.addr = page + 48'($urandom_range(PageBytes - beats * bytes));
     s.len = beats - 1;
     s.size = size;
     s.burst = BurstIncr;
@@ -390,29 +387,110 @@ class cb_burst_tests extends cb_review_tests;
       int id = (round / NumPorts) % 2;
       int kind = round % 4;
       for (int write = 0; write <= 1; write++) begin
-        issue(good_burst(write, port, id, 0));
+        issue(good_burst(write, port, id));
         issue(refused_burst(write, port, id, kind));
-        issue(good_burst(write, port, id, 0));
+        issue(good_burst(write, port, id));
         issue(refused_burst(write, port, id ^ 1, (kind + 1) % 4));
-        issue(good_burst(write, port, id, 0));
+        issue(good_burst(write, port, id));
       end
     end
     burst_checks();
   endtask
 
-  // INCR bursts over a 4 KiB boundary, outside AXI4, are answered as usual
-  // and carry on into the next page, between bursts inside one page
+  // 4 KIB BOUNDARY
+  // An INCR burst that has low_beats of its beats below the boundary. It ends
+  // exactly at the page end when low_beats equals beats, starts exactly at the
+  // next page when low_beats is 0, and crosses the boundary otherwise. A start
+  // below the boundary may be unaligned.
+  function cb_burst edge_burst(bit write, int port, int id, bit [47:0] boundary, int size,
+                               int beats, int low_beats, int pid);
+    shape_t s;
+    int     bytes = 1 << size;
+    s.addr = boundary - 48'(low_beats * bytes);
+    if (low_beats > 0) s.addr += 48'($urandom_range(bytes - 1));
+    s.len = beats - 1;
+    s.size = size;
+    s.burst = BurstIncr;
+    s.pid = pid;
+    return shape_burst(s, write, port, id);
+  endfunction
+
+  // Both pages are first written by legal bursts that end exactly at the
+  // boundary or start exactly at it. A crossing write and a crossing read then
+  // get SLVERR, and legal reads of both edges get the written data. Each round
+  // sits between good bursts on other pages, and the backpressure changes every
+  // few rounds. The read-back of burst_checks shows any byte a refused write
+  // stored, and the partition counters any line request it made.
   task b_cross_4k(int rounds);
+    int crossing_reads = 0;
+    int crossing_writes = 0;
     burst_setup(36'h0480_0000);
     for (int round = 0; round < rounds; round++) begin
-      int port = round % NumPorts;
-      int id = (round / NumPorts) % 2;
-      for (int write = 0; write <= 1; write++) begin
-        issue(good_burst(write, port, id, 0));
-        issue(good_burst(write, port, id, 1));
-        issue(good_burst(write, port, id, 0));
+      int        port = round % NumPorts;
+      int        id = (round / NumPorts) % 2;
+      int        size = round % 7;
+      int        fit = PageBytes >> size;  // beats in one page
+      int        most = fit < 256 ? fit : 256;
+      int        below = $urandom_range(most, 1);  // beats of the burst ending at the boundary
+      int        above = $urandom_range(most, 1);  // beats of the burst starting at it
+      int        pid = $urandom_range(1) ? CachedPid : AroundPid;
+      bit [47:0] boundary = new_page(2 + ((256 << size) / PageBytes)) + 48'(PageBytes);
+      cb_burst   bursts[$];
+      bit        crossing[$];
+      if (round % 6 == 0) pick_backpressure();
+
+      // legal writes of both edges between good bursts
+      bursts = '{good_burst(1, port, id),
+                 edge_burst(1, (port + 1) % NumPorts, id, boundary, size, below, below, pid),
+                 edge_burst(1, (port + 2) % NumPorts, id ^ 1, boundary, size, above, 0, pid)};
+      crossing = '{0, 0, 0};
+
+      // crossing write, then crossing read
+      for (int write = 1; write >= 0; write--) begin
+        int beats;
+        int low_beats;
+        case ((round + write) % 4)
+          0: begin
+            beats = $urandom_range(16, 2);
+            low_beats = 1;
+          end
+          1: begin
+            beats = $urandom_range(most, 2);
+            low_beats = beats - 1;
+          end
+          2: begin
+            beats = 256;
+            low_beats = $urandom_range(most < 255 ? most : 255, 1);
+          end
+          default: begin
+            beats = $urandom_range(256, 2);
+            low_beats = $urandom_range(beats - 1 < most ? beats - 1 : most, 1);
+          end
+        endcase
+        bursts.push_back(edge_burst(write, (port + 3) % NumPorts, id, boundary, size, beats,
+                                    low_beats, pid));
+        crossing.push_back(1);
+        if (write) crossing_writes++;
+        else crossing_reads++;
+      end
+
+      // legal reads of both edges between good bursts
+      bursts = {bursts, good_burst(0, port, id),
+                edge_burst(0, port, id ^ 1, boundary, size, below, below, pid),
+                edge_burst(0, (port + 1) % NumPorts, id, boundary, size, above, 0, pid),
+                good_burst(1, (port + 2) % NumPorts, id)};
+      crossing = {crossing, 1'b0, 1'b0, 1'b0, 1'b0};
+
+      foreach (bursts[i]) begin
+        if (bursts[i].refused() != crossing[i]) begin
+          fail($sformatf("round %0d: burst %0d refused %0d, crossing %0d: %s", round, i,
+                         bursts[i].refused(), crossing[i], bursts[i].describe()));
+        end
+        issue(bursts[i]);
       end
     end
+    $display("INFO: %0d crossing reads and %0d crossing writes issued", crossing_reads,
+             crossing_writes);
     burst_checks();
   endtask
 
@@ -490,7 +568,7 @@ class cb_burst_tests extends cb_review_tests;
   // SEVERAL IDS
   // Every burst kind on every port with eight IDs, random stalls of single
   // memory ports, and reads of pages written earlier. INCR bursts stay inside
-  // their 4 KiB page, which b_cross_4k leaves.
+  // their 4 KiB page, because one that crosses it is refused.
   task b_ids_mixed(int bursts);
     bit [47:0] written[$];
     int        owner[bit [47:0]];
@@ -556,7 +634,7 @@ class cb_burst_tests extends cb_review_tests;
       "b_wrap_split": b_wrap_split();
       "b_fixed_split": b_fixed_split();
       "b_illegal_mix": b_illegal_mix(96);
-      "b_cross_4k": b_cross_4k(24);
+      "b_cross_4k": b_cross_4k(56);
       "b_same_id_stall": b_same_id_stall(24);
       "b_ids_mixed": b_ids_mixed(1500);
       default: super.run(name);

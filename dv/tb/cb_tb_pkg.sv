@@ -226,8 +226,10 @@ package cb_tb_pkg;
     // Bursts the port answers with SLVERR without touching the cache
     function bit refused();
       longint unsigned bytes = 64'd1 << size;
+      longint unsigned last = (addr & ~(bytes - 1)) + len * bytes;
       if (burst == BurstReserved || size == 3'd7) return 1;
       if (burst == BurstWrap) return !(len inside {1, 3, 7, 15}) || (addr & (bytes - 1)) != 0;
+      if (burst == BurstIncr) return last[63:12] != 52'(addr[47:12]);  // past its 4 KiB page
       return 0;
     endfunction
 
