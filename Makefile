@@ -39,10 +39,13 @@ MACRO_MODELS := dv/models/asap7_macros.f
 # are left out by ALT_SKIP (make test ALT_SKIP= runs them). dv/tests/alt.list holds
 # the second simulator's runs of unit tests that Verilator runs alike, which the
 # mutants use. FULL_LIST holds them, the full-size unit runs and the full-size
-# top-level tests in Verilator, which are too slow for CI.
+# top-level tests in Verilator, which are too slow for CI, and the second
+# simulator's full-size runs whose target a test of CI applies as well. make
+# release-test runs every list, CI's included, with nothing skipped.
 TEST_LIST ?= dv/tests/tests.list dv/tests/top.list dv/tests/top_alt.list
 ALT_LIST ?= dv/tests/alt.list
 FULL_LIST ?= $(ALT_LIST) dv/tests/full.list dv/tests/top_full.list
+RELEASE_LIST ?= $(TEST_LIST) $(FULL_LIST)
 ALT_SKIP ?= SIM=alt dv/tests/run_(top\.sh [^ ]+ [0-9]+ reduced|chisq\.sh)
 # The top-level testbench is built once for each of these configurations before
 # the lists run, and every top-level test runs from that one model.
@@ -165,7 +168,7 @@ GL_SEED ?= 100
 
 include tools/tools.mk
 
-.PHONY: lint test elab model mutants coverage ci file-lists
+.PHONY: lint test release-test elab model mutants coverage ci file-lists
 
 # Every RTL file must be in a build, or lint and elaboration never see it, and every
 # listed file must exist.
@@ -200,6 +203,11 @@ test:
 	  sort -t "$$(printf '\t')" -k1,1n -k2,2nr -k3,3n | cut -f4-; } > $(OUT)/test.list
 	@NEED_PASS_LINE=1 KNOWN_FAILS=$(KNOWN_LIST) CHECK_TIMEOUT=$(TEST_TIMEOUT) \
 	  $(RUN_LIST) $(OUT)/test.list $(OUT)/test
+
+# The full-size model is built ahead as well, since the full-size tests of
+# Verilator share it.
+release-test:
+	@$(MAKE) -s --no-print-directory test TEST_LIST="$(RELEASE_LIST)" ALT_SKIP= TOP_SIZES="reduced full"
 
 elab:
 	@mkdir -p $(OUT)
@@ -242,11 +250,20 @@ endif
 
 # CI
 # The Verilator tests of make test run from coverage builds, which also give the
-# coverage check. CI_PROOFS are the proofs of FORMAL_PROOFS that end within a few
-# minutes on two jobs and reach every goal of their tasks. The whole-slice proofs run in
-# CI as their ci_ entries, at a smaller depth with the goals that it reaches.
-CI_PROOFS ?= ci_noninterference ci_pointers port_order slice_persist mshr_lines issue_arb_grants \
-    issue_arb_slots issue_arb_grants8 issue_arb_grants16 queue_pointers
+# coverage check. CI_PROOFS are the entries of FORMAL_PROOFS that CI runs, one a
+# line. An entry joins them only if it ends within ten minutes on one core and
+# reaches every goal of its tasks. The whole-slice entries ci_noninterference and
+# ci_pointers prove neither property and took 782 s and 537 s on six cores, so
+# they are left to make formal, which runs the full noninterference and pointers
+# entries in their place.
+CI_PROOFS := port_order
+CI_PROOFS += slice_persist
+CI_PROOFS += mshr_lines
+CI_PROOFS += issue_arb_grants
+CI_PROOFS += issue_arb_slots
+CI_PROOFS += issue_arb_grants8
+CI_PROOFS += issue_arb_grants16
+CI_PROOFS += queue_pointers
 CI_FORMAL_PROOFS = $(foreach name,$(CI_PROOFS),$(filter $(name):%,$(FORMAL_PROOFS)))
 
 .PHONY: ci-coverage ci-formal
@@ -266,22 +283,22 @@ ci-formal:
 	done
 
 # Every stage runs even when an earlier one fails, and the last line counts them all.
-# The test stage starts with the build of the top-level model, the one long serial
-# step, and the unit tests and the second simulator's runs take the other core
-# meanwhile. Lint (one check at a time), elaboration, the mutants and the proofs run
-# one after another beside the test stage, so that every core stays busy and the
-# build shares its cores with at most one other check. A proof's wall-clock limit
-# (FORMAL_LIMIT, 5,400 s) is over three times the longest CI proof's time on a loaded
-# machine (ci_noninterference, 1,555 s). The coverage report waits for the tests.
-# Each stage keeps its own results and output, shown stage by stage once all have
-# ended. A stage that fails without a failed check of its own counts as one.
+# The test stage starts with the build of the top-level model, on which every
+# top-level test waits, and the unit tests and the second simulator's runs take the
+# other core meanwhile. Lint (one check at a time), elaboration, the proofs and the
+# mutants run one after another beside the test stage, so that every core stays
+# busy and the build shares its cores with at most one other check. The coverage
+# report waits for the tests. Each stage keeps its own results and output, shown
+# stage by stage once all have ended, and its wall and processor time go to
+# ci.times. A stage that fails without a failed check of its own counts as one.
 CI_STAGES := lint test coverage elab formal mutants
-CI_SIDE_STAGES := lint elab mutants formal
+CI_SIDE_STAGES := lint elab formal mutants
 
 .PHONY: ci ci-stage
 ci:
-	@mkdir -p $(OUT) && rm -f $(OUT)/ci.results $(OUT)/ci.*.results
+	@mkdir -p $(OUT) && rm -f $(OUT)/ci.results $(OUT)/ci.*.results $(OUT)/ci.times
 	@find $(OUT) -name coverage.dat -delete
+	@date +%s > $(OUT)/ci.start
 	@{ for stage in $(CI_SIDE_STAGES); do \
 	    $(MAKE) -s --no-print-directory ci-stage STAGE=$$stage \
 	      $$(if [ $$stage = lint ]; then echo PARALLEL=1; fi) > $(OUT)/$$stage.out 2>&1; \
@@ -291,7 +308,8 @@ ci:
 	wait; \
 	for stage in $(CI_STAGES); do \
 	  echo "== $$stage"; cat $(OUT)/$$stage.out; cat $(OUT)/ci.$$stage.results >> $(OUT)/ci.results; \
-	done
+	done; \
+	echo "== times"; cat $(OUT)/ci.times
 	@passed=$$(grep -c '^PASS' $(OUT)/ci.results || true); \
 	failed=$$(grep -c '^FAIL' $(OUT)/ci.results || true); \
 	known=$$(grep -c '^KNOWN' $(OUT)/ci.results || true); \
@@ -299,8 +317,11 @@ ci:
 	echo "$$passed passed, $$failed failed"; \
 	test "$$failed" -eq 0 -a "$$passed" -gt 0
 
+# Processor time is that of the stage and every process it waited for, user and
+# system together.
 ci-stage:
 	@results=$(abspath $(OUT))/ci.$(STAGE).results; : > $$results; \
+	start=$$(date +%s); \
 	status=0; \
 	case $(STAGE) in \
 	  test) RESULTS=$$results $(MAKE) -s --no-print-directory test COVERAGE=1 || status=$$?;; \
@@ -312,4 +333,9 @@ ci-stage:
 	esac; \
 	if [ $$status -ne 0 ] && ! grep -q '^FAIL' $$results; then \
 	  echo "FAIL $(STAGE): ended with exit $$status and no failed check" | tee -a $$results; \
-	fi
+	fi; \
+	times > $(OUT)/ci.$(STAGE).cpu; \
+	awk -v stage=$(STAGE) -v start=$$start -v end=$$(date +%s) -v origin=$$(cat $(OUT)/ci.start 2>/dev/null || echo $$start) \
+	  'NR == 2 { for (field = 1; field <= 2; field++) { split($$field, part, /[ms]/); cpu += part[1] * 60 + part[2] } \
+	    printf "INFO ci.%s: from %d s to %d s, %d s wall, %d s CPU\n", stage, start - origin, end - origin, \
+	      end - start, cpu + 0.5 }' $(OUT)/ci.$(STAGE).cpu >> $(OUT)/ci.times
