@@ -275,6 +275,7 @@ ci-coverage:
 # A proof of CI_PROOFS that is missing from FORMAL_PROOFS, or ends without a line of
 # its own, fails.
 ci-formal:
+	@mkdir -p $(OUT)
 	@$(MAKE) -s --no-print-directory formal FORMAL_PROOFS="$(CI_FORMAL_PROOFS)" > $(OUT)/formal.log 2>&1 || true; \
 	for name in $(CI_PROOFS); do \
 	  verdict=$$(grep -m1 -E "^(PASS|FAIL) formal\.$$name[ :]" $(OUT)/formal.log) || \
