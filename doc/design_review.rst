@@ -651,6 +651,52 @@ names the checks that ran on the result.
        0.2500, 0.1250 and 0.1250 on the merged RTL, and the reduced run gave
        the same with 32 entries.
      - ``m_drr_weights_reduced``, ``m_drr_weights.alt``
+   * - T13
+     - The AR queue's pop and the order lists' ``same_id_q`` of cb_port waited
+       for the head's burst split (the shift by size and the compare with the
+       beats left), and ``cur_left_q`` of cb_port_rob for a decrement after
+       the reorder buffer's arbiter (-132.2 ps in the cb_top part of
+       ``make synth``).
+     - Medium
+     - The first line's split (beats to the end of the line, last-line flag,
+       beats left, next line) is formed as a request enters its address
+       queue and kept beside its ID, and each later line is split into the
+       split registers a cycle ahead. The next W beat's last and
+       line-closing flags are registered, and a line's beat count is
+       decremented only while it is current.
+     - ``cb_port.reduced``, ``cb_port.order.alt``, the port_order proof,
+       ``d_same_id_split``, the ``b_`` burst tests, ``r9_port_bandwidth_reduced``
+   * - T14
+     - ``tinv_q`` of cb_tag_inv ran through the write buffer's search by
+       location, the check of the read tag and the slot choice into the
+       append into the slots of cb_tag_wbuf (-233.3 ps in
+       ``make synth SYNTH_TOP=cb_tag``).
+     - Medium
+     - Posted tag writes wait one cycle in a stage register and are appended
+       from it. The search by location runs on the invalidation request and
+       is registered, and the stage is compared again in the next cycle.
+       Probes and the count include the stage, and a retirement only selects
+       between two finished next values of each slot.
+     - ``cb_tag_stage`` (a lookup, an invalidation and a relocation meet a
+       pending write to the same location and to the same set as it is
+       posted, staged and held in the slots), ``cb_tag``, the rekey and SAE
+       top-level tests
+   * - T15
+     - The draw pop of an allocating miss (``part_pop_o`` of cb_mshr) ran
+       from ``hold_back`` through the K1 commit into the stream FIFO pop of
+       cb_cipher in the same cycle, the one path of T10 that started at a
+       hold.
+     - Low
+     - cb_mshr_k registers the pop, and the stream pops a cycle after K1. In
+       that cycle cb_slice_ctl shows K and cb_evict the draw after the head
+       (``rand_next_o``), and the refill counts a block that the late pop
+       empties as free, so every partition takes the same draws in the same
+       cycles as before. The free-line claim into cb_data still starts at
+       the hold (see the known issues).
+     - ``popped_draw_taken_a`` and the stream's next-becomes-head assertion
+       in ``slice_pair.alt`` and the top-level draw tests
+       (``f_draws_neighbour``, ``s3_noninterference``, ``chisq_victims``),
+       ``cb_cipher`` (the draw after the head against OpenSSL)
 
 Reverse pointer faults
 ----------------------
@@ -932,3 +978,46 @@ epoch), which the unit tests alone cover.
        isolation guarantees hold between two loads only.
      - Text only. ``s3_noninterference`` makes no ``RAND_KEY`` load in
        mid-run.
+
+Top-level test findings
+-----------------------
+
+These rows come from top-level tests written from the interface
+specification while the port's burst split was rebuilt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - A read of 12 beats of 64 bytes from 0x140011f40 crosses a 4 KiB
+       boundary at its fourth beat. The port splits bursts with page-wide
+       arithmetic, so beats 3 to 11 returned lines 0x5000440 to 0x5000448 of
+       the burst's own page with OKAY, and a write of the same shape
+       overwrote the start of its own page. The specification said that the
+       port follows the burst's address arithmetic.
+     - High
+     - An INCR burst that crosses a 4 KiB boundary is answered SLVERR on
+       every beat or on its B and does not reach the cache, like the other
+       bursts outside AXI4. The specification was changed to say so,
+       because carrying into the page number would put a line-address add
+       into the split.
+     - ``b_cross_4k`` (reads and writes crossing a page at every size,
+       bursts ending at a page end or starting at a page start, both pages
+       read back)
+   * - B2
+     - With the simulator's random start state of seed 505, the Verilator
+       model crashed before reset. The writeback buffer of the reduced
+       configuration has 4 entries, its entry IDs are 4 bits wide, and its
+       unreset line and partition registers were written at IDs up to 15 by
+       enables that held random values before reset.
+     - Medium
+     - The entry indices are cut to the entries built, and an assertion
+       checks that every ID in use names a built entry.
+     - ``b_illegal_mix_s505``, ``cb_mshr``
+
