@@ -6,7 +6,7 @@ module noninterference
     parameter int unsigned Clusters = 2,
     parameter int unsigned Reads = 4,
     parameter int unsigned Reach = 0,  // see reach_goals
-    parameter logic [3:0] GoalSet = 4'b1111  // goals kept, bit n for goal n + 1
+    parameter logic [4:0] GoalSet = 5'b11111  // goals kept, bit n for goal n + 1
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -201,9 +201,17 @@ module noninterference
   // visible.
   // No maintenance, rekey or REASSIGN runs, no SAE occurs in either copy, and
   // memory keeps every line written.
+  // RAND_KEY is loaded once, in the first cycle after reset, and never again.
+  // Noninterference is claimed only between two loads, because a load cuts
+  // every stream at one moment, and before the first one a miss reads
+  // through or allocates depending on when it reaches K.
   logic first_q = 1'b1;  // formal start only
+  logic started_q = 1'b0;  // formal start only
 
-  always_ff @(posedge clk_i) first_q <= 1'b0;
+  always_ff @(posedge clk_i) begin
+    first_q   <= 1'b0;
+    started_q <= !first_q;
+  end
 
   settings_contract #(
       .Cfg(Cfg)
@@ -226,6 +234,7 @@ module noninterference
 
   always_comb begin
     assume (rst_ni == !first_q);
+    assume (rand_key_load_i == (!first_q && !started_q));
     assume (32'(part) < NumParts);
     for (int unsigned index = 0; index < Requests; index++) begin
       assume (!request[index].line[LineAddrW-1]);
@@ -332,38 +341,34 @@ module noninterference
       .wr_i     (rsp_wr)
   );
 
+  ni_decisions #(
+      .Requests(Requests),
+      .PartPort(PartPort)
+  ) u_decisions (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .part_i (part),
+      .clean_i(u_check.clean_q),
+      .taps_i ({g_copy[1].u_copy.decision_taps, g_copy[0].u_copy.decision_taps})
+  );
+
   // REACHABILITY
-  // Goals are watched in copy 0 and bound to unit ports of its slice: the data
-  // stage's D3 register and hold, and the slice's status.
-  logic       data_advance;
-  cb_pipe_t   d3;
+  // Goals are watched where both copies have answered or decided, except the
+  // other partition's miss, which is watched in copy 0 at cb_mshr_k.
+  logic [Requests-1:0] claim_both;
+  logic [Requests-1:0] victim_both;
+  logic [Requests-1:0] written_both;
 
-  assign data_advance = !g_copy[0].u_copy.u_slice.u_data.hold_back_i;
-  assign d3 = g_copy[0].u_copy.u_slice.u_data.d3_o;
+  for (genvar index = 0; index < Requests; index++) begin : g_decided
+    logic both;
 
-  // A hit counts as a resident hit when an install of the watched partition
-  // has written the request's line in this trace, so that lines resident at
-  // the warm start do not count.
-  logic [Requests-1:0] installed_q;
-  logic [Requests-1:0] resident_hit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      installed_q    <= '0;
-      resident_hit_q <= '0;
-    end else begin
-      for (int unsigned index = 0; index < Requests; index++) begin
-        if (d3.valid && data_advance && d3.act == ActInstall && d3.op.pid == part &&
-            d3.op.line == request[index].line) begin
-          installed_q[index] <= 1'b1;
-        end
-      end
-      if (u_check.part_commit[0] && u_check.outcome[0].hit &&
-          32'(u_check.committed_q[0]) < Requests &&
-          installed_q[$clog2(Requests)'(u_check.committed_q[0])]) begin
-        resident_hit_q[$clog2(Requests)'(u_check.committed_q[0])] <= 1'b1;
-      end
-    end
+    assign both = u_decisions.decided[0][index] && u_decisions.decided[1][index];
+    assign claim_both[index] = both && u_decisions.decision_view[0][index].claim &&
+        !u_decisions.decision_view[0][index].victim;
+    assign victim_both[index] = both && u_decisions.decision_view[0][index].claim &&
+        u_decisions.decision_view[0][index].victim;
+    assign written_both[index] = u_decisions.written_seen[0][index] &&
+        u_decisions.written_seen[1][index];
   end
 
   logic [Requests-1:0] miss_read;
@@ -416,16 +421,16 @@ module noninterference
   assign other_answer = rsp_rd_valid[0] && rsp_rd[0].port == other_port_q &&
       rsp_rd[0].tag == other_tag_q;
 
-  logic [3:0] goal;
+  logic [4:0] goal;
 
   assign goal[0] = (miss_read & u_check.read_seen_q[1]) != '0;
-  assign goal[1] = (resident_hit_q & u_check.read_seen_q[0] & u_check.read_seen_q[1]) != '0;
-  assign goal[2] = d3.valid && data_advance && d3.act == ActAlloc && d3.avictim &&
-      d3.op.pid == part;
+  assign goal[1] = claim_both != '0;
+  assign goal[2] = victim_both != '0;
   assign goal[3] = other_miss_q && part_busy && other_answer;
+  assign goal[4] = written_both != '0;
 
   reach_goals #(
-      .Goals(4),
+      .Goals(5),
       .Reach(Reach),
       .Kept (32'(GoalSet))
   ) u_reach (

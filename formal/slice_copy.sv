@@ -139,6 +139,24 @@ module slice_copy
       .axi_rsp_i     (mem_rsp)
   );
 
+  // DECISION TAPS
+  // Read by ni_decisions: stage advance, the K register, its new-MSHR flag,
+  // D3, and D3's data write with the whole line written.
+  localparam int unsigned TapsW = 3 + 2 * $bits(cb_pipe_t) + $bits(line_t);
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic [TapsW-1:0] decision_taps;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign decision_taps = {
+    !u_slice.u_data.hold_back_i,
+    u_slice.u_data.k_i,
+    u_slice.u_mshr.u_k.d1_alloc_o,
+    u_slice.u_data.d3_o,
+    u_slice.u_data.u_merge.write_data_o,
+    u_slice.u_data.u_merge.write_value_o
+  };
+
   mem_model #(
       .Reads(Reads),
       .Kept (Kept)

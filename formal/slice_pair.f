@@ -70,6 +70,7 @@ rtl/cb_slice.sv
 formal/mem_model.sv
 formal/slice_copy.sv
 formal/ni_check.sv
+formal/ni_decisions.sv
 formal/pointer_check.sv
 formal/pointer_bind.sv
 formal/tb_slice_pair.sv

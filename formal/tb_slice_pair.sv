@@ -327,6 +327,18 @@ module tb_slice_pair;
       .wr_i     (rsp_wr)
   );
 
+  // Decisions of partition 0, compared as the later copy makes each
+  ni_decisions #(
+      .Requests(Requests),
+      .PartPort(PartPort)
+  ) u_decisions (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .part_i (Part),
+      .clean_i(u_check.clean_q),
+      .taps_i ({g_copy[1].u_copy.decision_taps, g_copy[0].u_copy.decision_taps})
+  );
+
   // LATENCY
   // From the request handshake to its answer, for reads of partition 0 in copy 0
   int unsigned sent_at[Requests];
@@ -361,6 +373,26 @@ module tb_slice_pair;
     assign answered[copy] = (u_check.read_seen_q[copy] | u_check.write_seen_q[copy]) == '1;
   end
 
+  int unsigned claims_compared;
+  int unsigned victims_compared;
+  int unsigned writes_compared;
+
+  always_comb begin
+    claims_compared = 0;
+    victims_compared = 0;
+    writes_compared = 0;
+    for (int unsigned index = 0; index < Requests; index++) begin
+      if (u_decisions.decided_q[0][index] && u_decisions.decided_q[1][index] &&
+          u_decisions.decision_q[0][index].claim) begin
+        if (u_decisions.decision_q[0][index].victim) victims_compared++;
+        else claims_compared++;
+      end
+      if (u_decisions.written_seen_q[0][index] && u_decisions.written_seen_q[1][index]) begin
+        writes_compared++;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quiet_checks <= 0;
@@ -389,6 +421,8 @@ module tb_slice_pair;
     end
     $display("tb_slice_pair: %0d cycles, %0d quiet pointer checks, %0d rekeys, SAE-free %0d",
              cycle, quiet_checks, rekeys_done, u_check.clean_q);
+    $display("tb_slice_pair: %0d free-line claims, %0d victims and %0d line writes compared",
+             claims_compared, victims_compared, writes_compared);
     $display("tb_slice_pair: read latency %0d to %0d cycles on a hit, %0d to %0d on a miss",
              hit_latency[0], hit_latency[1], miss_latency[0], miss_latency[1]);
     for (int unsigned copy = 0; copy < Copies; copy++) begin
@@ -404,6 +438,8 @@ module tb_slice_pair;
     if (answered != '1) $error("FAIL tb_slice_pair: partition 0 answered %b of its requests",
                                answered);
     else if (!u_check.clean_q) $error("FAIL tb_slice_pair: an SAE stopped the comparison");
+    else if (claims_compared == 0 || victims_compared == 0 || writes_compared == 0)
+      $error("FAIL tb_slice_pair: a kind of decision was never compared");
     else if (quiet_checks == 0) $error("FAIL tb_slice_pair: the pointers were never checked");
     else if (rekeys && rekeys_done != 2) $error("FAIL tb_slice_pair: %0d of two rekeys ended",
                                                 rekeys_done);
