@@ -113,6 +113,14 @@ the crossbar's ingress changed.
      - smtbmc with bitwuzla, k-induction of length 1
      - tight bound 18, service wait 18
      - 37 s
+   * - ``issue_arb_pairs16``
+     - cb_issue_arb, 16 partitions, 8-bit weights
+     - While a partition that the solver picks waits, another partition that
+       it picks is granted at most its quantum, so the grants to others stay
+       within S (see Grant bound at 16 partitions).
+     - smtbmc with yices, k-induction of length 1
+     - full quantum of two or more 18, service wait 18
+     - 8 s (``make formal``)
    * - ``queue_pointers``
      - cb_fifo and cb_part_queue, depth 3
      - Count within depth, commit <= issue <= write on the ring, and both
@@ -742,8 +750,9 @@ Contracts and limits
   these lemmas the induction closes in one step at 8 partitions.
   ``issue_arb_grants16`` proves the same count at the slice's 16 partitions
   with 1-bit weights, where every quantum is one grant and the arbiter is a
-  plain rotation. The number of issue slots follows from ``issue_arb_slots``,
-  which is proved at 4 partitions only.
+  plain rotation. With 8-bit weights ``issue_arb_pairs16`` bounds the grants
+  to each other partition instead. The number of issue slots follows from
+  ``issue_arb_slots``, which is proved at 4 partitions only.
 - The time a retried partition waits for its wake is outside the bound,
   because the wake comes from the MSHR file when the cause of the retry
   clears.
@@ -751,8 +760,40 @@ Contracts and limits
 Grant bound at 16 partitions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The grant count at the slice's 16 partitions is proved with 1-bit weights
-only. With the weights at their full 8 bits, these were tried:
+At the slice's 16 partitions with 8-bit weights the grant count is proved
+per partition. While p waits, the pointer passes each other partition q at
+most once before it reaches p. If q holds the pointer when p becomes
+eligible, q gets at most the credit it has left, which is below W(q), and
+otherwise q gets at most one quantum. So q is granted at most W(q) times
+while p waits. Every grant goes to exactly one partition (``one_grant_a``,
+``grant_index_a``), so the grants to others are the sum of these counts over
+q, which is at most S.
+
+``issue_arb_pairs16`` proves the count for one other partition. The solver
+picks p and q, and the harness counts the grants to q since p last became
+eligible or was granted. Three lemmas make the count inductive in one step:
+
+- the credit is below the current partition's quantum (zero for a weight of
+  zero);
+- while q lies ahead of the pointer on its way to p, q has no grants yet;
+- while q holds the pointer, its grants and the credit left add up to at
+  most W(q).
+
+Both the sum over the rotation and the 16 weights drop out of the step,
+because only the pointer, the credit and the weights of q and of the current
+partition appear in it. The proof with yices took 4 s, and its cover task
+reaches q's full quantum of two or more before p's grant and p's grant after
+a service grant (``make formal
+FORMAL_PROOFS=issue_arb_pairs16:issue_arb_bound:coverpair16w+pair16w``, 8 s
+for the entry). The sum step was also tried as a proof of its own (``pairsum16w``),
+which assumes the per-partition count for every q and asserts that the
+counts add up to the grants to others and stay within S. Neither yices
+(900 s) nor bitwuzla (``pairsum16wbw``, 600 s) answered its induction step,
+which relates two adder trees of 15 counters. The sum is therefore argued above and
+not checked by a tool.
+
+These earlier tries at the whole count are kept in
+``formal/issue_arb_bound.sby`` and are not in ``make formal``:
 
 .. list-table::
    :header-rows: 1
@@ -760,15 +801,8 @@ only. With the weights at their full 8 bits, these were tried:
 
    * - Means
      - Result
-   * - abc pdr, 16 partitions, 2-bit weights, no lemmas
-     - stopped without an answer after 7 minutes (earlier round)
-   * - smtbmc with bitwuzla, rotation lemmas, k-induction of length 1,
-       2-bit weights
-     - no answer within 18 minutes (earlier round)
-   * - abc pdr with the rotation lemmas, 2-bit weights
-     - stopped without an answer after 12 minutes (earlier round)
    * - smtbmc with yices, rotation lemmas, k-induction of length 1, 8-bit
-       weights (``grants16w`` of ``formal/issue_arb_bound.sby``)
+       weights (``grants16w``)
      - base case passed, induction step without an answer at the 900 s
        limit. Its cover task (depth 32) solved steps 0 to 17 in 12 s and
        then found nothing more within 1,200 s.
@@ -794,9 +828,9 @@ interleaving between the watched partition and the others.
 Faults
 ------
 
-The faults below were planted in build copies of the RTL in earlier rounds,
-and each proof or test named failed on its fault. They were not run again in
-this round.
+The faults below were planted in build copies of the RTL, and each proof or
+test named failed on its fault. Only the faults marked as planted in this
+round were run in it.
 
 .. list-table::
    :header-rows: 1
@@ -811,6 +845,11 @@ this round.
    * - ``issue_arb_grants``
      - Service granted without credit.
      - counterexample
+   * - ``issue_arb_pairs16``
+     - When its credit runs out, the current partition counts as after
+       itself, so the pointer can pick it again (planted in this round, run
+       as a depth-12 BMC of ``pair16w``).
+     - counterexample at step 3 (``pair_bound_a``)
    * - ``port_order``
      - The reorder buffer offers entries that are not the head of their ID.
      - counterexample at step 10 (``r_last_on_len_a``,
@@ -852,9 +891,10 @@ Not proved
   simulation only (``slice_pair.alt``, ``slice_pair.rekey.alt``).
 - Noninterference after an SAE or a memory error is not claimed by the
   specification and not checked.
-- The grant count at 16 partitions is proved with 1-bit weights only, the
-  slot bound at 4 partitions only, and ``slice_persist`` at 4 partitions
-  only.
+- The grant count at 16 partitions with 8-bit weights is proved for each
+  other partition, and its sum over the partitions is argued, not checked by
+  a tool. The slot bound is proved at 4 partitions only, and
+  ``slice_persist`` at 4 partitions only.
 - No fault was planted for the whole-slice proofs themselves. The two faults
   above were run against their simulation twin only.
 - The arbiter and queue harnesses are not run in a simulator.

@@ -6,11 +6,15 @@ grants16
 grants16w
 grants16wpdr
 grants16wbw
+pair16w
+pairsum16w
+pairsum16wbw
 cover
 coverslots
 cover8
 cover16
 cover16w
+coverpair16w
 
 [options]
 vcd_sim on
@@ -26,6 +30,12 @@ grants16w: depth 1
 grants16wpdr: mode prove
 grants16wbw: mode prove
 grants16wbw: depth 1
+pair16w: mode prove
+pair16w: depth 1
+pairsum16w: mode prove
+pairsum16w: depth 1
+pairsum16wbw: mode prove
+pairsum16wbw: depth 1
 cover: mode bmc
 coverslots: mode bmc
 cover8: mode bmc
@@ -36,6 +46,9 @@ coverslots: depth 24
 cover8: depth 24
 cover16: depth 32
 cover16w: depth 32
+coverpair16w: mode bmc
+coverpair16w: depth 24
+coverpair16w: expect fail
 cover: expect fail
 coverslots: expect fail
 cover8: expect fail
@@ -50,11 +63,15 @@ grants16: smtbmc bitwuzla
 grants16w: smtbmc yices
 grants16wpdr: abc pdr
 grants16wbw: smtbmc bitwuzla
+pair16w: smtbmc yices
+pairsum16w: smtbmc yices
+pairsum16wbw: smtbmc bitwuzla
 cover: abc bmc3
 coverslots: abc bmc3
 cover8: abc bmc3
 cover16: abc bmc3
 cover16w: abc bmc3
+coverpair16w: abc bmc3
 
 [script]
 grants: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 --top issue_arb_bound
@@ -64,6 +81,10 @@ grants16: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv
 grants16w: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G RotationLemmas=1 -G NumReq=16 -G WeightW=8 --top issue_arb_bound
 grants16wpdr: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G RotationLemmas=1 -G NumReq=16 -G WeightW=8 --top issue_arb_bound
 grants16wbw: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G RotationLemmas=1 -G NumReq=16 -G WeightW=8 --top issue_arb_bound
+pair16w: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G NumReq=16 -G WeightW=8 -G PairBound=1 --top issue_arb_bound
+pairsum16w: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G NumReq=16 -G WeightW=8 -G PairBound=2 --top issue_arb_bound
+pairsum16wbw: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G NumReq=16 -G WeightW=8 -G PairBound=2 --top issue_arb_bound
+coverpair16w: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G NumReq=16 -G WeightW=8 -G PairBound=1 -G Reach=3 --top issue_arb_bound
 cover: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G Reach=3 --top issue_arb_bound
 coverslots: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=1 -G Reach=3 --top issue_arb_bound
 cover8: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G RotationLemmas=1 -G NumReq=8 -G Reach=3 --top issue_arb_bound
@@ -76,6 +97,7 @@ coverslots: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv
 cover8: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
 cover16: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
 cover16w: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
+coverpair16w: chformal -assert -remove t:$check t:$assert %u a:src=*reach_goals.sv* %d
 
 [files]
 rtl/cb_pkg.sv

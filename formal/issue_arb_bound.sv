@@ -6,6 +6,7 @@ module issue_arb_bound #(
     parameter int unsigned RoundSlots = 16,
     parameter bit CheckSlots = 1'b1,  // else check the grant count alone
     parameter bit RotationLemmas = 1'b0,  // make the grant count inductive
+    parameter int unsigned PairBound = 0,  // 1 grants to one other partition, 2 their sum
     parameter int unsigned Reach = 0,  // see reach_goals
     localparam int unsigned IdxW = $clog2(NumReq)
 ) (
@@ -16,7 +17,8 @@ module issue_arb_bound #(
     input logic [NumReq-1:0][WeightW-1:0] weight_i,
     input logic                           svc_valid_i,
     input logic [ ShareW-1:0]             share_i,
-    input logic [   IdxW-1:0]             watch_i  // partition of the rotation lemmas
+    input logic [   IdxW-1:0]             watch_i,  // partition of the rotation lemmas
+    input logic [   IdxW-1:0]             other_i   // partition counted against it
 );
 
   localparam int unsigned SumW = WeightW + IdxW + 1;
@@ -54,12 +56,14 @@ module issue_arb_bound #(
   logic [NumReq-1:0][WeightW-1:0]     weight_q;
   logic [ ShareW-1:0]                 share_q;
   logic [   IdxW-1:0]                 watch_q;
+  logic [   IdxW-1:0]                 other_q;
 
   always_ff @(posedge clk_i) begin
     first_q  <= 1'b0;
     weight_q <= weight_i;
     share_q  <= share_i;
     watch_q  <= watch_i;
+    other_q  <= other_i;
   end
 
   always_comb begin
@@ -69,6 +73,7 @@ module issue_arb_bound #(
       assume (weight_i == weight_q);
       assume (share_i == share_q);
       assume (watch_i == watch_q);
+      assume (other_i == other_q);
     end
   end
 
@@ -163,7 +168,7 @@ module issue_arb_bound #(
       slot_bound_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           ProductW'(waited_slots_q[p]) * ProductW'(RoundSlots - share_i) < slot_budget[p]);
-    end else if (!RotationLemmas) begin : g_grants
+    end else if (!RotationLemmas && PairBound == 0) begin : g_grants
       grant_bound_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           waited_grants_q[p] <= others[p]);
@@ -209,6 +214,84 @@ module issue_arb_bound #(
     end
   end
 
+  // GRANTS PER PARTITION
+  // While the watched partition waits, each other partition q is granted at
+  // most its quantum, because the pointer passes q at most once before it
+  // reaches the watched one. The grants to others are the sum of these
+  // counts, so their bound S follows without a sum over the rotation.
+  logic [NumReq-1:0][SumW-1:0] quantum;
+  logic [NumReq-1:0][SumW-1:0] per_part_q;  // grants to q while the watched one waits
+
+  for (genvar q = 0; q < NumReq; q++) begin : g_quantum
+    assign quantum[q] = (weight_i[q] == '0) ? SumW'(1) : SumW'(weight_i[q]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      per_part_q <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NumReq; q++) begin
+        if (!eligible_i[watch_i] || part_grant[watch_i]) per_part_q[q] <= '0;
+        else if (part_grant[q]) per_part_q[q] <= per_part_q[q] + 1'b1;
+      end
+    end
+  end
+
+  if (PairBound == 1) begin : g_pair
+    // The other partition is ahead of the pointer on its way to the watched
+    // one, at the pointer, or behind it. Ahead it has no grants yet, and at
+    // the pointer its grants and the credit left make at most its quantum.
+    logic [IdxW-1:0] other_distance;
+    logic [  IdxW:0] reach;
+    logic            ahead;
+    logic            current;
+    logic [SumW-1:0] count;
+
+    assign other_distance = IdxW'(other_i - u_arb.current_q);
+    assign reach = (watch_i == u_arb.current_q) ? (IdxW + 1)'(NumReq) :
+        (IdxW + 1)'(IdxW'(watch_i - u_arb.current_q));
+    assign ahead = other_distance != '0 && (IdxW + 1)'(other_distance) < reach;
+    assign current = other_i == u_arb.current_q;
+    assign count = per_part_q[other_i];
+
+    always_comb begin
+      if (rst_ni) begin
+        assume (other_i != watch_i);
+        pair_credit_a :
+        assert ((weight_i[u_arb.current_q] == '0) ? (u_arb.credit_q == '0) :
+                                                    (u_arb.credit_q < weight_i[u_arb.current_q]));
+        pair_ahead_a : assert (!ahead || count == '0);
+        pair_current_a : assert (!current || count + SumW'(u_arb.credit_q) <= quantum[other_i]);
+        pair_bound_a : assert (count <= quantum[other_i]);
+      end
+    end
+  end else if (PairBound == 2) begin : g_pair_sum
+    // Every grant while the watched partition waits goes to exactly one other
+    // partition, so the counts add up to the wait count. Each count is taken
+    // at most its quantum, as PairBound 1 proves for every pair.
+    logic [SumW-1:0] counted;
+
+    always_comb begin
+      counted = '0;
+      for (int unsigned q = 0; q < NumReq; q++) begin
+        if (IdxW'(q) != watch_i) counted += per_part_q[q];
+      end
+    end
+
+    for (genvar q = 0; q < NumReq; q++) begin : g_assumed
+      always_comb begin
+        if (rst_ni && IdxW'(q) != watch_i) assume (per_part_q[q] <= quantum[q]);
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        counts_add_up_a : assert (counted == waited_grants_q[watch_i]);
+        pair_sum_bound_a : assert (waited_grants_q[watch_i] <= others[watch_i]);
+      end
+    end
+  end
+
   one_grant_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ({svc_grant, part_grant} & ({svc_grant, part_grant} - 1'b1)) == '0);
@@ -235,8 +318,14 @@ module issue_arb_bound #(
 
   logic [Goals-1:0] goal;
 
-  assign goal[0] = part_grant[watch_i] && waited_grants_q[watch_i] == others[watch_i] &&
-      others[watch_i] >= SumW'(2);
+  // The pair proof's first goal is the other partition's full quantum.
+  if (PairBound == 1) begin : g_pair_goal
+    assign goal[0] = part_grant[watch_i] && per_part_q[other_i] == quantum[other_i] &&
+        quantum[other_i] >= SumW'(2);
+  end else begin : g_bound_goal
+    assign goal[0] = part_grant[watch_i] && waited_grants_q[watch_i] == others[watch_i] &&
+        others[watch_i] >= SumW'(2);
+  end
   assign goal[1] = part_grant[watch_i] && waited_service_q[watch_i] != '0;
 
   reach_goals #(
