@@ -60,6 +60,7 @@ module ni_decisions
   written_t  [Copies-1:0][Requests-1:0] written_q;
   decision_t [Copies-1:0][   Mshrs-1:0] mshr_line_q;
   slot_t     [Copies-1:0][   Mshrs-1:0] mshr_last_q;  // last request whose bytes the install carries
+  slot_t     [Copies-1:0][   Mshrs-1:0] install_slot_q;  // the same, for the install between K and D3
 
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
     // Only the fields that a decision reads are used.
@@ -107,14 +108,20 @@ module ni_decisions
     // of every write merged into its MSHR, so it is keyed by the last of them,
     // or by the allocating miss when none merged. Either way the line then
     // holds memory's copy with the list's writes up to that request applied.
+    // The key is taken as the install leaves K, because its MSHR is free from
+    // then on and a new miss can take it before the install reaches D3.
+    logic k_install;
     logic d3_hit_write;
     logic d3_install;
+
+    assign k_install = advance[copy] && k.valid && k.act == ActInstall &&
+        k.op.kind == OpInstall && k.op.pid == part_i;
 
     assign d3_hit_write = d3.act == ActWriteHit && d3.op.port == port_id_t'(PartPort);
     assign d3_install = d3.act == ActInstall && d3.op.kind == OpInstall;
     assign write[copy] = advance[copy] && d3.valid && d3_write[copy] &&
         d3.op.pid == part_i && (d3_hit_write || d3_install);
-    assign write_slot[copy] = d3_install ? mshr_last_q[copy][d3.kmshr] : slot_t'(d3.op.tag);
+    assign write_slot[copy] = d3_install ? install_slot_q[copy][d3.kmshr] : slot_t'(d3.op.tag);
     assign written[copy].line = d3_install ? d3.op.dline : d3.hit_line;
     assign written[copy].value = d3_value[copy];
 
@@ -125,6 +132,7 @@ module ni_decisions
         written_seen_q[copy] <= '0;
         mshr_line_q[copy]    <= '0;
         mshr_last_q[copy]    <= '0;
+        install_slot_q[copy] <= '0;
       end else begin
         if (decide[copy]) begin
           decided_q[copy][decide_slot[copy]]  <= 1'b1;
@@ -136,6 +144,7 @@ module ni_decisions
             mshr_last_q[copy][k.kmshr] <= decide_slot[copy];
           end
         end
+        if (k_install) install_slot_q[copy][k.kmshr] <= mshr_last_q[copy][k.kmshr];
         if (write[copy]) begin
           written_seen_q[copy][write_slot[copy]] <= 1'b1;
           written_q[copy][write_slot[copy]] <= written[copy];
