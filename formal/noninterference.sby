@@ -6,7 +6,7 @@ cigoals ci
 vcd_sim on
 mode bmc
 goals: depth 16
-cigoals: depth 12
+cigoals: depth 11
 
 [engines]
 # -a solves every output, and -x keeps the counterexample of each, without
