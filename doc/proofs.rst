@@ -3,10 +3,12 @@ Cutbank-SLC proofs
 
 SymbiYosys proves the issue arbiter, the queues and the slice issue stage at
 small sizes, and it checks the MSHR file and the same-ID order of an
-upstream port to bounded depths that hold all their goals. The pointers of a
-slice and the noninterference of one partition between two slices are
-checked from a warm cache to bounded depths that hold all but one goal
-each, so they are not proved. Every harness in ``formal/`` drives the units' inputs freely
+upstream port to bounded depths that hold all their goals. The
+noninterference of one partition between two slices is checked from a warm
+cache to a bounded depth that holds all its goals, with every decision that
+fixes the partition's later outcomes compared as it is made. The pointers
+of a slice are checked from a warm cache to bounded depths that hold all
+but one goal, so they are not proved. Every harness in ``formal/`` drives the units' inputs freely
 within the contract stated by ``assume``, and states each property as a
 clocked ``assert property`` of one expression or as an immediate assertion.
 
@@ -66,10 +68,11 @@ Run times are wall times of one entry (cover task and proof, or goals
 tasks) on the shared development machine, at a load of 35 to 60 on its eight
 cores, and include reading the RTL. The unit rows and ``port_order`` are
 from ``make ci-formal OUT=build/ci2 JOBS=2`` on commit 24a760f, whose RTL is
-that of main commit f7333ee. The two whole-slice rows are from the goals
-tasks described under Noninterference and Pointers, which ran on the RTL of
-commit ae50db1, before cb_maint, cb_slice, cb_slice_ctl, cb_data_free and
-the crossbar's ingress changed.
+that of main commit f7333ee. The noninterference row is from its goals
+task on commit ae71bd5, at a load of about 18. The pointers row is from the
+goals tasks described under Pointers, which ran on the RTL of commit
+ae50db1, before cb_maint, cb_slice, cb_slice_ctl, cb_data_free and the
+crossbar's ingress changed.
 
 .. list-table::
    :header-rows: 1
@@ -177,10 +180,12 @@ the crossbar's ingress changed.
        or miss), and each read of p gets the same response and data, each
        write the same response. In each copy every answer on p's port names a
        request of p of its own kind that was sent, and none is answered twice.
-     - abc bmc3 -a, depth 30 from a warm start, 14 in CI
-     - victim 13, other partition's miss answered 13, read miss of p
-       answered 15, hit on an installed line not reached by 15; not proved
-     - stopped in step 16 after 27 minutes of solving
+       Each decision of K and each line write of p agrees in both copies (see
+       Noninterference).
+     - abc bmc3 -a, depth 16 from a warm start, 11 in CI
+     - free line claimed 10, victim 10, other partition's miss answered 13,
+       line of p written 13, read miss of p answered 15
+     - 1,881 s (``make formal``)
    * - ``pointers``
      - cb_xbar_slice and cb_slice with its memory, the proof configuration
        below, rekey and maintenance engines live
@@ -401,9 +406,11 @@ here must be followed in the harness.
        each ``cb_tag_port``. The same registers lose their reset in the sby
        files. The noninterference harness also reads the data RAMs.
    * - ``noninterference``
-     - Ports ``hold_back_i`` and ``d3_o`` of cb_data, for the victim and
-       install goals, and ``op`` and ``k1_miss`` of cb_mshr_k, for the goal
-       of the other partition's miss.
+     - ``decision_taps`` of ``formal/slice_copy.sv``, which reads the ports
+       ``hold_back_i``, ``k_i`` and ``d3_o`` of cb_data, ``d1_alloc_o`` of
+       cb_mshr_k, and ``write_data_o`` and ``write_value_o`` of
+       cb_data_merge, for the decision checks. ``op`` and ``k1_miss`` of
+       cb_mshr_k, for the goal of the other partition's miss.
    * - ``pointers``
      - ``status_o`` and ``evt_o`` of cb_slice. Ports ``hold_back_i``,
        ``d3_o`` and ``tinv_req_o`` of cb_data, for the goals. The rekey
@@ -457,6 +464,14 @@ ports 1 to 3 of each copy, independently. The harness assumes:
   memory timing of each copy decides.
 - No SAE occurs in either copy, and no rekey, maintenance or REASSIGN runs.
   Memory answers OKAY.
+- ``RAND_KEY`` is loaded once, in the first cycle after reset. The
+  isolation guarantees hold between two loads and are not given across one
+  (*Cutbank-SLC interface specification*, section KEY_NEXT and RAND_KEY).
+  With the load time free, the decision checks below found p's first read
+  miss read through in one copy, before the load had reached ``cb_evict``,
+  and allocated in the other, after it (step 12). Both are misses, so the
+  earlier harness with the same free load time passed the outcome checks to
+  the steps it solved.
 
 The outcomes of p are compared in commit order, which is p's request order,
 and its answers by tag, which is the index of the request in the list.
@@ -470,37 +485,106 @@ free in each copy, within the warm-start assumptions. Every valid tag is of
 epoch 0, and a line's top address bit matches the partition that owns its
 cluster.
 
-The goals are these, checked in copy 0, where both copies are named:
+Decisions
+^^^^^^^^^
+
+A hit of p on a line that p's own miss installed comes about 28 steps after
+the warm start, too deep for the engine on two slices. So the harness also
+compares the decisions that fix p's later outcomes, in the cycle that the
+later copy makes each one (``formal/ni_decisions.sv``). Each copy records them
+per request of p, and a pair is compared as soon as both copies hold it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Decision
+     - Where it is read
+     - What must agree
+   * - Hit or miss at K, and the line read for an answer
+     - The K register as its op moves into D1
+     - The data line of a hit (``hit_line``), or of the MSHR that a merge
+       joins, or none for a read-through or a write around the cache
+   * - Free line claimed
+     - As above, for an allocating miss
+     - The claimed line (``aline``) with the victim flag clear
+   * - Victim drawn in p's cluster
+     - As above
+     - The drawn line with the victim flag set
+   * - Bytes written into p's lines
+     - D3, when it writes a line of p (write hit or install)
+     - The line and its whole new value
+
+An install carries the bytes of every write that merged into its MSHR, so
+it is compared under the last of those requests, or under the allocating
+miss if none merged. That request is looked up as the install leaves K,
+because the MSHR is free from then on and a new miss may take it before the
+install reaches D3. A write that merges in one copy may hit the installed
+line in the other, and either way the line then holds memory's copy with
+the list's writes up to that request applied. The comparisons are
+``same_decision_a`` and ``same_bytes_a``, and ``decide_once_a`` checks in each
+copy that a request leaves K without a retry only once.
+
+The placement of a line is therefore checked when its miss claims it, even
+where the install and the later hit lie past the depth. Later outcomes of
+p follow from these decisions, from the requests, which are the same in both
+copies, and from memory, which holds only p's own writes to p's lines.
+
+Goals and depth
+^^^^^^^^^^^^^^^
+
+The goals are these, checked where both copies are named, and in copy 0
+for the other partition's miss:
 
 - a read miss of p is answered in both copies;
-- a read of p hits a line that an install of p wrote earlier in the trace,
-  and is answered in both copies (a line resident at the warm start does
-  not count);
-- an allocating miss of p leaves D3 with its victim flag set, so a capacity
-  victim is drawn in p's cluster;
+- an allocating miss of p claims a free line in both copies;
+- an allocating miss of p draws a victim in p's cluster in both copies;
 - a read miss of the other partition, recorded by its port and tag as it
-  leaves K1, is answered while a request of p is in flight.
+  leaves K1, is answered while a request of p is in flight;
+- a write hit or an install writes a line of p in both copies.
 
-The ``goals`` task checks the property and the four goals to depth 30. In
-the simulator, on the proof configuration with memory answering in the next
-cycle, a read of p sent at step 2 missed, was answered at step 15 and
+In the simulator, on the proof configuration with memory answering in the
+next cycle, a read of p sent at step 2 missed, was answered at step 15 and
 installed at step 24, and reads of the same line sent right after the answer
-waited behind the install and hit, answered at steps 29 and 30. From the
-warm start the second goal therefore lies near step 28.
+waited behind the install and hit, answered at steps 29 and 30.
 
-A run of the task on the RTL of commit ae50db1 (``make formal
-FORMAL_PROOFS=noninterference:noninterference:goals``, with the harness of
-commit 277b912 except that the goals were picked in the harness, and the
-machine loaded to between 40 and 60) solved steps 0 to 15 in 27 minutes
-after 24 minutes of elaboration, and was stopped while it solved step 16.
-Within those steps the victim goal and the other partition's answered miss
-were reached at step 13 and p's read miss answered in both copies at step
-15, and no assertion failed. The hit on a line that p installed was not
-reached. Noninterference is therefore not proved, and the entry fails in
-``make formal``.
+The ``goals`` task checks the property, the decision checks and the five
+goals to depth 16, that is steps 0 to 15. On commit ae71bd5 (``make formal
+FORMAL_PROOFS=noninterference:noninterference:goals``, 1,881 s of wall time,
+of which 248 s elaboration, at a load of about 18) it solved every step with
+no assertion failed and reached the goals at these steps:
 
-``ci_noninterference`` checks the property to depth 14 with the victim goal
-and the other partition's answered miss, which are reached at step 13.
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Goal
+     - First step
+   * - Read miss of p answered in both copies
+     - 15
+   * - Free line claimed in both copies
+     - 10
+   * - Victim drawn in p's cluster in both copies
+     - 10
+   * - Other partition's miss answered while p waits
+     - 13
+   * - Line of p written in both copies
+     - 13
+
+Step 15 alone took 19 of the 27 minutes of solving. The depth holds an
+allocating miss of p through its line claim and its victim, and the answer
+of a read miss. The install of the claimed line (near step 24) and the hit
+on it (near step 28) lie beyond it, so the bytes that an install writes are
+compared in simulation only, while the line it will write is compared at
+step 10.
+
+``ci_noninterference`` checks the same assertions to depth 11 with the claim
+and victim goals, which are reached at step 10 (see Continuous integration).
+
+Noninterference is not proved for unbounded time. A relational invariant
+across the two copies, which would close the proof by induction, would
+have to pair p's tags, lines, MSHRs, queue entries and ops in flight in two
+slices that run at their own pace, and was not attempted.
 
 Pointers
 ~~~~~~~~
@@ -600,6 +684,16 @@ copy rekeys once at a time of its own, so both properties are checked across
 rekeys and maintenance. ``+alone`` leaves partition 0 alone, one request at a
 time, without back-pressure and with memory answering at once.
 
+The decision checks of ``formal/ni_decisions.sv`` run in the testbench as
+concurrent assertions on the same taps. At the end the testbench prints how
+many free-line claims, victims and line writes were compared in both
+copies, and it fails when any of the three is zero. Both tests compared 8
+claims, 17 victims and 32 line writes with the default seed, and both
+passed with ``SEED=2``, ``3`` and ``4`` added to their commands as well (on
+commit ae71bd5). With the fault below in which an allocating miss draws from
+another partition's stream, ``same_decision_a`` failed at request 12 and
+``same_outcome_a`` only at request 17.
+
 The crossbar takes every response that the slice sends, and its ready only
 allows a response in the next cycle. The testbench and the noninterference
 harness therefore count a response in the cycle it is valid, and the
@@ -670,10 +764,11 @@ channels together in one task, which passed with the same goal steps in
      - Goals, first step
      - Wall time
    * - ``ci_noninterference``
-     - 14
-     - victim in p's cluster 13, other partition's miss answered during p's
-       request 13
-     - 1,555 s, of which elaboration 1,274 s
+     - 11
+     - free line claimed in both copies 10, victim drawn in both copies 10
+     - 327 s on one core, of which elaboration 283 s (``make formal
+       FORMAL_PROOFS=ci_noninterference:noninterference:cigoals`` under
+       ``taskset -c 7`` on commit 7a6681b, at a load of about 18)
    * - ``ci_pointers``
      - 15
      - capacity eviction 14, maintenance invalidation 14, quiet point with a
@@ -871,16 +966,18 @@ round were run in it.
      - ``forward_pointer_a`` fails
    * - ``slice_pair.alt``
      - An allocating miss takes its draw from another partition's stream (the
-       partition number with bit 0 flipped).
-     - ``same_outcome_a`` fails
+       partition number with bit 0 flipped). Run again in this round.
+     - ``draw_is_stream_head_a`` of cb_evict fails first, then
+       ``same_decision_a`` and ``same_bytes_a`` (request 12) and
+       ``same_outcome_a`` (request 17)
 
 Not proved
 ----------
 
-- Noninterference is not proved. Its goals task solved steps 0 to 15 with
-  no assertion failed and three of its four goals reached, but the hit of p
-  on a line that p's own install wrote needs about 28 steps, and the
-  engine's step time on two slices had reached 18 minutes at step 15.
+- Noninterference is checked to depth 16 only, not proved for unbounded
+  time. The install of a line that p's miss claimed, and p's later hit on
+  it, lie beyond that depth. The line is compared when it is claimed, and
+  the bytes that an install writes are compared in simulation only.
 - The pointer property is not proved. Its three tasks reached every goal
   but the install within the steps they solved (18, 18 and 17), and the
   install, first reached at step 21, lies beyond what the idle task solved
