@@ -6,7 +6,7 @@ module issue_arb_bound #(
     parameter int unsigned RoundSlots = 16,
     parameter bit CheckSlots = 1'b1,  // else check the grant count alone
     parameter bit RotationLemmas = 1'b0,  // make the grant count inductive
-    parameter int unsigned PairBound = 0,  // 1 grants to one other partition, 2 their sum
+    parameter int unsigned PairBound = 0,  // 1 grants to one other partition, 2 their sum, 3 and 4 the sum in steps
     parameter int unsigned Reach = 0,  // see reach_goals
     localparam int unsigned IdxW = $clog2(NumReq)
 ) (
@@ -288,6 +288,57 @@ module issue_arb_bound #(
       if (rst_ni) begin
         counts_add_up_a : assert (counted == waited_grants_q[watch_i]);
         pair_sum_bound_a : assert (waited_grants_q[watch_i] <= others[watch_i]);
+      end
+    end
+  end else if (PairBound >= 3) begin : g_prefix
+    // The sum in steps. prefix_q[k] counts the grants to others numbered k
+    // or below while the watched partition waits, so each step adds one
+    // partition's count and one quantum. PairBound 3 proves that the steps
+    // add up. PairBound 4 assumes them, every count within its quantum, and
+    // the bound of step k - 1 for a step k that the solver picks, and proves
+    // the bound of step k. From step 0 up this gives the wait count within
+    // S at step NumReq - 1.
+    logic [NumReq-1:0][SumW-1:0] prefix_q;
+    logic [NumReq-1:0][SumW-1:0] own;  // count of each other partition
+    logic [NumReq-1:0][SumW-1:0] own_quantum;
+    logic [NumReq-1:0][SumW-1:0] budget;  // quanta of the others numbered k or below
+    logic [NumReq-1:0]           steps_add_up;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        prefix_q <= '0;
+      end else begin
+        for (int unsigned k = 0; k < NumReq; k++) begin
+          if (!eligible_i[watch_i] || part_grant[watch_i]) prefix_q[k] <= '0;
+          else if (part_grant_valid && part_grant_idx <= IdxW'(k)) prefix_q[k] <= prefix_q[k] + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned k = 0; k < NumReq; k++) begin
+        own[k] = (IdxW'(k) == watch_i) ? '0 : per_part_q[k];
+        own_quantum[k] = (IdxW'(k) == watch_i) ? '0 : quantum[k];
+        budget[k] = (k == 0) ? own_quantum[0] : budget[k-1] + own_quantum[k];
+        steps_add_up[k] = prefix_q[k] == ((k == 0) ? own[0] : prefix_q[k-1] + own[k]);
+      end
+    end
+
+    if (PairBound == 3) begin : g_steps
+      always_comb begin
+        if (rst_ni) begin
+          steps_add_up_a : assert (&steps_add_up);
+          last_step_a : assert (prefix_q[NumReq-1] == waited_grants_q[watch_i]);
+        end
+      end
+    end else begin : g_step
+      always_comb begin
+        if (rst_ni) begin
+          assume (&steps_add_up);
+          for (int unsigned q = 0; q < NumReq; q++) assume (own[q] <= quantum[q]);
+          if (other_i != '0) assume (prefix_q[other_i-1'b1] <= budget[other_i-1'b1]);
+          step_bound_a : assert (prefix_q[other_i] <= budget[other_i]);
+        end
       end
     end
   end
