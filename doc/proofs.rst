@@ -118,12 +118,12 @@ crossbar's ingress changed.
      - 37 s
    * - ``issue_arb_pairs16``
      - cb_issue_arb, 16 partitions, 8-bit weights
-     - While a partition that the solver picks waits, another partition that
-       it picks is granted at most its quantum, so the grants to others stay
-       within S (see Grant bound at 16 partitions).
-     - smtbmc with yices, k-induction of length 1
+     - While a partition that the solver picks waits, each other partition
+       is granted at most its quantum, and these counts add up, in steps, to
+       at most S grants to others (see Grant bound at 16 partitions).
+     - smtbmc with yices, k-induction of length 1, three tasks
      - full quantum of two or more 18, service wait 18
-     - 8 s (``make formal``)
+     - 21 s (``make formal``)
    * - ``queue_pointers``
      - cb_fifo and cb_part_queue, depth 3
      - Count within depth, commit <= issue <= write on the ring, and both
@@ -846,7 +846,7 @@ Contracts and limits
   ``issue_arb_grants16`` proves the same count at the slice's 16 partitions
   with 1-bit weights, where every quantum is one grant and the arbiter is a
   plain rotation. With 8-bit weights ``issue_arb_pairs16`` bounds the grants
-  to each other partition instead. The number of issue slots follows from
+  to each other partition and adds them up in steps instead. The number of issue slots follows from
   ``issue_arb_slots``, which is proved at 4 partitions only.
 - The time a retried partition waits for its wake is outside the bound,
   because the wake comes from the MSHR file when the cause of the retry
@@ -856,36 +856,59 @@ Grant bound at 16 partitions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 At the slice's 16 partitions with 8-bit weights the grant count is proved
-per partition. While p waits, the pointer passes each other partition q at
-most once before it reaches p. If q holds the pointer when p becomes
+per partition and then summed. While p waits, the pointer passes each other
+partition q at most once before it reaches p. If q holds the pointer when p becomes
 eligible, q gets at most the credit it has left, which is below W(q), and
 otherwise q gets at most one quantum. So q is granted at most W(q) times
 while p waits. Every grant goes to exactly one partition (``one_grant_a``,
 ``grant_index_a``), so the grants to others are the sum of these counts over
 q, which is at most S.
 
-``issue_arb_pairs16`` proves the count for one other partition. The solver
-picks p and q, and the harness counts the grants to q since p last became
-eligible or was granted. Three lemmas make the count inductive in one step:
+``issue_arb_pairs16`` proves the count for one other partition, and then
+the sum in steps. Its tasks are these:
 
-- the credit is below the current partition's quantum (zero for a weight of
-  zero);
-- while q lies ahead of the pointer on its way to p, q has no grants yet;
-- while q holds the pointer, its grants and the credit left add up to at
-  most W(q).
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
 
-Both the sum over the rotation and the 16 weights drop out of the step,
-because only the pointer, the credit and the weights of q and of the current
-partition appear in it. The proof with yices took 4 s, and its cover task
-reaches q's full quantum of two or more before p's grant and p's grant after
-a service grant (``make formal
-FORMAL_PROOFS=issue_arb_pairs16:issue_arb_bound:coverpair16w+pair16w``, 8 s
-for the entry). The sum step was also tried as a proof of its own (``pairsum16w``),
-which assumes the per-partition count for every q and asserts that the
-counts add up to the grants to others and stay within S. Neither yices
-(900 s) nor bitwuzla (``pairsum16wbw``, 600 s) answered its induction step,
-which relates two adder trees of 15 counters. The sum is therefore argued above and
-not checked by a tool.
+   * - Task
+     - What it proves
+   * - ``pair16w``
+     - The solver picks p and q, and the harness counts the grants to q since
+       p last became eligible or was granted. The count stays within W(q).
+       Three lemmas make it inductive in one step: the credit is below the
+       current partition's quantum (zero for a weight of zero), q has no
+       grants yet while it lies ahead of the pointer on its way to p, and
+       while q holds the pointer its grants and the credit left add up to at
+       most W(q).
+   * - ``pairsteps16w``
+     - A register for each k counts the grants to others numbered k or below
+       while p waits. Step k is step k - 1 plus the count of partition k (none
+       for p), and the last step is the wait count of p.
+   * - ``pairstep16w``
+     - Assuming the two results above, and that step k - 1 is within the
+       quanta of the others numbered k - 1 or below, step k is within the
+       quanta of the others numbered k or below, for any k that the solver
+       picks. Step 0 needs no such assumption.
+
+From step 0 up to step 15, the last task gives the wait count of p within
+the quanta of all other partitions, which is S. Each task closes in one
+step of induction with yices, because only the pointer, the credit and the
+weights of q and of the current partition appear in the first, and every
+other task adds one count at a time. The entry took 21 s, and its cover
+task reaches q's full quantum of two or more before p's grant and p's grant
+after a service grant (``make formal
+FORMAL_PROOFS=issue_arb_pairs16:issue_arb_bound:coverpair16w+pair16w+pairsteps16w+pairstep16w``
+on commit 623b5e3). No cover at 8-bit weights reaches a wait of exactly S,
+which needs at least 15 grants to others (see ``cover16w`` below). The
+steps compare with their own sum of quanta, because proving it equal to
+the harness's S, which skips p instead of adding zero, gave no answer within
+600 s.
+
+The sum was also tried in one step (``pairsum16w``), assuming the count of
+every q and asserting that the counts add up to the grants to others and
+stay within S. Neither yices (900 s) nor bitwuzla (``pairsum16wbw``, 600 s)
+answered its induction step, which relates two adder trees of 15 counters.
 
 These earlier tries at the whole count are kept in
 ``formal/issue_arb_bound.sby`` and are not in ``make formal``:
@@ -988,10 +1011,11 @@ Not proved
   simulation only (``slice_pair.alt``, ``slice_pair.rekey.alt``).
 - Noninterference after an SAE or a memory error is not claimed by the
   specification and not checked.
-- The grant count at 16 partitions with 8-bit weights is proved for each
-  other partition, and its sum over the partitions is argued, not checked by
-  a tool. The slot bound is proved at 4 partitions only, and
-  ``slice_persist`` at 4 partitions only.
+- The grant count at 16 partitions with 8-bit weights is proved in steps
+  that are chained by hand from step 0 to step 15, and its last step is
+  compared with its own sum of the other quanta, not with the harness's S.
+  The slot bound is proved at 4 partitions only, and ``slice_persist`` at 4
+  partitions only.
 - No fault was planted for the whole-slice proofs themselves. The two faults
   above were run against their simulation twin only.
 - The arbiter and queue harnesses are not run in a simulator.
