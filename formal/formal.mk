@@ -22,7 +22,7 @@ FORMAL_PROOFS ?= noninterference:noninterference:goals \
     issue_arb_slots:issue_arb_bound:coverslots+slots \
     issue_arb_grants8:issue_arb_bound:cover8+grants8 \
     issue_arb_grants16:issue_arb_bound:cover16+grants16 \
-    issue_arb_pairs16:issue_arb_bound:coverpair16w+pair16w+pairsteps16w+pairstep16w \
+    issue_arb_pairs16:issue_arb_bound:coverpair16w+pair16w+pairsteps16w+pairstep16w+pairbudget16w \
     queue_pointers:queue_pointers:cover+prove \
     ci_noninterference:noninterference:cigoals \
     ci_pointers:pointers:cigoals

@@ -11,6 +11,7 @@ pairsum16w
 pairsum16wbw
 pairsteps16w
 pairstep16w
+pairbudget16w
 cover
 coverslots
 cover8
@@ -42,6 +43,7 @@ pairsteps16w: mode prove
 pairsteps16w: depth 1
 pairstep16w: mode prove
 pairstep16w: depth 1
+pairbudget16w: mode prove
 cover: mode bmc
 coverslots: mode bmc
 cover8: mode bmc
@@ -74,6 +76,7 @@ pairsum16w: smtbmc yices
 pairsum16wbw: smtbmc bitwuzla
 pairsteps16w: smtbmc yices
 pairstep16w: smtbmc yices
+pairbudget16w: abc pdr
 cover: abc bmc3
 coverslots: abc bmc3
 cover8: abc bmc3
@@ -94,6 +97,7 @@ pairsum16w: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.
 pairsum16wbw: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G NumReq=16 -G WeightW=8 -G PairBound=2 --top issue_arb_bound
 pairsteps16w: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G NumReq=16 -G WeightW=8 -G PairBound=3 --top issue_arb_bound
 pairstep16w: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G NumReq=16 -G WeightW=8 -G PairBound=4 --top issue_arb_bound
+pairbudget16w: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G NumReq=16 -G WeightW=8 -G PairBound=5 --top issue_arb_bound
 coverpair16w: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G NumReq=16 -G WeightW=8 -G PairBound=1 -G Reach=3 --top issue_arb_bound
 cover: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=0 -G Reach=3 --top issue_arb_bound
 coverslots: read_slang cb_pkg.sv cb_issue_arb.sv reach_goals.sv issue_arb_bound.sv -G CheckSlots=1 -G Reach=3 --top issue_arb_bound

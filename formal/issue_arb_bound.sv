@@ -6,7 +6,7 @@ module issue_arb_bound #(
     parameter int unsigned RoundSlots = 16,
     parameter bit CheckSlots = 1'b1,  // else check the grant count alone
     parameter bit RotationLemmas = 1'b0,  // make the grant count inductive
-    parameter int unsigned PairBound = 0,  // 1 grants to one other partition, 2 their sum, 3 and 4 the sum in steps
+    parameter int unsigned PairBound = 0,  // 1 grants to one other partition, 2 their sum, 3 to 5 the sum in steps
     parameter int unsigned Reach = 0,  // see reach_goals
     localparam int unsigned IdxW = $clog2(NumReq)
 ) (
@@ -296,8 +296,8 @@ module issue_arb_bound #(
     // partition's count and one quantum. PairBound 3 proves that the steps
     // add up. PairBound 4 assumes them, every count within its quantum, and
     // the bound of step k - 1 for a step k that the solver picks, and proves
-    // the bound of step k. From step 0 up this gives the wait count within
-    // S at step NumReq - 1.
+    // the bound of step k. PairBound 5 proves that the quanta of the last
+    // step are S. From step 0 up this gives the wait count within S.
     logic [NumReq-1:0][SumW-1:0] prefix_q;
     logic [NumReq-1:0][SumW-1:0] own;  // count of each other partition
     logic [NumReq-1:0][SumW-1:0] own_quantum;
@@ -330,6 +330,10 @@ module issue_arb_bound #(
           steps_add_up_a : assert (&steps_add_up);
           last_step_a : assert (prefix_q[NumReq-1] == waited_grants_q[watch_i]);
         end
+      end
+    end else if (PairBound == 5) begin : g_budget
+      always_comb begin
+        if (rst_ni) budget_is_others_a : assert (budget[NumReq-1] == others[watch_i]);
       end
     end else begin : g_step
       always_comb begin
