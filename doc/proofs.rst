@@ -121,9 +121,9 @@ crossbar's ingress changed.
      - While a partition that the solver picks waits, each other partition
        is granted at most its quantum, and these counts add up, in steps, to
        at most S grants to others (see Grant bound at 16 partitions).
-     - smtbmc with yices, k-induction of length 1, three tasks
+     - smtbmc with yices, k-induction of length 1, and abc pdr, four tasks
      - full quantum of two or more 18, service wait 18
-     - 21 s (``make formal``)
+     - 91 s (``make formal``)
    * - ``queue_pointers``
      - cb_fifo and cb_part_queue, depth 3
      - Count within depth, commit <= issue <= write on the ring, and both
@@ -890,20 +890,22 @@ the sum in steps. Its tasks are these:
        quanta of the others numbered k - 1 or below, step k is within the
        quanta of the others numbered k or below, for any k that the solver
        picks. Step 0 needs no such assumption.
+   * - ``pairbudget16w``
+     - The quanta of all other partitions, summed in steps, are the S of the
+       other tasks, which skips p instead of adding zero for it.
 
 From step 0 up to step 15, the last task gives the wait count of p within
-the quanta of all other partitions, which is S. Each task closes in one
-step of induction with yices, because only the pointer, the credit and the
-weights of q and of the current partition appear in the first, and every
-other task adds one count at a time. The entry took 21 s, and its cover
+the quanta of all other partitions, which is S. The first three tasks close
+in one step of induction with yices, because only the pointer, the credit
+and the weights of q and of the current partition appear in the first, and
+the others add one count at a time. The last is a sum over the weights,
+which abc pdr proves and yices did not answer within 600 s. The entry took
+91 s, and its cover
 task reaches q's full quantum of two or more before p's grant and p's grant
 after a service grant (``make formal
-FORMAL_PROOFS=issue_arb_pairs16:issue_arb_bound:coverpair16w+pair16w+pairsteps16w+pairstep16w``
-on commit 623b5e3). No cover at 8-bit weights reaches a wait of exactly S,
-which needs at least 15 grants to others (see ``cover16w`` below). The
-steps compare with their own sum of quanta, because proving it equal to
-the harness's S, which skips p instead of adding zero, gave no answer within
-600 s.
+FORMAL_PROOFS=issue_arb_pairs16:issue_arb_bound:coverpair16w+pair16w+pairsteps16w+pairstep16w+pairbudget16w``
+on commit f11d355). No cover at 8-bit weights reaches a wait of exactly S,
+which needs at least 15 grants to others (see ``cover16w`` below).
 
 The sum was also tried in one step (``pairsum16w``), assuming the count of
 every q and asserting that the counts add up to the grants to others and
@@ -1011,10 +1013,9 @@ Not proved
   simulation only (``slice_pair.alt``, ``slice_pair.rekey.alt``).
 - Noninterference after an SAE or a memory error is not claimed by the
   specification and not checked.
-- The grant count at 16 partitions with 8-bit weights is proved in steps
-  that are chained by hand from step 0 to step 15, and its last step is
-  compared with its own sum of the other quanta, not with the harness's S.
-  The slot bound is proved at 4 partitions only, and ``slice_persist`` at 4
+- The grant count at 16 partitions with 8-bit weights is proved in steps,
+  and the chain from step 0 to step 15 is argued by hand. No cover at 8-bit
+  weights reaches a wait of exactly S. The slot bound is proved at 4 partitions only, and ``slice_persist`` at 4
   partitions only.
 - No fault was planted for the whole-slice proofs themselves. The two faults
   above were run against their simulation twin only.
