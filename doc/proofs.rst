@@ -894,15 +894,15 @@ the sum in steps. Its tasks are these:
      - The quanta of all other partitions, summed in steps, are the S of the
        other tasks, which skips p instead of adding zero for it.
 
-From step 0 up to step 15, the last task gives the wait count of p within
-the quanta of all other partitions, which is S. The first three tasks close
-in one step of induction with yices, because only the pointer, the credit
-and the weights of q and of the current partition appear in the first, and
-the others add one count at a time. The last is a sum over the weights,
-which abc pdr proves and yices did not answer within 600 s. The entry took
-91 s, and its cover
-task reaches q's full quantum of two or more before p's grant and p's grant
-after a service grant (``make formal
+Applied from step 0 up to step 15, ``pairstep16w`` gives the wait count of
+p within the quanta of all other partitions, which ``pairbudget16w`` shows
+to be S. The first three tasks close in one step of induction with yices,
+because only the pointer, the credit and the weights of q and of the
+current partition appear in the first, and the others add one count at a
+time. The last is a sum over the weights, which abc pdr proves. Put beside
+the step equations in a yices task, it gave no answer within 600 s. The
+entry took 91 s, and its cover task reaches q's full quantum of two or more
+before p's grant and p's grant after a service grant (``make formal
 FORMAL_PROOFS=issue_arb_pairs16:issue_arb_bound:coverpair16w+pair16w+pairsteps16w+pairstep16w+pairbudget16w``
 on commit f11d355). No cover at 8-bit weights reaches a wait of exactly S,
 which needs at least 15 grants to others (see ``cover16w`` below).
