@@ -252,17 +252,18 @@ endif
 # The Verilator tests of make test run from coverage builds, which also give the
 # coverage check. CI_PROOFS are the entries of FORMAL_PROOFS that CI runs, one a
 # line. An entry joins them only if it ends within ten minutes on one core and
-# reaches every goal of its tasks. The whole-slice entries ci_noninterference and
-# ci_pointers prove neither property and took 782 s and 537 s on six cores, so
-# they are left to make formal, which runs the full noninterference and pointers
-# entries in their place.
-CI_PROOFS := port_order
+# reaches every goal of its tasks. ci_noninterference checks noninterference to
+# depth 11, where both copies claim a line and draw a victim. ci_pointers proves
+# no pointer property and took 537 s on six cores, so it is left to make formal.
+CI_PROOFS := ci_noninterference
+CI_PROOFS += port_order
 CI_PROOFS += slice_persist
 CI_PROOFS += mshr_lines
 CI_PROOFS += issue_arb_grants
 CI_PROOFS += issue_arb_slots
 CI_PROOFS += issue_arb_grants8
 CI_PROOFS += issue_arb_grants16
+CI_PROOFS += issue_arb_pairs16
 CI_PROOFS += queue_pointers
 CI_FORMAL_PROOFS = $(foreach name,$(CI_PROOFS),$(filter $(name):%,$(FORMAL_PROOFS)))
 
