@@ -60,9 +60,10 @@ TEST_TIMEOUT ?= 3600
 KNOWN_LIST ?= dv/tests/known_fail.list
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 # Units whose own tests pass, so their mutants run in CI. The rows of CI_MUTANT_DEFER
-# are proofs too long for CI, and run only in make mutants.
+# are proofs too long for CI, and run only in make mutants. None is deferred now,
+# since the proof of M003 on the split cb_tag takes seconds.
 CI_MUTANT_UNITS ?= cb_port cb_mem cb_data cb_mshr cb_regs cb_tag
-CI_MUTANT_DEFER ?= M003
+CI_MUTANT_DEFER ?=
 MUTANT_DEFER ?=
 RUN_LIST := dv/run_list.sh
 # CPU seconds of each check in a clean-clone CI run on two cores, which set the order
