@@ -256,6 +256,8 @@ endif
 # reaches every goal of its tasks. ci_noninterference checks noninterference to
 # depth 11, where both copies claim a line and draw a victim. ci_pointers proves
 # no pointer property and took 537 s on six cores, so it is left to make formal.
+# issue_arb_pairs16 stays there too, because its abc pdr task ended in 75 s on
+# one idle core but gave no answer in 13 minutes on the loaded machine.
 CI_PROOFS := ci_noninterference
 CI_PROOFS += port_order
 CI_PROOFS += slice_persist
@@ -264,7 +266,6 @@ CI_PROOFS += issue_arb_grants
 CI_PROOFS += issue_arb_slots
 CI_PROOFS += issue_arb_grants8
 CI_PROOFS += issue_arb_grants16
-CI_PROOFS += issue_arb_pairs16
 CI_PROOFS += queue_pointers
 CI_FORMAL_PROOFS = $(foreach name,$(CI_PROOFS),$(filter $(name):%,$(FORMAL_PROOFS)))
 
