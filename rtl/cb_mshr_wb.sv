@@ -280,9 +280,9 @@ module cb_mshr_wb
   // ASSERTIONS
   ids_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!reserve_i || reserve_id_i < Entries) && (!resolve_i || resolve_id_i < Entries) &&
-      (!release_i || release_id_i < Entries) && (!victim_i.valid || victim_i.kind == VictimMiss ||
-      victim_i.wb < Entries));
+      (!reserve_i || 32'(reserve_id_i) < Entries) && (!resolve_i || 32'(resolve_id_i) < Entries) &&
+      (!release_i || 32'(release_id_i) < Entries) &&
+      (!victim_i.valid || victim_i.kind == VictimMiss || 32'(victim_i.wb) < Entries));
 
   reserve_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
