@@ -204,6 +204,7 @@ module cb_port #(
   logic         [QueueDepth-1:0][UpIdW-1:0] aw_id_q;
   read_split_t  [QueueDepth-1:0]            ar_first_q;
   write_split_t [QueueDepth-1:0]            aw_first_q;
+  read_split_t                              ar_first_in;
   read_split_t                              rd_first;
   write_split_t                             wr_first;
   queue_ptr_t                               ar_write_q;
@@ -224,6 +225,9 @@ module cb_port #(
   endfunction
 
   assign ar_push = axi_req_i.ar_valid && ar_ready;
+  assign ar_first_in = read_first(
+      axi_req_i.ar.addr[PageW-1:0], axi_req_i.ar.burst, axi_req_i.ar.size, axi_req_i.ar.len
+  );
   assign aw_push = axi_req_i.aw_valid && aw_ready;
   assign ar_read_after = next_ptr(ar_read_q);
   assign aw_read_after = next_ptr(aw_read_q);
@@ -251,9 +255,7 @@ module cb_port #(
   always_ff @(posedge clk_i) begin
     if (ar_push) begin
       ar_id_q[ar_write_q] <= axi_req_i.ar.id;
-      ar_first_q[ar_write_q] <= read_first(
-          axi_req_i.ar.addr[PageW-1:0], axi_req_i.ar.burst, axi_req_i.ar.size, axi_req_i.ar.len
-      );
+      ar_first_q[ar_write_q] <= ar_first_in;
     end
     if (aw_push) begin
       aw_id_q[aw_write_q] <= axi_req_i.aw.id;
@@ -265,6 +267,26 @@ module cb_port #(
 
   assign rd_first = ar_first_q[ar_read_q];
   assign wr_first = aw_first_q[aw_read_q];
+
+  // BAD FLAG OF THE NEXT AR HEAD
+  // The arbitration takes the head's bad flag from a register of its own,
+  // because the flag of the head's split drives every reorder-buffer entry and
+  // that fan-out held up the write grant.
+  logic       rd_bad_q;
+  queue_ptr_t ar_read_next;
+  logic       ar_next_bad;
+
+  assign ar_read_next = ar_pop ? ar_read_after : ar_read_q;
+  assign ar_next_bad = (ar_push && (ar_write_q == ar_read_next)) ? ar_first_in.bad :
+      ar_first_q[ar_read_next].bad;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_bad_q <= 1'b0;
+    end else begin
+      rd_bad_q <= ar_next_bad;
+    end
+  end
 
   // LINE REQUEST QUEUE
   logic        lreq_full;
@@ -335,7 +357,7 @@ module cb_port #(
   assign after_last   = rd_rest <= line_beats;
   assign after_beats  = after_last ? rd_rest : line_beats;
 
-  assign rd_want      = !ar_empty && rob_ready && !rd_bad;
+  assign rd_want      = !ar_empty && rob_ready && !rd_bad_q;
   assign rd_go        = !ar_empty && rob_ready && (rd_bad || rd_grant);
   assign rd_push      = rd_go && !rd_bad;
   assign ar_pop       = rd_go && rd_last_line;
@@ -616,6 +638,9 @@ module cb_port #(
 
   read_progress_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_started_q |-> !ar_empty);
+
+  read_bad_early_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ar_empty |-> rd_bad_q == rd_bad);
 
   read_last_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
