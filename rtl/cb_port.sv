@@ -65,12 +65,13 @@ module cb_port #(
   // whose last beat lies past its 4 KiB page.
   function automatic logic burst_bad(logic [1:0] burst, logic [2:0] size, logic [7:0] len,
                                      page_off_t offset);
-    logic                  wrap_ok;
-    logic [PageW+BeatsW:0] last_beat;
+    logic                       wrap_ok;
+    page_off_t                  aligned;
+    logic      [PageW+BeatsW:0] last_beat;
     wrap_ok = ((len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15)) &&
         ((offset & size_mask(size)) == '0);
-    last_beat = (PageW + BeatsW + 1)'(offset & ~size_mask(size)) +
-        ((PageW + BeatsW + 1)'(len) << size);
+    aligned = offset & ~size_mask(size);
+    last_beat = (PageW + BeatsW + 1)'(aligned) + ((PageW + BeatsW + 1)'(len) << size);
     return (burst == BurstReserved) || (size > MaxSize) || ((burst == BurstWrap) && !wrap_ok) ||
         ((burst == BurstIncr) && (last_beat >> PageW) != '0);
   endfunction
