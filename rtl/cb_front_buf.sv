@@ -18,55 +18,112 @@ module cb_front_buf
   localparam int unsigned Depth = Cfg.FrontBufDepth;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned FlightWidth = $clog2(Depth + 2);
+  localparam int unsigned PtrWidth = $clog2(Depth);
+  localparam logic [PtrWidth-1:0] LastPlace = PtrWidth'(Depth - 1);
 
   // STORAGE
-  cb_front_op_t                  push_op;
-  cb_front_op_t                  head_op;
+  // A place is written whenever an op leaves C11, whether or not it is kept,
+  // so the storage enables do not wait for the conflict. The place at the
+  // write pointer is free, or is the head that leaves in the same cycle.
+  cb_front_op_t                  c11_op;
+  cb_front_op_t                  storage_q    [Depth];
+  cb_front_op_t                  head_q;
+  cb_front_op_t                  head_next;
+  logic         [  PtrWidth-1:0] write_ptr_q;
+  logic         [  PtrWidth-1:0] read_ptr_q;
+  logic         [  PtrWidth-1:0] read_ptr_inc;
+  logic         [CountWidth-1:0] count_q;
+  logic                          empty_q;
+  logic                          empty_next;
   logic                          push;
   logic                          pop;
   logic                          full;
-  logic                          empty;
   logic                          take;
-  logic         [CountWidth-1:0] count;
 
-  assign push_op = '{op: c11_i.op, idx: c11_i.idx, nidx: c11_i.nidx, key_sel: c11_i.key_sel};
+  assign c11_op = '{op: c11_i.op, idx: c11_i.idx, nidx: c11_i.nidx, key_sel: c11_i.key_sel};
 
-  cb_fifo #(
-      .T    (cb_front_op_t),
-      .Depth(Depth)
-  ) u_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (push),
-      .data_i (push_op),
-      .full_o (full),
-      .pop_i  (pop),
-      .data_o (head_op),
-      .empty_o(empty),
-      .count_o(count)
-  );
+  always_ff @(posedge clk_i) begin
+    if (c11_i.valid) begin
+      storage_q[write_ptr_q] <= c11_op;
+    end
+  end
+
+  assign full = count_q == CountWidth'(Depth);
+
+  // POINTERS
+  // The count for either outcome of the take is formed ahead of it.
+  logic [CountWidth-1:0] count_keep;
+  logic [CountWidth-1:0] count_take;
+
+  assign count_keep   = count_q + CountWidth'(c11_i.valid);
+  assign count_take   = empty_q ? count_q : count_q + CountWidth'(c11_i.valid) - 1'b1;
+  assign read_ptr_inc = (read_ptr_q == LastPlace) ? '0 : read_ptr_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+    end else begin
+      if (push) write_ptr_q <= (write_ptr_q == LastPlace) ? '0 : write_ptr_q + 1'b1;
+      if (pop) read_ptr_q <= read_ptr_inc;
+      count_q <= take ? count_take : count_keep;
+    end
+  end
+
+  // HEAD REGISTER AND EMPTY FLAG
+  // The stored head is kept in a register of its own, loaded from the place
+  // after the head or from C11, and the empty flag is a register too. The
+  // bypass select and the head then come straight from flops, and the take
+  // only steers the last mux in front of them.
+  always_comb begin
+    if (pop) begin
+      head_next = (count_q == CountWidth'(1)) ? c11_op : storage_q[read_ptr_inc];
+    end else if (empty_q) begin
+      head_next = c11_op;
+    end else begin
+      head_next = head_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q <= head_next;
+  end
+
+  // Empty after this cycle: a bypass took the op or none came, or the last
+  // stored op left and none came.
+  assign empty_next = empty_q ? (take || !c11_i.valid) :
+      (count_q == CountWidth'(1) && pop && !c11_i.valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_q <= 1'b1;
+    end else begin
+      empty_q <= empty_next;
+    end
+  end
 
   // HEAD
   // An empty buffer passes the op from C11 straight to T1, so a hit pays no
   // cycle for the buffer.
   always_comb begin
-    if (empty) begin
+    if (empty_q) begin
       head_o = c11_i;
     end else begin
       head_o         = '0;
       head_o.valid   = 1'b1;
-      head_o.op      = head_op.op;
-      head_o.idx     = head_op.idx;
-      head_o.nidx    = head_op.nidx;
-      head_o.key_sel = head_op.key_sel;
+      head_o.op      = head_q.op;
+      head_o.idx     = head_q.idx;
+      head_o.nidx    = head_q.nidx;
+      head_o.key_sel = head_q.key_sel;
     end
   end
 
   assign take = head_o.valid && !hold_back_i && !stop_i;
-  assign pop = take && !empty;
-  assign push = c11_i.valid && !(take && empty);
+  assign pop = take && !empty_q;
+  assign push = c11_i.valid && !(take && empty_q);
 
-  assign empty_o = empty;
+  assign empty_o = empty_q;
 
   // CREDITS
   logic credit_q;
@@ -115,7 +172,23 @@ module cb_front_buf
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(flight_q) <= Depth);
 
   stored_within_flight_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count) <= 32'(flight_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= 32'(flight_q));
+
+  pop_when_empty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0);
+
+  empty_flag_agrees_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) empty_q == (count_q == '0));
+
+  head_register_agrees_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !empty_q |-> head_q == storage_q[read_ptr_q]);
+
+  count_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth);
+
+  pointers_agree_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (count_q == '0 || 32'(count_q) == Depth) |-> write_ptr_q == read_ptr_q);
 
   // The credit loop of FrontBufDepth cycles assumes this latency.
   cipher_latency_a :
@@ -123,6 +196,6 @@ module cb_front_buf
       issue_valid_i |-> ##(CipherStages) c11_i.valid);
 
   head_is_oldest_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !empty |-> head_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !empty_q |-> head_o.valid);
 
 endmodule

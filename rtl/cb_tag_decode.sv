@@ -71,21 +71,30 @@ module cb_tag_decode
   assign t1_o = t1_q;
 
   // Old-set codes of a split read, taken in the cycle after their read
+  // The banks of the early read are kept in a register, so the capture does
+  // not wait for the head's select and sets.
   logic pre_fresh_q;
+  logic [NumSkews-1:0][BankWidth-1:0] pre_bank_q;
   logic [NumSkews-1:0][Ways-1:0][CodeWidth-1:0] pre_code_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pre_fresh_q <= 1'b0;
+      pre_bank_q  <= '0;
     end else begin
       pre_fresh_q <= early_read_i;
+      if (early_read_i) begin
+        for (int unsigned skew = 0; skew < NumSkews; skew++) begin
+          pre_bank_q[skew] <= bank_of(probe_set_i[GroupOld][skew]);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pre_fresh_q) begin
       for (int unsigned skew = 0; skew < NumSkews; skew++) begin
-        pre_code_q[skew] <= rdata_i[skew][bank_of(probe_set_i[GroupOld][skew])];
+        pre_code_q[skew] <= rdata_i[skew][pre_bank_q[skew]];
       end
     end
   end
