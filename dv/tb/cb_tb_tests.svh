@@ -1017,14 +1017,18 @@ class cb_tests;
     env.wait_idle();
   endtask
 
+  // The release run measures over 200,000 cycles (+SHARE_CYCLES), and CI
+  // over 20,000 to keep its time.
   task m_drr_weights();
     int  weights[NumPorts] = '{8, 4, 2, 2};
     int  pids[NumPorts] = '{4, 5, 6, 7};
+    int  window = 20_000;
     real shares[NumPorts];
+    void'($value$plusargs("SHARE_CYCLES=%d", window));
     env.bring_up();
-    weighted_shares(weights, pids, 20_000, shares);
-    figure = $sformatf("lookup shares %.4f %.4f %.4f %.4f for weights 8:4:2:2 (targets 0.5 0.25 0.125 0.125, within 3%%)",
-                       shares[0], shares[1], shares[2], shares[3]);
+    weighted_shares(weights, pids, window, shares);
+    figure = $sformatf("lookup shares %.4f %.4f %.4f %.4f for weights 8:4:2:2 over %0d cycles (targets 0.5 0.25 0.125 0.125, within 3%%)",
+                       shares[0], shares[1], shares[2], shares[3], window);
     foreach (shares[p]) begin
       real target = real'(weights[p]) / 16.0;
       if (shares[p] < target * 0.97 || shares[p] > target * 1.03) begin
