@@ -1017,8 +1017,8 @@ class cb_tests;
     env.wait_idle();
   endtask
 
-  // The release run measures over 200,000 cycles (+SHARE_CYCLES), and CI
-  // over 20,000 to keep its time.
+  // The full-size run measures over the 200,000 cycles of the target
+  // (+SHARE_CYCLES), and the reduced run over 20,000.
   task m_drr_weights();
     int  weights[NumPorts] = '{8, 4, 2, 2};
     int  pids[NumPorts] = '{4, 5, 6, 7};
