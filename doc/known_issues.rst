@@ -12,20 +12,26 @@ expected to fail is also listed, with the same reason, in
 Not built
 ---------
 
-- Noninterference (two slices) and the pointer property (one slice) are not
-  proved. From a warm cache, on the RTL of commit ae50db1, the
-  noninterference goals task was stopped in step 16 after 27 minutes of
-  solving, before the hit on a line of the partition's own install (near
-  step 28), and the pointer tasks solved steps 18, 18 and 17 without an
-  install, which a cover task first reaches at step 21 (*Cutbank-SLC
-  proofs*, section Not proved).
+- The pointer property (one slice) is not proved, after a bounded check and
+  an induction. From a warm cache the pointer tasks solved steps 18, 18 and
+  17 without an install, which a cover task first reaches at step 21, and
+  k-induction of length 8 with lemmas on the ops in flight ended at a
+  counterexample on a reserved line while abc pdr gave no answer in 3,000 s,
+  because the lemmas on the line reservations, the MSHRs and the rekey
+  engine's buffered tags are not found (*Cutbank-SLC proofs*, sections
+  Induction and Not proved). ``ci_pointers`` proves no pointer property and
+  runs in ``make formal`` only.
 - The warm states that both whole-slice proofs start from are not shown to
   be reachable from reset, so across rekeys, maintenance and evictions from
   reset both properties are checked in simulation only (``slice_pair.alt``,
   ``slice_pair.rekey.alt``).
-- ``ci_noninterference`` (depth 14) and ``ci_pointers`` (depth 15) pass in
-  CI without proving either property, because they check only the goals
-  that lie within their depths.
+- Noninterference is checked to a bounded depth only (16 in ``make formal``,
+  11 in CI), from a warm start, with the harness loading ``RAND_KEY`` once
+  after reset, because the specification gives isolation only between two
+  loads and the copies' decisions are compared as they are made. The bytes
+  an install writes and the later hit on the installed line lie past that
+  depth and are checked in simulation only (``slice_pair.alt``,
+  ``slice_pair.rekey.alt``, ``s3_noninterference``).
 - ``port_order`` runs at depth 11 on a line of one 8-byte beat, so a burst
   of lines is a burst of beats and the data beats of a line are not split.
 - ``slice_persist`` is proved at 4 partitions only, with 2 and with 14 issue
@@ -33,17 +39,24 @@ Not built
   refuses the queue of one entry that would shrink the model.
 - ``mshr_lines`` takes tag misses only and runs to depth 20, so SAEs,
   installs and maintenance reach the MSHR checker in simulation only.
-- The grant count at 16 partitions is proved with 1-bit weights only. With
-  8-bit weights, k-induction with the rotation lemmas gave no answer within
-  900 s (yices) and 14 minutes (bitwuzla), and abc pdr with the same lemmas
-  none within 1,200 s.
+- The grant count at 16 partitions with 8-bit weights is proved in steps
+  (``issue_arb_pairs16``: each other partition's count, the steps adding up
+  and their quanta summing to S), and the chain of steps from 0 to 15 is
+  argued in *Cutbank-SLC proofs* rather than checked by a tool, because the
+  one-step sum gave no answer within 900 s (yices) or 600 s (bitwuzla). No
+  cover reaches a wait of exactly S.
+- The slot bound (``issue_arb_slots``) is proved at 4 partitions only, for
+  the same reason as ``slice_persist``.
 - The slice and the crossbar are laid out unit by unit, because each is
   above the layout limit of 40,000 cells, so the wires between their units
   are timed only by the port delays of ``pnr/block.sdc`` and by
   ``make synth``.
-- For nine blocks the RTL holds an unknown value (a case with no matching
-  branch, for example), so the equivalence proof of their routed netlists
-  lets the netlist choose any value there.
+- For nine blocks (cb_cipher_stream, cb_front_buf, cb_maint, cb_mem,
+  cb_mshr_k, cb_port, cb_rekey, cb_xbar_ret and cb_xbar_slice) the RTL holds
+  an unknown value (a case with no matching branch, for example, or the
+  5-bit stream slot of cb_cipher_stream reading past its 17-entry arrays),
+  so the equivalence proof of their routed netlists lets the netlist choose
+  any value there.
 - Only the synthesis netlist of ``make gl-sim`` has been simulated, with
   zero delays, in the reset check and ``d_read_miss_hit``. No routed netlist
   and no other top-level test has been run as a netlist.
@@ -56,22 +69,14 @@ Tests not written or not run
   the fields of the 25-bit codeword nor its SECDED code. ``s4_rptr_mismatch``
   and ``s4_rptr_mismatch_full_write`` copy another resident line's stored
   codeword instead.
-- The full-size top-level tests in Verilator (``dv/tests/top_full.list``)
-  have not run to their end on the RTL of the free-running front, because
-  on commit f7333ee their model took 38 minutes to verilate and about 50
-  more to compile, and ``r7_rekey_crowding``, the first entry, had not ended
-  after 16 minutes.
-- ``r7_rekey_crowding.alt`` has no result on commit f7333ee, because it was
-  stopped for memory after 76 minutes.
-- ``m_drr_weights.alt`` was not repeated on commit f7333ee after it passed
-  on 63e20cc, because it runs from ``dv/tests/top_full.list`` outside CI.
-- 51 of the 78 reduced-size entries of ``dv/tests/top_alt.list``,
-  ``chisq_victims.alt`` among them, did not run in the second simulator on
-  the RTL of commit f7333ee, because CI leaves them out (``ALT_SKIP``) as
-  Verilator runs them alike.
-- ``m_drr_weights`` at the full size runs only from
-  ``dv/tests/top_full.list``, outside CI, because it takes about seven
-  minutes on two cores in the second simulator.
+- ``make release-test`` has not been run on the RTL of this release, so
+  the full-size top-level tests in Verilator, ``r7_rekey_crowding.alt``,
+  ``r8_rekey_throughput.alt``, ``s5_enqueue_fair.alt``, the rest of
+  ``dv/tests/top_full.list`` and the reduced-size entries of
+  ``dv/tests/top_alt.list`` have no result on it, because the full-size
+  model in Verilator took 38 minutes to verilate and about 50 more to
+  compile on commit f7333ee and ``r7_rekey_crowding.alt`` was stopped for
+  memory after 76 minutes.
 - ``e_mshr_ecc`` does not require the SLVERR of the allocating read, because
   a fill can be flipped through ``inject_error`` one cycle after the buffer
   stores it at the earliest, and that read may take its answer in that
@@ -103,17 +108,27 @@ Tests not written or not run
   (``x_slot_release`` through 128 damaged words, after which a port finds
   exactly ``WdataSlots`` slots, commit 4cdab51).
 
+- The OpenSSL check of the blocks of cb_cipher in the top-level model counts
+  a draw when its stream pops it, a cycle after K took it, so the first pop
+  after a ``RAND_KEY`` switch reaches the check after the streams were
+  dropped. No top-level test was run across that case after the pop moved.
+- ``cb_tag``'s count of invalidations that meet stacked writes scans the
+  write buffer up to its count, which now includes a staged write whose slot
+  is not yet written, so that cover figure can include a stale slot.
+
 Targets not met or not measured
 -------------------------------
 
-- In their own synthesis on commit f7333ee, two parts miss the 400 MHz
-  clock: cb_top -132.2 ps (estimate +1 ps), on cb_port's path from the AR
-  queue's read pointer through the burst split to the pop into
-  ``same_id_q``, and cb_tag -233.3 ps (estimate +74 ps), from ``tinv_q`` of
-  ``cb_tag_inv`` into the write buffer's entries.
-- The worst slack of the composed block is not measured on commit f7333ee,
-  because the kernel's out-of-memory killer ended its timing, which needs
-  about 7 GB, twice on the shared machine.
+- In their own synthesis on commit ff64192 (``make synth``, wires by fan-out),
+  two parts miss the 400 MHz clock after two attempts each. The cb_top part
+  misses by -46.2 ps on the B response path of cb_port_wtrack (from
+  ``release_idx_q`` through the B arbiter into ``b_q``), and cb_tag by
+  -25.8 ps from the op leaving C11 through the tag-stage conflict and the take
+  into the front buffer's head register. The same synthesis moves untouched
+  paths of these parts by 50 to 125 ps from build to build, and the composed
+  block meets (+62.1 ps). Registering the B arbiter's requests gave the
+  cb_top part +29.7 ps but adds a cycle to every B and needs the same-ID
+  order proof at depth 12, so it was not landed.
 - The rate targets are reported but not applied at the reduced size in
   Verilator, because the reorder buffer of 32 lines per port (64 at full
   size) limits what one port keeps in flight (0.727 lookups per cycle per
@@ -123,15 +138,16 @@ Targets not met or not measured
   a measurement. We expect the two tag banks per skew of the reduced build,
   instead of 16, to account for most of it.
 - CI on two cores takes longer than the aim of thirty minutes. A clean-clone
-  run of commit 32dcb18 pinned to two cores took 71 minutes (4,237 s), and
-  its checks used 7,655 s of processor time without the proofs and mutants,
-  so two cores cannot end them in under about 64 minutes.
+  run of commit 877733f pinned to two cores took 1,952 s, because the test
+  stage alone keeps both cores busy for most of that time (the top-level
+  model's build and 95 top-level tests), and on a heavily loaded machine the
+  same checks have taken about twice the processor time.
 - RAMs of 128 entries or more are built from 64-entry tiles, at about 70%
   more macro area, because the M4 power stripes of the platform's 128-entry
   tile end 24 nm from its pins and the router left violations there.
 
-Mutants waived or deferred
---------------------------
+Mutants waived
+--------------
 
 No row of ``dv/mutants/mutants.tsv`` survives.
 
@@ -142,9 +158,6 @@ No row of ``dv/mutants/mutants.tsv`` survives.
   ``merge_write`` is read only for a merge into an MSHR and the branch that
   decides that merge assigns it, and no eqy run of cb_mshr was taken to the
   end.
-- M003 (cb_tag) runs only in ``make mutants`` (``CI_MUTANT_DEFER``), because
-  its proof took 16 to 40 minutes on the unsplit cb_tag. On the split
-  cb_tag it is proved in 9 to 23 s.
 
 Weaknesses
 ----------
@@ -233,16 +246,16 @@ Weaknesses
   block is shifted by the difference, which the composed block would not
   see.
 - Some layouts meet hold at the fast corner by a few picoseconds only
-  (+2.9 ps in cb_tag_decode), because the flow repairs hold to a margin of
+  (+5.6 ps in cb_rekey), because the flow repairs hold to a margin of
   20 ps on wires estimated before detailed routing and stops at its buffer
   limit on blocks with many inputs.
 - The coverage check counts each line and branch of the RTL once, summed
   over every instance, so a branch taken in one slice or port counts as
   taken in all four.
-- The draw pop of an allocating miss stays in the K1 cycle, so
-  ``part_pop_o`` of cb_mshr still runs from ``hold_back`` into the stream
-  FIFO pop of cb_cipher in the same cycle. It is the one same-cycle path
-  from a hold into another unit that the flow control keeps.
+- The free-line claim (``claim_o`` of cb_slice_ctl) is still formed from
+  ``hold_back`` and acts in cb_data in the same cycle, a path from a hold
+  into another unit of the kind that the flow-control rule excludes,
+  because only the draw pop was moved off the hold.
 - The return-queue ready is one bit per kind (read or write) for all the
   queues of a slice, so D3 is held whenever a queue that its responses may
   enter in the next cycle may be full (in 23% of the cycles of one slice in

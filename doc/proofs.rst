@@ -185,7 +185,7 @@ crossbar's ingress changed.
      - abc bmc3 -a, depth 16 from a warm start, 11 in CI
      - free line claimed 10, victim 10, other partition's miss answered 13,
        line of p written 13, read miss of p answered 15
-     - 1,881 s (``make formal``)
+     - 1,696 s on ff64192 (``make formal``)
    * - ``pointers``
      - cb_xbar_slice and cb_slice with its memory, the proof configuration
        below, rekey and maintenance engines live
@@ -555,7 +555,9 @@ The ``goals`` task checks the property, the decision checks and the five
 goals to depth 16, that is steps 0 to 15. On commit ae71bd5 (``make formal
 FORMAL_PROOFS=noninterference:noninterference:goals``, 1,881 s of wall time,
 of which 248 s elaboration, at a load of about 18) it solved every step with
-no assertion failed and reached the goals at these steps:
+no assertion failed and reached the goals at these steps. On the RTL of
+commit ff64192 the same run passed in 1,696 s with the goals at the same
+steps.
 
 .. list-table::
    :header-rows: 1
@@ -669,6 +671,49 @@ reached, and the pointer property is not proved.
 ``ci_pointers`` checks the property to depth 15 with the quiet point, the
 maintenance invalidation and the capacity eviction.
 
+Induction
+~~~~~~~~~
+
+Because the bounded tasks cannot reach an install from their warm start, we
+tried to prove the pointer property by induction, which would cover every
+transition from any state that satisfies the invariant and needs no warm
+start. The harness was elaborated without the warm start (every register
+from reset) and given to smtbmc with yices in prove mode with an induction
+length of 8, and to abc pdr, at the proof configuration above. The property
+holds only at quiet points, so a set of lemmas restated it in every cycle
+over the tags and reverse pointers with their pending writes applied (the
+tag write buffer's slots and each bank's pending write), and added facts on
+the ops in flight from issue to D3, their fields, the line reservations, the
+free lines, the front buffer's credits, the write buffer's room and the init
+walks. Every lemma was also checked in ``slice_pair.alt`` and
+``slice_pair.rekey.alt`` before it was kept.
+
+The induction did not close. With the last lemma set the base case passed
+and the induction step returned a counterexample in which a line reserved
+for an MSHR gets a reverse pointer from the op in D3 while the reservation
+stays valid (344 s in all). An earlier set gave an install committed in D2
+whose reserved line another op frees while three tags name it. abc pdr gave
+no answer within 3,000 s (13 frames) and 1,800 s (25 frames) on two sets.
+From reset the base case reaches only the end of the init walks and the
+first quiet point (step 3), so every install, eviction, relocation and end
+of a rekey was met by the induction step only.
+
+What the lemmas still lack is on long-lived state: installs in flight tied
+to the MSHRs and to the reservations of cb_data_resv (at most one install of
+a reserved line commits, and a freed line has no install committed to it),
+the rekey engine's buffered tags against the tags they were read from, the
+MSHR entries against the tags, and the victim tracker's declared lines
+against the hits in flight. The plain lemma that no reservation holds the
+line of an install that K lets through failed in both simulations, and its
+missing condition was not found.
+
+These runs were made on the RTL of f7333ee. The lemma set reads the front
+buffer's queue and the tag write buffer's slots, which the front buffer's
+head register and the write buffer's stage of this release replaced, so it
+no longer elaborates and is not kept in ``formal/``. The pointer property
+stays unproved, and ``ci_pointers`` and the bounded ``pointers`` tasks are
+its only proof entries.
+
 In simulation
 ~~~~~~~~~~~~~
 
@@ -740,13 +785,21 @@ Continuous integration
 ----------------------
 
 CI runs ``make ci-formal``, which takes the entries of ``CI_PROOFS`` in the
-``Makefile`` from ``FORMAL_PROOFS``. Each of the five properties of the
-specification is in it: noninterference and the pointers as their ``ci_``
-entries, the MSHR lines (``mshr_lines``), same-ID order (``port_order``) and
-the grant bound (``slice_persist`` and the arbiter entries). A ``ci_`` entry
-checks the whole property at a smaller depth with the goals that lie within
-it, so a pass in CI says that no assertion fails within that depth, not that
-the property is proved.
+``Makefile`` from ``FORMAL_PROOFS``. An entry joins ``CI_PROOFS`` only if it
+ends within ten minutes on one core and reaches every goal of its tasks. Four
+of the five properties of the specification are in it: noninterference as
+``ci_noninterference`` (depth 11, where both copies claim a line and draw a
+victim), the MSHR lines (``mshr_lines``), same-ID order (``port_order``) and
+the grant bound (``slice_persist`` and the arbiter entries). ``ci_pointers``
+proves no pointer property within its depth, so it left CI and runs in
+``make formal``. ``issue_arb_pairs16`` runs there too, because its abc pdr
+task (``pairbudget16w``) ended in 75 s on an idle core but gave no answer in
+13 minutes at a load of about 14, which would hold CI up to the proofs'
+wall-clock limit.
+
+In the pinned two-core CI run of commit 877733f (*Cutbank-SLC sign-off*,
+section CI runs) the nine entries passed, and ``ci_noninterference`` took
+667 s with its goals at steps 10, 10.
 
 ``make ci-formal OUT=build/ci2 JOBS=2`` on commit 24a760f (the RTL of main
 commit f7333ee) passed all ten entries in 2,011 s of wall time, under
@@ -1009,7 +1062,7 @@ Not proved
 - The pointer property is not proved. Its three tasks reached every goal
   but the install within the steps they solved (18, 18 and 17), and the
   install, first reached at step 21, lies beyond what the idle task solved
-  in 50 minutes.
+  in 50 minutes. Its induction did not close (see Induction).
 - Both whole-slice proofs start from a warm cache whose states are not
   shown to be reachable from reset (see Warm start). Across full rekeys,
   maintenance and evictions from reset both properties are checked in

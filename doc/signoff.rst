@@ -27,13 +27,20 @@ with ideal clocks. A part sees the block's port delays (a fifth of the
 period) at its own ports, and its own slack is that of its synthesis, with
 wires by fan-out. The synthesis tool's own layout estimate, which buffers
 large nets, is given beside it. The composed block's slack counts pin loads
-alone. A run took 83 minutes and 6.8 GB on six jobs on a machine loaded to
-about 50. *Tools* gives the steps and the tool that runs each.
+alone. *Tools* gives the steps and the tool that runs each.
+
+The parts build two at a time, each as soon as the part above it names it.
+On commit ff64192 with four jobs (``SYNTH_PARALLEL=2 JOBS=4``), beside other
+work on six cores, the whole run took 7 minutes, and on commit 9bed032 at a
+higher load 28 minutes. cb_data is the largest part (3.8 GB), and the timing
+of the composed netlist took 167 s at a peak of 6.8 GB. Earlier runs built the parts one after another and took 83
+minutes, and on the shared machine the out-of-memory killer twice ended the
+timing of commit f7333ee while other builds ran beside it.
 
 Parts
 ~~~~~
 
-On commit f7333ee two parts miss the clock in their own synthesis.
+On commit ff64192 two parts miss the clock in their own synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -44,25 +51,36 @@ On commit f7333ee two parts miss the clock in their own synthesis.
      - Estimate
      - Worst path
    * - ``cb_top``
-     - -132.2 ps
-     - +1 ps
-     - Inside cb_port, from the AR queue's read pointer through the head
-       select, the burst split and the pop into the order registers
-       ``same_id_q``. About 1,200 ps of it lie between the head's fields
-       and the pop. The compare for both next heads took this path from
-       -166 ps, and now only the pop's select follows the pop. Other paths
-       of the ports miss by up to 25 ps, into ``cur_left_q`` of
-       cb_port_rob from its release register, and from the AR queue's
-       read pointer into the pointer and count of that queue. In the
-       composed block the ports meet (see Composed timing).
+     - -46.2 ps
+     - +23 ps
+     - Inside cb_port_wtrack of port 3, from ``release_idx_q`` of its order
+       lists through the head flags and the B arbiter into ``b_q``. The
+       same path was at +9.4 ps on commit 2ea32a1, whose worst path (-43.8
+       ps) ran from the AR queue's read pointer through the read/write
+       turn-taking into the write tracker. That path now starts at a
+       register of the next head's bad flag and is at +389 ps.
    * - ``cb_tag``
-     - -233.3 ps
-     - +74 ps
-     - ``tinv_q`` of ``cb_tag_inv`` through the write buffer's search,
-       the check of the read tag and the slot append into the write
-       buffer's entries, a fan-out that the estimate buffers. In the
-       composed block cb_tag meets, and the layouts of ``cb_tag_inv`` and
-       ``cb_tag_post`` meet.
+     - -25.8 ps
+     - +8 ps
+     - From the op leaving C11 through the tag-stage conflict and the front
+       buffer's take into its head register.
+
+The paths these parts missed by before this release meet now. In cb_port the
+burst split of the AR queue's head went from -132.2 ps to +223.2 ps (into
+``same_id_q``), and in cb_tag the write buffer's append from ``tinv_q`` went
+from -233.3 ps to +23.5 ps (commit 03299e1). The synthesis moves untouched
+paths of both parts by 50 to 125 ps from build to build, so one build shows
+no smaller margin.
+
+Tried and not landed:
+
+- Registering the B arbiter's requests in cb_port_wtrack gave the cb_top
+  part +29.7 ps, and the port's unit tests and eleven top-level tests
+  passed, but every B took a cycle more and the same-ID order proof needs
+  depth 12 instead of 11.
+- In cb_front_buf, writing the storage on every op from C11 without a head
+  register moved cb_tag's worst path to the T2 capture at -128.7 ps, and a
+  head register holding only the fields the conflict reads gave -283.2 ps.
 
 The other parts meet on the same commit.
 
@@ -76,24 +94,24 @@ The other parts meet on the same commit.
      - +7.9 ps
    * - cb_evict
      - +12.2 ps
+   * - cb_mshr
+     - +12.4 ps
    * - crossbar
      - +19.9 ps
-   * - cb_mshr
-     - +50.2 ps
+   * - ``cb_aes_round``
+     - +39.5 ps (last round) and +101.1 ps
    * - cb_mem
      - +128.0 ps
    * - cb_rekey
      - +365.2 ps
-   * - ``cb_aes_round``
-     - +39.5 ps (last round) and +101.1 ps
    * - ``cb_aes_keyexp``
      - +556.9 ps
    * - cb_cipher's own logic
-     - +735.6 ps or more
+     - +664.4 ps or more
    * - cb_maint
      - +1,095.2 ps or more
    * - cb_slice, which only connects units and the service register
-     - +1,442.5 ps
+     - +1,420.7 ps
 
 The maintenance walk's free-bitmap word (one of 2,048 at full size) is
 selected into a register of ``cb_data_free``, and ``cb_maint`` loads it a
@@ -102,41 +120,43 @@ cycle after its address, to keep that select off cb_data's paths.
 Composed timing
 ~~~~~~~~~~~~~~~
 
-The composed block has no figure on commit f7333ee. ``make synth`` built
-every part on it, but on the shared machine the kernel's out-of-memory killer
-ended the timing of the composed netlist, which needs about 7 GB, twice.
+On commit ff64192 the composed block of 7,204,380 cells meets at +62.1 ps,
+inside cb_mem (``rd_token_ok_q`` into itself). The worst path into each unit
+instance of slice 0 is below, with the ports, the registers and the rekey and
+maintenance engines of every slice.
 
-A working tree that held the four changes of e99e78f on 63e20cc, without
-d4796e4 (the APB write decode) and without the cipher split, was composed
-into 7,213,490 cells and timed at a worst slack of +14.5 ps, from
-``d1_idx_q`` of cb_mshr's K register into ``inst_q`` of ``cb_mshr_entry``,
-in 1,584 s at a 6.8 GB peak. The worst unit paths of that composition were
-cb_mshr +14.5 ps, cb_data +80.9 ps, cb_mem +57.1 ps, the ports +531 ps and
-cb_tag +474 ps.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20
 
-On commit 0eee6ed the composed block was at -176.8 ps, and on bfe6c17 at
--512 ps. The slice now offers its service op from a register, so the path of
-0eee6ed from the walker's ``head_q`` through the service select into the
-crossbar's install take is gone.
+   * - Unit
+     - Slack
+   * - cb_mem
+     - +62.1 ps
+   * - cb_mshr
+     - +102.4 ps
+   * - cb_data
+     - +146.8 ps
+   * - cb_evict
+     - +148.5 ps
+   * - crossbar
+     - +314.1 ps
+   * - cipher
+     - +342.0 ps
+   * - ports
+     - +539.2 ps or more
+   * - rekey
+     - +584.7 ps or more
+   * - cb_tag
+     - +607.1 ps
+   * - registers
+     - +677.6 ps
+   * - cb_maint
+     - +736.2 ps or more
 
-Changes not landed
-~~~~~~~~~~~~~~~~~~
-
-Two further changes were tried on the working tree after commit e99e78f. Each
-made its part's own path worse, so neither landed.
-
-- In cb_port the address queues became two-entry queues whose head is a
-  register, and cb_port_rob stored each entry's beat count after the first
-  beat at allocation. The cb_port unit tests passed and the path into
-  ``cur_left_q`` met, but the cb_top part went to -172.9 ps, because the pop
-  then also enables the queues' head and spare registers. Forming the burst
-  split's values for the first line when a request enters the queue would
-  take the split off the pop's path.
-- In ``cb_tag_wbuf`` the slots were formed with and without the
-  invalidation's push, which then only chose between them. The cb_tag unit
-  tests passed, but cb_tag went to -363.5 ps on a path from the
-  ``tinv_req_i`` port through the bank check to the write buffer's pop,
-  which then drove both sets of slots.
+On commit 9bed032 (before the last port and front-buffer changes) the block
+met at +62.1 ps as well, and on the RTL of f7333ee at +14.5 ps
+(7,209,846 cells). Commit 0eee6ed was at -176.8 ps and bfe6c17 at -512 ps.
 
 Crossbar units
 ~~~~~~~~~~~~~~
@@ -183,8 +203,8 @@ neighbour's register on the same clock tree.
 
 cb_port and the crossbar are laid out at full size, the crossbar as its two
 units cb_xbar_slice and cb_xbar_ret, each under the layout limit of 40,000
-cells. The slice has 497,145 cells at the reduced configuration (commit
-f7333ee), so we lay it out unit by unit at that configuration. cb_rekey,
+cells. The slice has 502,877 cells at the reduced configuration (commit
+ff64192), so we lay it out unit by unit at that configuration. cb_rekey,
 cb_maint, cb_mem, cb_evict, cb_slice_ctl, cb_slice_evt and cb_front_buf are
 laid out whole, and cb_tag, cb_data, cb_mshr and cb_cipher, which only
 connect their units, by those units, each with the parameters it has in the
@@ -205,10 +225,10 @@ change.
 Every block of ``PNR_BLOCKS`` passes. The figures come from ``make pnr-block
 PNR_TOP=<block>`` (synthesis, layout, sign-off and equivalence), cb_port,
 cb_xbar_slice and cb_xbar_ret at full size and the others at the reduced
-configuration. The RTL of the release is that of commit f7333ee. A block
-laid out on an earlier commit (63e20cc, or 7b461a0 for the units of
-cb_cipher) has the same files, the same units below it and the same
-``cb_pkg`` on f7333ee. Slacks are in ps.
+configuration. The RTL is that of commit ff64192. A block laid out on an
+earlier commit (63e20cc, 7b461a0 for the units of cb_cipher, f7333ee, 812eb2d
+or 03299e1) has the same files and the same units below it on ff64192, and
+the same ``cb_pkg`` but for one comment. Slacks are in ps.
 
 .. list-table::
    :header-rows: 1
@@ -223,13 +243,13 @@ cb_cipher) has the same files, the same units below it and the same
      - Equivalence
      - RTL commit
    * - cb_port
-     - 34,465
-     - +711.4, +1,250.8
-     - +50.3, +8.5
-     - 55,352 of 55,352
+     - 34,715
+     - +549.7, +1,271.3
+     - +40.2, +16.5
+     - 56,724 of 56,724
      - 0
      - proved
-     - f7333ee
+     - ff64192
    * - cb_xbar_slice
      - 22,958
      - +200.6, +1,019.1
@@ -279,13 +299,13 @@ cb_cipher) has the same files, the same units below it and the same
      - proved
      - 63e20cc
    * - cb_slice_ctl
-     - 2,669
-     - +1,059.8, +1,265.8
-     - +47.8, +14.5
-     - 10,371 of 10,371
+     - 3,273
+     - +931.2, +1,189.7
+     - +46.3, +5.9
+     - 14,534 of 14,534
      - 0
      - proved
-     - f7333ee
+     - 812eb2d
    * - cb_slice_evt
      - 416
      - +1,155.9, +1,305.4
@@ -295,13 +315,13 @@ cb_cipher) has the same files, the same units below it and the same
      - proved
      - 63e20cc
    * - cb_front_buf
-     - 12,325
-     - +1,143.2, +1,301.9
-     - +44.6, +17.1
-     - 23,237 of 23,237
+     - 13,231
+     - +1,212.2, +1,339.1
+     - +35.6, +16.2
+     - 24,353 of 24,353
      - 0
      - proved
-     - 63e20cc
+     - ff64192
    * - cb_tag_init
      - 20
      - +1,699.5, +1,836.8
@@ -351,13 +371,13 @@ cb_cipher) has the same files, the same units below it and the same
      - proved
      - 63e20cc
    * - cb_tag_post
-     - 14,809
-     - +499.9, +989.3
-     - +44.7, +18.4
-     - 19,941 of 19,941
+     - 16,557
+     - +808.0, +1,142.3
+     - +44.3, +17.5
+     - 21,643 of 21,643
      - 0
      - proved
-     - f7333ee
+     - 03299e1
    * - cb_tag_probe
      - 987
      - +513.1, +992.4
@@ -367,21 +387,21 @@ cb_cipher) has the same files, the same units below it and the same
      - proved
      - 63e20cc
    * - cb_tag_decode
-     - 26,768
-     - +569.8, +1,281.8
-     - +44.2, +2.9
-     - 53,405 of 53,405
+     - 26,728
+     - +531.9, +1,273.9
+     - +49.5, +8.5
+     - 52,636 of 52,636
      - 0
      - proved
-     - f7333ee
+     - ff64192
    * - cb_tag_victim
-     - 642
-     - +516.1, +1,253.5
-     - +35.5, +18.2
-     - 1,093 of 1,093
+     - 647
+     - +653.6, +1,266.4
+     - +47.3, +19.4
+     - 1,089 of 1,089
      - 0
      - proved
-     - f7333ee
+     - 03299e1
    * - cb_tag_pick
      - 7,950
      - +896.1, +1,183.3
@@ -527,13 +547,13 @@ cb_cipher) has the same files, the same units below it and the same
      - proved
      - 63e20cc
    * - cb_mshr_wb
-     - 14,268
-     - +966.9, +1,220.1
-     - +41.4, +16.2
-     - 23,171 of 23,171
+     - 14,352
+     - +977.6, +1,221.0
+     - +37.8, +16.6
+     - 23,318 of 23,318
      - 0
      - proved
-     - 63e20cc
+     - ff64192
    * - cb_mshr_rsp
      - 2,701
      - +603.6, +1,039.2
@@ -559,13 +579,13 @@ cb_cipher) has the same files, the same units below it and the same
      - proved
      - 63e20cc
    * - cb_mshr_k
-     - 9,845
-     - +1,049.5, +1,250.3
-     - +28.3, +13.2
-     - 26,741 of 26,741
+     - 9,848
+     - +1,017.0, +1,232.5
+     - +41.2, +11.3
+     - 26,359 of 26,359
      - 0
      - proved
-     - 63e20cc
+     - 812eb2d
    * - cb_mshr_stat
      - 577
      - +1,122.1, +1,292.8
@@ -591,13 +611,13 @@ cb_cipher) has the same files, the same units below it and the same
      - proved
      - 7b461a0
    * - cb_cipher_stream
-     - 21,565
-     - +935.0, +1,261.2
-     - +54.7, +18.3
-     - 36,196 of 36,196
+     - 23,987
+     - +724.1, +1,099.2
+     - +59.2, +16.4
+     - 38,024 of 38,024
      - 0
      - proved
-     - 7b461a0
+     - 812eb2d
    * - cb_cipher_pipe
      - 6,122
      - +1,265.4, +1,363.0
@@ -639,13 +659,14 @@ synthesis as hints, which guide the search and are not believed. Without them
 the proof of cb_tag_pick found no relation between its registers in 26
 minutes, because synthesis turns the 472 bits of its walk register that hold
 the ways of the full configuration into constants. For nine blocks
-(cb_front_buf, cb_maint, cb_mem, cb_mshr_k, cb_mshr_wb, cb_port, cb_rekey,
-cb_xbar_ret and cb_xbar_slice) the RTL holds an unknown value, such as a case
-with no matching branch, and the proof lets the netlist choose any value
-there.
+(cb_cipher_stream, cb_front_buf, cb_maint, cb_mem, cb_mshr_k, cb_port,
+cb_rekey, cb_xbar_ret and cb_xbar_slice) the RTL holds an unknown value, such
+as a case with no matching branch, and the proof lets the netlist choose any
+value there. cb_mshr_wb left that list when its entry indices were cut to the
+entries built.
 
 ``make gl-sim`` synthesizes the whole block at the reduced configuration
-(2,154,849 cells on commit f7333ee), starts the netlist from unknown register
+(2,170,865 cells on commit ff64192), starts the netlist from unknown register
 values in the second simulator, and finds every control output known for the
 64 cycles after reset (``reset_x.gl``). ``d_read_miss_hit.gl`` then passes on
 that netlist in 505 cycles. Both ran with zero delays. No routed netlist has
@@ -659,125 +680,128 @@ reduced slice. It synthesizes the slice with every laid-out unit and every
 parent (cb_slice, cb_tag, cb_data, cb_mshr and cb_cipher) as a part of its
 own, and lists the cells of each part less the parts it instantiates. Every
 part with cells of its own must be a block of the place-and-route table, and
-a parent that only connects its units has none. On the RTL of commit f7333ee
-the slice comes to 497,145 cells this way, and cb_slice, cb_tag, cb_data,
+a parent that only connects its units has none. On commit ff64192 the slice
+comes to 502,877 cells this way, and cb_slice, cb_tag, cb_data,
 cb_mshr and cb_cipher have no cells of their own.
 
 CI schedule
 -----------
 
+``make ci`` runs six stages on the cores that ``nproc`` reports. The test
+stage starts with the build of the top-level model, because every top-level
+test waits for it and it heads the longest chain. The second simulator's
+runs and then the unit tests take the other core during the build, and the
+Verilator runs of the top level follow. Each group runs longest first by the
+processor time of ``dv/tests/check_seconds.txt``, and a check without a
+figure there goes ahead of its group. Lint, elaboration, the proofs and the
+mutants run one after another beside the test stage, and the coverage report
+waits for the tests. At the end of its output ``make ci`` gives the wall and
+processor time of every stage (``ci.times``).
+
 Every testbench runs in Verilator in CI. The top-level testbench is built
-once for the reduced configuration (``dv/tests/run_top.sh --build reduced``,
-the first check of ``make test``), and every test of ``dv/tests/top.list``
-then runs from that model with its own ``+TEST`` and seed, up to ``JOBS`` at
-a time. The unit tests and the second simulator's runs go ahead of the
-top-level tests, so that they fill the other core while the model is built.
-Each group is ordered longest first by the CPU seconds of
-``dv/tests/check_seconds.txt``, so that no long test starts near the end.
-Every measurement runs at the reduced size in Verilator (the ``_reduced``
-entries of ``dv/tests/top.list``), where the latency and share targets apply
-and the rate targets are reported.
+once for the reduced configuration, and every test of
+``dv/tests/top.list`` runs from that model with its own test name and seed.
+The second simulator runs where it adds to Verilator: the full-size unit
+runs, the unit runs with the proofs' checkers bound in (``cb_port.order.alt``,
+``cb_mshr.lines.alt``, ``cb_xbar.grants.alt``, ``slice_pair.alt``,
+``slice_pair.rekey.alt``) and the full-size top-level tests of
+``dv/tests/top_alt.list``, which give the rate figures of the README.
 
-The second simulator runs in CI where it adds to the Verilator runs:
+In CI the Verilator tests run from coverage builds (``COVERAGE=1``), so one
+top-level model serves both the tests and the coverage check. The check
+sums the lines and branches of ``rtl/`` over every instance and every
+Verilator run, and fails under 90% of either, on a cover point of the
+top-level testbench that no run hit, or on a database or exclusion it cannot
+read. The exclusions are the ``coverage_off`` regions of the RTL, each with
+its reason in ``dv/coverage/exclusions.txt``.
 
-- the unit tests that Verilator does not run, which are the full-size runs
-  (``cb_tag_full.alt``, ``cb_tag_sae.alt``, ``cb_tag_sae.forced.alt``,
-  ``cb_maint.alt``) and ``cb_regs_engines.alt``;
-- the unit tests with the checkers of the proofs bound in
-  (``cb_port.order.alt``, ``cb_mshr.lines.alt``, ``cb_xbar.grants.alt``,
-  ``slice_pair.alt`` and ``slice_pair.rekey.alt``), which run the same
-  stimulus as the plain runs;
-- the full-size top-level tests of ``dv/tests/top_alt.list``, which give the
-  figures of *Cutbank-SLC*, section Measured results.
+CI runs nine proof entries (``CI_PROOFS``, one a line): ``ci_noninterference``
+(noninterference to depth 11, where both copies claim a line and draw a
+victim), ``port_order``, ``slice_persist``, ``mshr_lines``, the four arbiter
+proofs and ``queue_pointers``. An entry joins them only if it ends within ten
+minutes on one core and reaches every goal of its tasks. The mutants of every
+unit with rows run in CI, M003's equivalence proof included, which takes
+seconds on the split cb_tag.
 
-The reduced-size tests of ``dv/tests/top_alt.list`` repeat tests that
-Verilator runs in CI, so ``make test`` leaves them out (``ALT_SKIP`` in the
-``Makefile``), and ``make test ALT_SKIP=`` runs them. The second simulator's
-runs of unit tests that Verilator runs alike are in ``dv/tests/alt.list``,
-which the mutants use. The full-size share measurement (20 minutes in the
-second simulator on a loaded machine), ``s3_noninterference`` in the second
-simulator (4 to 9 minutes, once 45) and the full-size top-level tests in
-Verilator are in ``dv/tests/top_full.list``, which CI does not run. Unit
-testbenches whose build is most of their time are compiled without
-optimization (``QUICK_BUILD=1`` in ``dv/tests/tests.list``).
+We cut the processor time of CI rather than the checks that carry a target:
 
-In CI the Verilator tests of ``make test`` run from coverage builds
-(``COVERAGE=1``), so the one top-level model serves both the tests and the
-coverage check. The check sums the lines and branches of ``rtl/`` over every
-instance and every Verilator run, and fails under 90% of either, on a cover
-point of the top-level testbench that no run hit, or on a database or
-exclusion it cannot read. Each branch and each line is counted once, wherever
-it is instantiated. The exclusions are the ``coverage_off`` regions of the
-RTL, and each must have its reason in ``dv/coverage/exclusions.txt``, which
-may also waive a cover point with a reason. The report, with a count for
-every cover point, is ``build/ci/coverage.txt``. ``make coverage`` sums the
-same figures over the Verilator runs of the CI lists and the full-size unit
-runs, in ``build/coverage/``.
+- ``ci_pointers`` left CI. It proves no pointer property and took 537 s on
+  six cores. ``issue_arb_pairs16`` stays out as well, because its abc pdr
+  task ended in 75 s on an idle core but gave no answer in 13 minutes on the
+  loaded machine.
+- ``r8_rekey_throughput.alt`` (750 to 950 s) and ``s5_enqueue_fair.alt``
+  moved to ``dv/tests/top_full.list``. ``m_rekey_lookups.alt`` applies the
+  target of 0.75 lookups per cycle during a rekey at the full size in CI, over
+  a window of 5,000 cycles rather than a whole rekey, and
+  ``s5_enqueue_fair_reduced`` applies the share target.
+- ``cb_xbar.arb.reduced`` is built without optimization. One function of its
+  unrolled model has about 110,000 lines. Pinned to two cores, the test took
+  648 s of processor time built with optimization and 343 s without, with
+  the same output line for line.
+- The top-level model was left as it is. Its coverage build took 401 s of
+  processor time and 222 s of wall time on two cores. The testbench is 2 MB
+  of its 87 MB of C++, and the cache of ccache starts empty in a clean clone.
 
-Lint, ``make elab``, the mutants and the proofs run one after another beside
-``make test``, so that they take the time a core would otherwise stand idle.
-A proof's wall-clock limit (5,400 s) is over three times what the longest CI
-proof (``ci_noninterference``) took on the shared development machine at a
-load of 65 to 80 (1,555 s). The output of every stage is shown once all have
-ended, and a stage that ends in error without a failed check of its own
-counts as one failure.
-
-CI runs ten proof entries (``CI_PROOFS`` in the ``Makefile``):
-``port_order``, ``slice_persist``, ``mshr_lines``, the four arbiter proofs
-and ``queue_pointers``, and ``ci_noninterference`` and ``ci_pointers``,
-which check the two whole-slice properties at depths 14 and 15 with the
-goals that lie within them. The full ``noninterference`` and ``pointers``
-entries run only in ``make formal``, where they do not reach all their goals
-within the time they were given (*Cutbank-SLC proofs*, section Not proved).
+The stated targets are applied in CI: the hit latency by
+``m_hit_latency.alt`` and ``m_hit_latency_reduced``, the all-hit rate by
+``m_all_hit.alt``, the rate during a rekey by ``m_rekey_lookups.alt``, the
+shares for 8:4:2:2 by ``m_drr_weights_reduced``, the SAE count by
+``cb_tag_sae.alt`` and the victim positions by ``chisq_victims``.
 
 CI runs
 -------
 
-A clean-clone ``.ci/run`` of commit 7886ade with an empty ``HOME`` ended
-with ``169 passed, 0 failed`` and no known failure in 2,308 s (38 minutes),
-pinned to five and then six cores of the shared machine (``taskset -c
-2-6``, widened to ``2-7`` after 18 minutes), beside other runs. It holds
-the ten proof entries. The commits after it change documents, a comment of
-the ``Makefile`` and the synthesis summary script only, which CI does not
-run.
+We ran ``.ci/run`` in a clean clone of commit 877733f, pinned to cores 0 and 1
+(``taskset -c 0,1``), with ``env -i HOME=$(mktemp -d) PATH="$PATH"
+TERM=dumb``. No other variable is needed. The run took 1,952 s (33
+minutes) and ended with ``178 passed, 0 failed``, with no known failure. During its
+first 17 minutes the other six cores ran one proof, and then stood idle.
 
-Pinned to two cores (``taskset -c 0,1``), a clean-clone run of commit
-32dcb18, before the proofs' whole-slice CI entries were merged, took 71
-minutes (4,237 s) and ended with ``166 passed, 0 failed``. Its checks used
-7,655 s of processor time without the proofs and mutants, which report wall
-time only, so two cores cannot end them in under about 64 minutes.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
 
-Earlier two-core runs were longer. A clean-clone ``.ci/run`` of commit
-66b049a with an empty ``HOME``, pinned to two cores, took 60 minutes
-(3,583 s) and ended with ``158 passed, 1 failed``. The failed check was
-``cb_xbar.arb.reduced``. With loops of over eight turns left rolled its
-rewind phase lost 782 requests, and with calls kept out of line a partition
-queue was reported full at cycle 39 with 20 requests in it, so since commit
-0e784fd it is built with Verilator's own unrolling. Its checks used 6,448 s of processor time, so two
-cores cannot end them in under 54 minutes. Most of it went to the second
-simulator's full-size top-level runs (about 1,700 s, of which
-``r8_rekey_throughput.alt`` takes 750 to 950 s), the Verilator top-level
-tests (about 1,700 s) and the top-level model's build (1,172 s). A pinned
-run of commit 0f2ac2c, with the builds as they were before, took 75 minutes
-(4,491 s).
+   * - Stage
+     - Wall time
+     - Processor time
+     - Runs
+   * - lint
+     - 288 s
+     - 126 s
+     - 5 checks, one at a time, beside the test stage
+   * - elab
+     - 19 s
+     - 9 s
+     - 1 check
+   * - formal
+     - 669 s
+     - 487 s
+     - 9 proof entries
+   * - mutants
+     - 115 s
+     - 85 s
+     - 30 mutant rows run or waived
+   * - test
+     - 1,934 s
+     - 3,154 s
+     - 134 checks, the top-level build first
+   * - coverage
+     - 17 s
+     - 18 s
+     - 1 check, after the test stage
+   * - all
+     - 1,952 s
+     - 3,879 s
+     - 178 passed
 
-No check was dropped or shortened to come nearer the aim of thirty minutes.
-The builds were made smaller instead, and the second simulator runs only
-where it adds to Verilator:
-
-- the unit testbenches but ``tb_cb_arb`` unroll loops of up to eight turns
-  (``tb_cb_data`` fell from 53 MB of C++ to under 6 MB);
-- the top-level model keeps its modules apart and joins its C++ files into
-  about 75 units, each of which loads a precompiled header of over 100 MB;
-- two seeds of ``r4_fill_error_capacity`` and ``r3_tag_uncorrectable`` left
-  CI while their other seeds stay.
-
-The top-level model is not built in parts, because the testbench's
-hierarchical references and binds rule out Verilator's hierarchical build.
-``s3_noninterference.alt`` once took 45 minutes in the second simulator, so
-it runs from ``dv/tests/top_full.list`` outside CI. It took 218 s on commit
-63e20cc and 502 s on f7333ee, with the machine loaded to about 40, so it
-could return to CI. The same test runs in Verilator in CI.
+Earlier pinned two-core runs of the same kind: commit ff64192, the same
+RTL before the full-size share measurement joined CI, took 1,880 s with
+``177 passed, 0 failed``; commit d126d58 took 1,868 s and failed lint (a width warning in an assertion, since fixed) and the
+stepwise grant count (since left out of CI); the shorter schedule on commit
+719747e took 1,602 s with ``165 passed, 0 failed``; commit 32dcb18, before the
+cut, took 4,237 s (71 minutes). The processor time of the same checks has
+varied by about two with the load of the rest of the machine, so a heavily
+loaded machine may take near an hour.
 
 Reduced-size measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -815,11 +839,15 @@ commit 890289d.
 Outside CI
 ----------
 
-``make formal``, ``make pnr``, ``make synth``, ``make model``,
-``make gl-sim`` and ``make test TEST_LIST=dv/tests/top_full.list`` run
-outside CI, and so do ``make mutants`` with the deferred rows and the
-reduced-size entries of ``dv/tests/top_alt.list``. The proofs' runs are in
-*Cutbank-SLC proofs*, and synthesis, layout and the netlist runs above.
+``make release-test`` runs every test list, CI's included, with nothing
+skipped, and builds the full-size top-level model ahead as well: the
+full-size top-level tests in Verilator, ``r8_rekey_throughput.alt``,
+``s5_enqueue_fair.alt``, the rest of ``dv/tests/top_full.list`` and the
+reduced-size entries of ``dv/tests/top_alt.list``. ``make formal`` runs the
+full ``noninterference`` and ``pointers`` entries, ``ci_pointers`` and
+``issue_arb_pairs16``. ``make pnr``, ``make synth``, ``make model`` and
+``make gl-sim`` run outside CI as well. The proofs' runs are in *Cutbank-SLC
+proofs*, and synthesis, layout and the netlist runs above.
 
 Full-size list
 ~~~~~~~~~~~~~~

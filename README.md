@@ -64,17 +64,27 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 top-level tests, the coverage check, the elaboration check, the short proofs and the mutants of the units whose
 own tests pass, and ends with a line `N passed, N failed`.
 
-Single steps are `make lint`, `make test`, `make elab`, `make coverage`, `make formal`, `make model`,
-`make mutants UNITS="..."` and `make sim TB=... FLIST=...` for one testbench. `make synth` synthesizes and times
+Single steps are `make lint`, `make test`, `make release-test` (every test list, nothing skipped), `make elab`,
+`make coverage`, `make formal`, `make model`, `make mutants UNITS="..."` and `make sim TB=... FLIST=...` for one
+testbench. `make synth` synthesizes and times
 the block, `make pnr` lays out the blocks of the place-and-route table (`make pnr PNR_BLOCKS=cb_port` for one),
 `make pnr-account` checks that they hold the whole slice, and `make gl-sim` runs the block's netlist. Which tool
 runs each step is in [Tools](tools/README.rst).
 
 ### Checks outside CI
 
-These checks run outside CI today: `make formal`, `make pnr`, `make synth`, `make model`, `make gl-sim` and
-`make test TEST_LIST=dv/tests/top_full.list`. Their last runs are given in
-[Cutbank-SLC sign-off](doc/signoff.rst), section Outside CI.
+CI leaves out only what is too slow for two cores, and every such check runs for a release by its own target:
+
+| Check | Target | Why it is outside CI |
+|---|---|---|
+| The full-size top-level tests in Verilator, the second simulator's runs that repeat Verilator's, `r8_rekey_throughput.alt` and `s5_enqueue_fair.alt` | `make release-test` | too slow for two cores; `m_rekey_lookups.alt` and `s5_enqueue_fair_reduced` apply the same targets in CI |
+| The full-depth `noninterference` and `pointers` entries, `ci_pointers` and `issue_arb_pairs16` | `make formal` | from minutes to hours each; `ci_pointers` proves no pointer property, and the abc pdr task of `issue_arb_pairs16` gave no answer on a loaded machine |
+| Synthesis and timing of the whole block at full size | `make synth` | 7 to 30 minutes and 7 GB of memory |
+| Layout of the blocks of the place-and-route table, and the account of the slice | `make pnr`, `make pnr-account` | hours on two cores |
+| The netlist of the reduced block from unknown values, and one test on it | `make gl-sim` | a synthesis of two million cells first |
+| The protocol models | `make model` | the models fix the protocol, not the RTL |
+
+Their last runs are given in [Cutbank-SLC sign-off](doc/signoff.rst), section Outside CI.
 
 ## Measured results
 
@@ -86,23 +96,24 @@ and Place and route).
 
 | Target | Figure | Make target and test | Commit |
 |---|---|---|---|
-| Hit latency, AR acceptance to first R beat (28 cycles) | 27 cycles | `make test` (`m_hit_latency.alt`) | 7886ade |
-| All-hit four-port stream (0.9 lookups per cycle per slice) | 1.000 | `make test` (`m_all_hit.alt`) | 7886ade |
-| The same stream during a rekey (0.75) | 0.803 in every slice | `make test` (`m_rekey_lookups.alt`) | 7886ade |
-| All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `make test` (`r12_write_hit_throughput.alt`) | 7886ade |
-| Shares of four saturating partitions weighted 8:4:2:2 (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `make test TEST_LIST=dv/tests/top_full.list` (`m_drr_weights.alt`), and `make test` (`m_drr_weights_reduced`) | 63e20cc |
-| Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.47 in slice 0 and 0.65 in slice 1 | `make test` (`chisq_victims`, reduced configuration) | 890289d |
-| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_top with ports and registers -132.2 ps, cb_tag -233.3 ps; cb_data +7.9 ps, cb_evict +12.2 ps, crossbar +19.9 ps, cb_mshr +50.2 ps, cb_mem +128.0 ps, cb_rekey +365.2 ps, cb_aes_round +39.5 ps, cb_cipher +735.6 ps, cb_maint +1,095.2 ps (see the known issues) | `make synth` | f7333ee |
-| 400 MHz clock, worst slack of the whole block (0 ps or more) | not measured on commit f7333ee, whose composed timing ran out of memory; +14.5 ps over 7,213,490 cells on a working tree of e99e78f's four changes without d4796e4 and the cipher split, and -176.8 ps on commit 0eee6ed (see the known issues) | `make synth` | f7333ee, working tree, 0eee6ed |
+| Hit latency, AR acceptance to first R beat (28 cycles) | 27 cycles | `make test` (`m_hit_latency.alt`) | 877733f |
+| All-hit four-port stream (0.9 lookups per cycle per slice) | 1.000 in every slice | `make test` (`m_all_hit.alt`) | 877733f |
+| The same stream during a rekey (0.75) | 0.802 to 0.803 | `make test` (`m_rekey_lookups.alt`) | 877733f |
+| All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `make test` (`r12_write_hit_throughput.alt`) | 877733f |
+| Shares of four saturating partitions weighted 8:4:2:2 over 200,000 cycles (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `make test` (`m_drr_weights.alt` at full size, and `m_drr_weights_reduced` over 20,000 cycles) | 877733f |
+| Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.4696 in slice 0 and 0.6485 in slice 1 | `make test` (`chisq_victims`, reduced configuration) | 877733f |
+| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_top with ports and registers -46.2 ps, cb_tag -25.8 ps; cb_data +7.9 ps, cb_evict +12.2 ps, cb_mshr +12.4 ps, crossbar +19.9 ps, cb_aes_round +39.5 ps, cb_mem +128.0 ps, cb_rekey +365.2 ps, cb_cipher +664.4 ps, cb_maint +1,095.2 ps (see the known issues) | `make synth` | ff64192 |
+| 400 MHz clock, worst slack of the whole block (0 ps or more) | +62.1 ps over 7,204,380 cells, inside cb_mem's read token flags | `make synth` | ff64192 |
 | Crossbar units at full size under the layout limit (40,000 cells each) | `cb_xbar_slice` 22,958 cells, `cb_xbar_ret` 22,696 cells | `make pnr-block PNR_TOP=cb_xbar_slice`, and the same for `cb_xbar_ret` | f7333ee |
-| Blocks laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation, routed netlist proved equal to the RTL) | all 51 blocks of the place-and-route table pass; the least margins are +93.0 ps of setup (cb_evict, WC) and +2.9 ps of hold (cb_tag_decode, BC) | `make pnr` | RTL of f7333ee |
-| Slice at the reduced configuration under the layout limit (40,000 cells) | 497,145 cells, so laid out unit by unit, every cell in a laid-out unit | `make pnr-account` | f7333ee |
-| Synthesis netlist of the whole block at the reduced configuration (2,154,849 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset | `make gl-sim` (`reset_x.gl`) | f7333ee |
-| The same netlist passes a top-level test | `d_read_miss_hit` passes in 505 cycles | `make gl-sim` (`d_read_miss_hit.gl`) | f7333ee |
-| SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `make test` (`cb_tag_sae.alt`) | 890289d |
-| Lines of `rtl/` hit by the Verilator runs of `make test` (90%) | 99.37% (3,771 of 3,795) | `make ci-coverage` after `make test COVERAGE=1` | 7886ade |
-| Branches of `rtl/` hit by the same runs (90%) | 98.97% (1,251 of 1,264) | `make ci-coverage` after `make test COVERAGE=1` | 7886ade |
-| Cover points of the top-level testbench hit (every one) | 16 of 16 | `make ci-coverage` after `make test COVERAGE=1` | 7886ade |
+| Blocks laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation, routed netlist proved equal to the RTL) | all 51 blocks of the place-and-route table pass; the least margins are +93.0 ps of setup (cb_evict, WC) and +5.6 ps of hold (cb_rekey, BC) | `make pnr` | RTL of ff64192, each row with its commit in the sign-off note |
+| Slice at the reduced configuration under the layout limit (40,000 cells) | 502,877 cells, so laid out unit by unit, every cell in a laid-out unit | `make pnr-account` | ff64192 |
+| Synthesis netlist of the whole block at the reduced configuration (2,170,865 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset | `make gl-sim` (`reset_x.gl`) | ff64192 |
+| The same netlist passes a top-level test | `d_read_miss_hit` passes in 505 cycles | `make gl-sim` (`d_read_miss_hit.gl`) | ff64192 |
+| SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `make test` (`cb_tag_sae.alt`) | 877733f |
+| Lines of `rtl/` hit by the Verilator runs of `make test` (90%) | 99.39% (3,927 of 3,951) | `make ci-coverage` after `make test COVERAGE=1` | 877733f |
+| Branches of `rtl/` hit by the same runs (90%) | 99.02% (1,319 of 1,332) | `make ci-coverage` after `make test COVERAGE=1` | 877733f |
+| Cover points of the top-level testbench hit (every one) | 16 of 16 | `make ci-coverage` after `make test COVERAGE=1` | 877733f |
+| `.ci/run` in a clean clone with an empty `HOME`, pinned to two cores (under 60 minutes; aim 30 minutes) | 1,952 s (33 minutes), ending `178 passed, 0 failed` | `.ci/run` (`make ci`) under `taskset -c 0,1` | 877733f |
 
 The layout takes the ports and the crossbar at full size and the slice at the reduced configuration
 (`CbCfgReduced`). The SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the data
