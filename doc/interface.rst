@@ -198,10 +198,12 @@ case (``aw.addr`` is AWADDR).
 
 The port splits each burst into line requests. Consecutive beats of a burst
 that fall in one 64-byte line form one line request, and a write line request
-carries the OR of those beats' strobes as its byte mask. A WRAP burst that
-starts inside a line and wraps back into it makes two line requests for that
-line, and a FIXED burst makes one. For a narrow read beat only the addressed
-byte lanes are defined.
+carries the OR of those beats' strobes as its byte mask. Where several beats
+of one line request write the same byte, as a FIXED burst does, the line holds
+the last such beat's byte. A WRAP burst whose window is larger than a line,
+and which starts inside a line and wraps back into it, makes two line requests
+for that line. A WRAP burst whose window lies in one line, and a FIXED burst,
+make one. For a narrow read beat only the addressed byte lanes are defined.
 
 - A burst whose type is reserved (``burst`` = 3), whose ``size`` is 7, a WRAP
   burst whose length is not 2, 4, 8 or 16 beats or whose address is not aligned
@@ -561,8 +563,10 @@ reset and whenever its rate was 0, and a transaction issues when the bucket
 holds one line. Over any N cycles a regulated partition issues at most
 ``TOKENS * N / 256 + TOKENS + 1`` transactions in that direction on one memory
 port. Writeback-buffer traffic
-(SAE victims and maintenance) is not regulated. A partition that waits for
-tokens does not block others.
+(SAE victims and maintenance) is not regulated. A miss that waits for tokens
+keeps its MSHR, so a regulated partition can hold MSHRs of the shared pool,
+and another partition is protected from that only by its own ``MSHR_MIN`` and
+by the regulated partition's ``MSHR_MAX``.
 
 Registers
 ---------
