@@ -1197,8 +1197,9 @@ Writing 1 to a cluster p already owns is accepted and changes nothing.
 A write to ``MSHR`` is refused when ``MSHR_MAX`` = 0, when ``MSHR_MAX`` is
 above ``HW_CONFIG.MSHRS``, when ``MSHR_MIN`` > ``MSHR_MAX``, or when the sum of
 ``MSHR_MIN`` over all partitions, with the new value for p, would exceed
-``HW_CONFIG.MSHRS``. A write to ``TOKENS`` is refused when either field is
-above 256. ``WEIGHT`` accepts any value.
+``HW_CONFIG.MSHRS`` - 1. At least one MSHR of each slice is therefore left
+unreserved for the partitions without a minimum. A write to ``TOKENS`` is
+refused when either field is above 256. ``WEIGHT`` accepts any value.
 
 A new ``WEIGHT``, ``MSHR`` or ``TOKENS`` value applies to decisions made after
 the write. A partition holding more MSHRs than a lowered ``MSHR_MAX`` keeps

@@ -343,7 +343,7 @@ module cb_regs_apb
     mshr_error = (new_max == '0)
         || (new_max > BuiltMshrs)
         || (new_min > new_max)
-        || ((min_sum_others + MinSumW'(new_min)) > MinSumW'(BuiltMshrs));
+        || ((min_sum_others + MinSumW'(new_min)) >= MinSumW'(BuiltMshrs));
     tokens_error = (wdata[TokenW-1:0] > TokenW'(MaxTokens))
         || (wdata[WrTokensLsb+:TokenW] > TokenW'(MaxTokens));
   end

@@ -180,6 +180,8 @@
 #define CB_PART_MSHR_MIN_MASK      0x0000007Fu
 #define CB_PART_MSHR_MAX_SHIFT     16u
 #define CB_PART_MSHR_MAX_MASK      0x007F0000u
+/* MSHR_MIN summed over all partitions, at most HW_CONFIG.MSHRS - 1 */
+#define CB_PART_MSHR_MIN_SUM_MAX(mshrs) ((uint32_t)(mshrs) - 1u)
 #define CB_PART_RD_TOKENS_SHIFT    0u
 #define CB_PART_RD_TOKENS_MASK     0x000001FFu
 #define CB_PART_WR_TOKENS_SHIFT    16u

@@ -421,8 +421,11 @@ module tb_regs;
     wr(part_cfg(3, 3), {9'd0, 7'(mshrs_built + 1), 9'd0, 7'd0}, 1'b1);
     wr(part_cfg(0, 3), {9'd0, 7'(mshrs_built), 9'd0, 7'(mshrs_built / 2)}, 1'b0);
     wr(part_cfg(1, 3), {9'd0, 7'(mshrs_built), 9'd0, 7'(mshrs_built / 2)}, 1'b1);  // sum
+    // Minimums must leave one MSHR unreserved
     wr(part_cfg(1, 3), {
-       9'd0, 7'(mshrs_built), 9'd0, 7'(mshrs_built - mshrs_built / 2 - mshrs_built / 8)}, 1'b0);
+       9'd0, 7'(mshrs_built), 9'd0, 7'(mshrs_built - mshrs_built / 2 - mshrs_built / 8)}, 1'b1);
+    wr(part_cfg(1, 3), {
+       9'd0, 7'(mshrs_built), 9'd0, 7'(mshrs_built - mshrs_built / 2 - mshrs_built / 8 - 1)}, 1'b0);
     wr(part_cfg(2, 3), {9'd0, 7'(mshrs_built), 9'd0, 7'd1}, 1'b1);
     wr(part_cfg(0, 3), {9'd0, 7'(mshrs_built), 9'd0, 7'd0}, 1'b0);
     if (cfg.part[3].mshr_min !== 7'(mshrs_built / 8)) fail("cfg mshr_min p3");
