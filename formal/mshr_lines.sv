@@ -76,7 +76,7 @@ module mshr_lines
   logic           [NumParts-1:0]   stall_quota;
   logic           [NumParts-1:0]   stall_hazard;
   logic           [NumParts-1:0]   stall_rand;
-  logic                            mem_err;
+  logic           [         1:0]   mem_err;
   cb_err_evt_t                     err;
 
   cb_mshr #(

@@ -77,7 +77,7 @@ module cb_mshr
     output logic           [  NumParts-1:0] stall_quota_o,
     output logic           [  NumParts-1:0] stall_hazard_o,
     output logic           [  NumParts-1:0] stall_rand_o,
-    output logic                            mem_err_o,
+    output logic           [           1:0] mem_err_o,  // write, read
     output logic                            ecc_corr_o,
     output logic                            ecc_uncorr_o,
     output cb_err_evt_t                     err_o

@@ -51,7 +51,7 @@ module cb_mshr_stat
     // outputs
     output logic                         wback_o,
     output pid_t                         wback_pid_o,
-    output logic                         mem_err_o,
+    output logic        [        1:0]    mem_err_o,  // write, read
     output logic                         ecc_corr_o,
     output logic                         ecc_uncorr_o,
     output cb_err_evt_t                  err_o
@@ -89,8 +89,8 @@ module cb_mshr_stat
   // STATISTICS
   assign wback_o = (wr_take_i && wr_victim_i) || (wb_wr_take_i && wb_wr_maint_i);
   assign wback_pid_o = wb_wr_take_i ? wb_wr_pid_i : pid_i[wr_idx_i];
-  assign mem_err_o = (mem_rret_i.valid && mem_rret_i.resp != RespOkay) ||
-      (mem_bret_i.valid && mem_bret_i.resp != RespOkay);
+  assign mem_err_o = {mem_bret_i.valid && mem_bret_i.resp != RespOkay,
+                      mem_rret_i.valid && mem_rret_i.resp != RespOkay};
 
   // ERROR EVENTS
   // The event leaves through a register, so the memory's answer does not run

@@ -717,7 +717,7 @@ package cb_pkg;
     logic                rekey_done;
     logic                ecc_corr;
     logic                ecc_uncorr;
-    logic                mem_err;
+    logic [1:0]          mem_err;  // write, read
     cb_err_evt_t         err;
   } cb_slice_evt_t;
 

@@ -106,6 +106,7 @@ module cb_regs_stat
 
   logic [NumParts-1:0][NumPartCnt-1:0][NumSlices-1:0] part_events;
   logic [NumGlobalCnt-1:0][NumSlices-1:0] global_events;
+  logic [NumSlices-1:0] mem_write_errs;  // read errors are in global_events
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
@@ -123,7 +124,8 @@ module cb_regs_stat
       global_events[GcRekey][s] = evt_q[s].rekey_done;
       global_events[GcEccCorr][s] = evt_q[s].ecc_corr;
       global_events[GcEccUncorr][s] = evt_q[s].ecc_uncorr;
-      global_events[GcMemErr][s] = evt_q[s].mem_err;
+      global_events[GcMemErr][s] = evt_q[s].mem_err[0];
+      mem_write_errs[s] = evt_q[s].mem_err[1];
     end
   end
 
@@ -147,6 +149,9 @@ module cb_regs_stat
       for (int unsigned g = 0; g < NumGlobalCnt; g++) begin
         global_count_q[g] <= global_count_q[g] + CountW'(count_bits(global_events[g]));
       end
+      // A slice can return a read and a write error in one cycle
+      global_count_q[GcMemErr] <= global_count_q[GcMemErr] +
+          CountW'(count_bits(global_events[GcMemErr])) + CountW'(count_bits(mem_write_errs));
     end
   end
 
@@ -163,7 +168,7 @@ module cb_regs_stat
       irq_set[IrqSae] |= evt_q[s].sae;
       irq_set[IrqRekeyDone] |= evt_q[s].rekey_done;
       irq_set[IrqUncorr] |= evt_q[s].ecc_uncorr;
-      irq_set[IrqMemErr] |= evt_q[s].mem_err;
+      irq_set[IrqMemErr] |= |evt_q[s].mem_err;
       if (evt_q[s].err.valid) begin
         unique case (evt_q[s].err.kind)
           ErrTag, ErrRptr, ErrData, ErrPoisonWb, ErrXbar: irq_set[IrqUncorr] = 1'b1;

@@ -322,7 +322,7 @@ module cb_slice
   logic          [NumParts-1:0] stall_quota;
   logic          [NumParts-1:0] stall_hazard;
   logic          [NumParts-1:0] stall_rand;
-  logic                         mem_err;
+  logic          [         1:0] mem_err;
   cb_err_evt_t                  mshr_err;
   logic                         mshr_ecc_corr;
   logic                         mshr_ecc_uncorr;

@@ -21,7 +21,7 @@ module cb_slice_evt
     input  logic                                      mshr_ecc_corr_i,
     input  logic                                      data_ecc_uncorr_i,
     input  logic                                      mshr_ecc_uncorr_i,
-    input  logic                                      mem_err_i,
+    input  logic             [         1:0]           mem_err_i,  // write, read
     input  cb_err_evt_t                               tag_err_i,
     input  cb_err_evt_t                               data_err_i,
     input  cb_err_evt_t                               mshr_err_i,

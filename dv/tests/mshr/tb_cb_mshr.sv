@@ -77,7 +77,7 @@ module tb_cb_mshr;
   logic [NumParts-1:0] stall_quota;
   logic [NumParts-1:0] stall_hazard;
   logic [NumParts-1:0] stall_rand;
-  logic mem_err;
+  logic [1:0] mem_err;
   logic ecc_corr;
   logic ecc_uncorr;
   cb_err_evt_t err;
@@ -639,7 +639,7 @@ module tb_cb_mshr;
     if (rst_n) begin
       woken <= woken | wake;
       if (commit.valid) part_commits[commit.pid]++;
-      if (mem_err) mem_errs++;
+      mem_errs += $countones(mem_err);
       if (ecc_corr) ecc_corrs++;
       if (ecc_uncorr) ecc_uncorrs++;
       if (err.valid) errs.push_back(err);

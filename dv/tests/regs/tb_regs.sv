@@ -173,6 +173,8 @@ module tb_regs;
   endtask
 
   task automatic random_events(input int unsigned cycles);
+    logic mem_read_err;
+    logic mem_write_err;
     for (int unsigned n = 0; n < cycles; n++) begin
       @(negedge clk);
       for (int unsigned s = 0; s < NumSlices; s++) begin
@@ -192,7 +194,10 @@ module tb_regs;
         evt[s].rekey_done = 1'($urandom_range(0, 7) == 0);
         evt[s].ecc_corr = 1'($urandom_range(0, 1));
         evt[s].ecc_uncorr = 1'($urandom_range(0, 7) == 0);
-        evt[s].mem_err = 1'($urandom_range(0, 7) == 0);
+        // Both kinds in every slice in the first cycle
+        mem_read_err = 1'($urandom_range(0, 3) == 0) || n == 0;
+        mem_write_err = 1'($urandom_range(0, 3) == 0) || n == 0;
+        evt[s].mem_err = {mem_write_err, mem_read_err};
         if (evt[s].hit) exp_part[evt[s].hit_pid][0]++;
         if (evt[s].miss) exp_part[evt[s].miss_pid][1]++;
         if (evt[s].wback) exp_part[evt[s].wback_pid][2]++;
@@ -207,7 +212,7 @@ module tb_regs;
         exp_global[1] += evt[s].rekey_done;
         exp_global[2] += evt[s].ecc_corr;
         exp_global[3] += evt[s].ecc_uncorr;
-        exp_global[4] += evt[s].mem_err;
+        exp_global[4] += mem_read_err + mem_write_err;
       end
     end
     @(negedge clk);
