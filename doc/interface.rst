@@ -558,10 +558,11 @@ a token bucket per direction. ``RD_TOKENS`` (or ``WR_TOKENS``) of 0 means no
 limit. Otherwise the bucket gains that many lines per 256 cycles in steps of
 1/256 line per cycle and holds at most that many lines. It starts empty after
 reset and whenever its rate was 0, and a transaction issues when the bucket
-holds one line. Over any N cycles a regulated partition issues at most
-``TOKENS * N / 256 + TOKENS + 1`` transactions in that direction on one memory
-port. Writeback-buffer traffic
-(SAE victims and maintenance) is not regulated. A partition that waits for
+holds one line. A transaction that issues in the cycle a rate replaces 0 is
+charged and leaves the bucket empty. Over any N cycles a regulated partition
+issues at most ``TOKENS * N / 256 + TOKENS + 1`` transactions in that direction
+on one memory port. Writeback-buffer traffic (SAE victims and maintenance) is
+not regulated. A partition that waits for
 tokens does not block others.
 
 Registers

@@ -44,10 +44,18 @@ module cb_mem
                                                   logic spend);
     logic [AccW:0] sum;
     logic [AccW:0] cap;
+    logic [AccW:0] spent;
+    logic below_line;
     cap = {1'b0, rate, 8'h00};
     sum = {1'b0, acc} + (AccW + 1)'(rate);
+    below_line = sum < (AccW + 1)'(LineUnits);
     if (sum > cap) sum = cap;
-    if (spend) sum = sum - (AccW + 1)'(LineUnits);
+    // A rate written over 0 leaves the old rate's flag set for one cycle, so a
+    // transaction can issue with less than one line in the bucket. It empties
+    // the bucket instead of wrapping it. The spend select is kept last, after
+    // the clamp, because it is on the token flag's loop.
+    spent = below_line ? '0 : sum - (AccW + 1)'(LineUnits);
+    if (spend) sum = spent;
     return (rate == '0) ? '0 : sum[AccW-1:0];
   endfunction
 

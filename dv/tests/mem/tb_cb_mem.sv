@@ -62,6 +62,9 @@ module tb_cb_mem;
   logic random_ready;
   int unsigned burst_sent;
   logic burst_count;
+  int unsigned restart_rd_sent;
+  int unsigned restart_wr_sent;
+  logic restart_count;
 
   // REQUESTERS: every tested partition always has a regulated read and write
   // waiting; one with tokens is picked round robin, as the MSHRs do.
@@ -112,12 +115,14 @@ module tb_cb_mem;
         rd_expected.push_back(rd);
         if (measuring) rd_sent[rd.pid]++;
         if (burst_count && rd.pid == 0) burst_sent++;
+        if (restart_count && rd.pid == 4) restart_rd_sent++;
         rd_turn <= (int'(rd.pid) + 1) % NumTested;
         next_id <= next_id + 1'b1;
       end
       if (wr.valid && wr_ready) begin
         wr_expected.push_back(wr);
         if (measuring) wr_sent[wr.pid]++;
+        if (restart_count && wr.pid == 2) restart_wr_sent++;
         wr_turn <= (int'(wr.pid) + 1) % NumTested;
       end
     end
@@ -235,6 +240,7 @@ module tb_cb_mem;
     random_ready = 1'b1;
     burst_count = 1'b0;
     burst_sent = 0;
+    restart_count = 1'b0;
     rd_turn = 0;
     wr_turn = 0;
     next_id = '0;
@@ -276,6 +282,35 @@ module tb_cb_mem;
              burst_sent);
     if (burst_sent < 95 || burst_sent > 97) begin
       $display("ERROR read partition 0 burst %0d lines, expected 95 to 97", burst_sent);
+      errors++;
+    end
+    repeat (20) @(posedge clk);
+
+    // A bucket given a rate starts empty, also when a transaction issues in the
+    // cycle the rate arrives. Partition 4 reads and partition 2 writes unregulated
+    // until then.
+    others_idle  <= 1'b0;
+    random_ready <= 1'b1;
+    restart_rd_sent = 0;
+    restart_wr_sent = 0;
+    @(negedge clk);
+    while (!(rd.valid && rd_ready && rd.pid == 4)) @(negedge clk);
+    part_cfg[4].rd_tokens = 9'd8;
+    restart_count = 1'b1;
+    @(negedge clk);
+    while (!(wr.valid && wr_ready && wr.pid == 2)) @(negedge clk);
+    part_cfg[2].wr_tokens = 9'd8;
+    restart_wr_sent = 0;
+    repeat (2 * Window) @(negedge clk);
+    restart_count = 1'b0;
+    // From empty at 8 lines per window: 16 lines in two windows, and the one of the
+    // cycle of the write. A full bucket would add 8.
+    $display("tb_cb_mem: after a rate of 8 from 0: %0d reads and %0d writes in 512 cycles",
+             restart_rd_sent, restart_wr_sent);
+    if (restart_rd_sent < 15 || restart_rd_sent > 18 || restart_wr_sent < 15 ||
+        restart_wr_sent > 18) begin
+      $display("ERROR bucket not empty after a rate from 0: %0d reads, %0d writes",
+               restart_rd_sent, restart_wr_sent);
       errors++;
     end
     repeat (20) @(posedge clk);
