@@ -715,7 +715,7 @@ package cb_pkg;
     logic [NumParts-1:0] stall_full;
     logic                sae;
     logic                rekey_done;
-    logic                ecc_corr;
+    logic [4:0]          ecc_corr;  // return queue, ingress queue, MSHR, data, tag
     logic                ecc_uncorr;
     logic [1:0]          mem_err;  // write, read
     cb_err_evt_t         err;

@@ -107,6 +107,7 @@ module cb_regs_stat
   logic [NumParts-1:0][NumPartCnt-1:0][NumSlices-1:0] part_events;
   logic [NumGlobalCnt-1:0][NumSlices-1:0] global_events;
   logic [NumSlices-1:0] mem_write_errs;  // read errors are in global_events
+  logic [4:0] corr_more;  // 0 .. 16 corrections beyond the tag's
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
@@ -122,10 +123,20 @@ module cb_regs_stat
       end
       global_events[GcSae][s] = evt_q[s].sae;
       global_events[GcRekey][s] = evt_q[s].rekey_done;
-      global_events[GcEccCorr][s] = evt_q[s].ecc_corr;
+      global_events[GcEccCorr][s] = evt_q[s].ecc_corr[0];
       global_events[GcEccUncorr][s] = evt_q[s].ecc_uncorr;
       global_events[GcMemErr][s] = evt_q[s].mem_err[0];
       mem_write_errs[s] = evt_q[s].mem_err[1];
+    end
+  end
+
+  // Units of one slice can correct words of different ops in one cycle
+  always_comb begin
+    corr_more = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      for (int unsigned unit = 1; unit < 5; unit++) begin
+        corr_more += 5'(evt_q[s].ecc_corr[unit]);
+      end
     end
   end
 
@@ -149,6 +160,8 @@ module cb_regs_stat
       for (int unsigned g = 0; g < NumGlobalCnt; g++) begin
         global_count_q[g] <= global_count_q[g] + CountW'(count_bits(global_events[g]));
       end
+      global_count_q[GcEccCorr] <= global_count_q[GcEccCorr] +
+          CountW'(count_bits(global_events[GcEccCorr])) + CountW'(corr_more);
       // A slice can return a read and a write error in one cycle
       global_count_q[GcMemErr] <= global_count_q[GcMemErr] +
           CountW'(count_bits(global_events[GcMemErr])) + CountW'(count_bits(mem_write_errs));

@@ -52,7 +52,7 @@ module cb_slice_evt
     evt_o.stall_rand   = stall_rand_i;
     evt_o.sae          = sae_i;
     evt_o.rekey_done   = rekey_done_i;
-    evt_o.ecc_corr     = tag_ecc_corr_i || data_ecc_corr_i || mshr_ecc_corr_i;
+    evt_o.ecc_corr     = {2'b00, mshr_ecc_corr_i, data_ecc_corr_i, tag_ecc_corr_i};
     evt_o.ecc_uncorr   = tag_err_i.valid || data_ecc_uncorr_i || mshr_ecc_uncorr_i;
     evt_o.mem_err      = mem_err_i;
     evt_o.err          = tag_err_i.valid ? tag_err_i : (data_err_i.valid ? data_err_i : mshr_err_i);

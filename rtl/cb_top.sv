@@ -128,7 +128,7 @@ module cb_top
   logic           [NumSlices-1:0]               rsp_wr_ready;
   logic           [NumSlices-1:0][NumPorts-1:0] rsp_wr_dest;
   logic           [NumSlices-1:0][NumParts-1:0] stall_full;
-  logic           [NumSlices-1:0]               queue_ecc_corr;
+  logic           [NumSlices-1:0][          1:0] queue_ecc_corr;
   logic           [NumSlices-1:0]               queue_ecc_uncorr;
   cb_err_evt_t    [NumSlices-1:0]               xbar_err;
 
@@ -240,7 +240,7 @@ module cb_top
     evt = slice_evt;
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
       evt[slice].stall_full = stall_full[slice];
-      evt[slice].ecc_corr   = slice_evt[slice].ecc_corr || queue_ecc_corr[slice];
+      evt[slice].ecc_corr   = {queue_ecc_corr[slice], slice_evt[slice].ecc_corr[2:0]};
       evt[slice].ecc_uncorr = slice_evt[slice].ecc_uncorr || queue_ecc_uncorr[slice];
       if (!slice_evt[slice].err.valid || (xbar_err[slice].valid && xbar_err[slice].kind == ErrLost))
       begin

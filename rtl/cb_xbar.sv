@@ -47,7 +47,7 @@ module cb_xbar
     output logic [NumSlices-1:0] rsp_wr_ready_o,
     input logic [NumSlices-1:0][NumPorts-1:0] rsp_wr_dest_i,
     output logic [NumSlices-1:0][NumParts-1:0] stall_full_o,
-    output logic [NumSlices-1:0] ecc_corr_o,
+    output logic [NumSlices-1:0][1:0] ecc_corr_o,  // return queue, ingress queue
     output logic [NumSlices-1:0] ecc_uncorr_o,
     output cb_err_evt_t [NumSlices-1:0] err_o
 );
@@ -155,7 +155,7 @@ module cb_xbar
   // A return queue belongs to its slice, and reports through it.
   always_comb begin
     for (int unsigned slice = 0; slice < NumSlices; slice++) begin
-      ecc_corr_o[slice]   = slice_ecc_corr[slice] || ret_ecc_corr[slice];
+      ecc_corr_o[slice]   = {ret_ecc_corr[slice], slice_ecc_corr[slice]};
       ecc_uncorr_o[slice] = slice_ecc_uncorr[slice] || ret_ecc_uncorr[slice];
       err_o[slice]        = slice_err[slice].valid ? slice_err[slice] : ret_err[slice];
     end

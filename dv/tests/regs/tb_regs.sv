@@ -192,7 +192,8 @@ module tb_regs;
         evt[s].stall_full = 16'($urandom);
         evt[s].sae = 1'($urandom_range(0, 7) == 0);
         evt[s].rekey_done = 1'($urandom_range(0, 7) == 0);
-        evt[s].ecc_corr = 1'($urandom_range(0, 1));
+        // Every unit corrects in every slice in the first cycle
+        evt[s].ecc_corr = (n == 0) ? '1 : 5'($urandom);
         evt[s].ecc_uncorr = 1'($urandom_range(0, 7) == 0);
         // Both kinds in every slice in the first cycle
         mem_read_err = 1'($urandom_range(0, 3) == 0) || n == 0;
@@ -210,7 +211,7 @@ module tb_regs;
         end
         exp_global[0] += evt[s].sae;
         exp_global[1] += evt[s].rekey_done;
-        exp_global[2] += evt[s].ecc_corr;
+        exp_global[2] += $countones(evt[s].ecc_corr);
         exp_global[3] += evt[s].ecc_uncorr;
         exp_global[4] += mem_read_err + mem_write_err;
       end
