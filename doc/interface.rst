@@ -560,13 +560,14 @@ a token bucket per direction. ``RD_TOKENS`` (or ``WR_TOKENS``) of 0 means no
 limit. Otherwise the bucket gains that many lines per 256 cycles in steps of
 1/256 line per cycle and holds at most that many lines. It starts empty after
 reset and whenever its rate was 0, and a transaction issues when the bucket
-holds one line. Over any N cycles a regulated partition issues at most
-``TOKENS * N / 256 + TOKENS + 1`` transactions in that direction on one memory
-port. Writeback-buffer traffic
-(SAE victims and maintenance) is not regulated. A miss that waits for tokens
-keeps its MSHR, so a regulated partition can hold MSHRs of the shared pool,
-and another partition is protected from that only by its own ``MSHR_MIN`` and
-by the regulated partition's ``MSHR_MAX``.
+holds one line. A transaction that issues in the cycle a rate replaces 0 is
+charged and leaves the bucket empty. Over any N cycles a regulated partition
+issues at most ``TOKENS * N / 256 + TOKENS + 1`` transactions in that direction
+on one memory port. Writeback-buffer traffic (SAE victims and maintenance) is
+not regulated. A miss that waits for tokens keeps its MSHR, so a regulated
+partition can hold MSHRs of the shared pool, and another partition is
+protected from that only by its own ``MSHR_MIN`` and by the regulated
+partition's ``MSHR_MAX``.
 
 Registers
 ---------
@@ -1201,8 +1202,9 @@ Writing 1 to a cluster p already owns is accepted and changes nothing.
 A write to ``MSHR`` is refused when ``MSHR_MAX`` = 0, when ``MSHR_MAX`` is
 above ``HW_CONFIG.MSHRS``, when ``MSHR_MIN`` > ``MSHR_MAX``, or when the sum of
 ``MSHR_MIN`` over all partitions, with the new value for p, would exceed
-``HW_CONFIG.MSHRS``. A write to ``TOKENS`` is refused when either field is
-above 256. ``WEIGHT`` accepts any value.
+``HW_CONFIG.MSHRS`` - 1. At least one MSHR of each slice is therefore left
+unreserved for the partitions without a minimum. A write to ``TOKENS`` is
+refused when either field is above 256. ``WEIGHT`` accepts any value.
 
 A new ``WEIGHT``, ``MSHR`` or ``TOKENS`` value applies to decisions made after
 the write. A partition holding more MSHRs than a lowered ``MSHR_MAX`` keeps

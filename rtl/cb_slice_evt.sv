@@ -21,7 +21,7 @@ module cb_slice_evt
     input  logic                                      mshr_ecc_corr_i,
     input  logic                                      data_ecc_uncorr_i,
     input  logic                                      mshr_ecc_uncorr_i,
-    input  logic                                      mem_err_i,
+    input  logic             [         1:0]           mem_err_i,  // write, read
     input  cb_err_evt_t                               tag_err_i,
     input  cb_err_evt_t                               data_err_i,
     input  cb_err_evt_t                               mshr_err_i,
@@ -52,7 +52,7 @@ module cb_slice_evt
     evt_o.stall_rand   = stall_rand_i;
     evt_o.sae          = sae_i;
     evt_o.rekey_done   = rekey_done_i;
-    evt_o.ecc_corr     = tag_ecc_corr_i || data_ecc_corr_i || mshr_ecc_corr_i;
+    evt_o.ecc_corr     = {2'b00, mshr_ecc_corr_i, data_ecc_corr_i, tag_ecc_corr_i};
     evt_o.ecc_uncorr   = tag_err_i.valid || data_ecc_uncorr_i || mshr_ecc_uncorr_i;
     evt_o.mem_err      = mem_err_i;
     evt_o.err          = tag_err_i.valid ? tag_err_i : (data_err_i.valid ? data_err_i : mshr_err_i);

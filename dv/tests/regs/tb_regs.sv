@@ -173,6 +173,8 @@ module tb_regs;
   endtask
 
   task automatic random_events(input int unsigned cycles);
+    logic mem_read_err;
+    logic mem_write_err;
     for (int unsigned n = 0; n < cycles; n++) begin
       @(negedge clk);
       for (int unsigned s = 0; s < NumSlices; s++) begin
@@ -190,9 +192,13 @@ module tb_regs;
         evt[s].stall_full = 16'($urandom);
         evt[s].sae = 1'($urandom_range(0, 7) == 0);
         evt[s].rekey_done = 1'($urandom_range(0, 7) == 0);
-        evt[s].ecc_corr = 1'($urandom_range(0, 1));
+        // Every unit corrects in every slice in the first cycle
+        evt[s].ecc_corr = (n == 0) ? '1 : 5'($urandom);
         evt[s].ecc_uncorr = 1'($urandom_range(0, 7) == 0);
-        evt[s].mem_err = 1'($urandom_range(0, 7) == 0);
+        // Both kinds in every slice in the first cycle
+        mem_read_err = 1'($urandom_range(0, 3) == 0) || n == 0;
+        mem_write_err = 1'($urandom_range(0, 3) == 0) || n == 0;
+        evt[s].mem_err = {mem_write_err, mem_read_err};
         if (evt[s].hit) exp_part[evt[s].hit_pid][0]++;
         if (evt[s].miss) exp_part[evt[s].miss_pid][1]++;
         if (evt[s].wback) exp_part[evt[s].wback_pid][2]++;
@@ -205,9 +211,9 @@ module tb_regs;
         end
         exp_global[0] += evt[s].sae;
         exp_global[1] += evt[s].rekey_done;
-        exp_global[2] += evt[s].ecc_corr;
+        exp_global[2] += $countones(evt[s].ecc_corr);
         exp_global[3] += evt[s].ecc_uncorr;
-        exp_global[4] += evt[s].mem_err;
+        exp_global[4] += mem_read_err + mem_write_err;
       end
     end
     @(negedge clk);
@@ -421,8 +427,11 @@ module tb_regs;
     wr(part_cfg(3, 3), {9'd0, 7'(mshrs_built + 1), 9'd0, 7'd0}, 1'b1);
     wr(part_cfg(0, 3), {9'd0, 7'(mshrs_built), 9'd0, 7'(mshrs_built / 2)}, 1'b0);
     wr(part_cfg(1, 3), {9'd0, 7'(mshrs_built), 9'd0, 7'(mshrs_built / 2)}, 1'b1);  // sum
+    // Minimums must leave one MSHR unreserved
     wr(part_cfg(1, 3), {
-       9'd0, 7'(mshrs_built), 9'd0, 7'(mshrs_built - mshrs_built / 2 - mshrs_built / 8)}, 1'b0);
+       9'd0, 7'(mshrs_built), 9'd0, 7'(mshrs_built - mshrs_built / 2 - mshrs_built / 8)}, 1'b1);
+    wr(part_cfg(1, 3), {
+       9'd0, 7'(mshrs_built), 9'd0, 7'(mshrs_built - mshrs_built / 2 - mshrs_built / 8 - 1)}, 1'b0);
     wr(part_cfg(2, 3), {9'd0, 7'(mshrs_built), 9'd0, 7'd1}, 1'b1);
     wr(part_cfg(0, 3), {9'd0, 7'(mshrs_built), 9'd0, 7'd0}, 1'b0);
     if (cfg.part[3].mshr_min !== 7'(mshrs_built / 8)) fail("cfg mshr_min p3");
