@@ -9,6 +9,15 @@ module cb_aes_keyexp (
 );
   import cb_aes_pkg::*;
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned StepW = 4;
   localparam logic [StepW-1:0] LastStep = 4'd10;
 
@@ -23,8 +32,8 @@ module cb_aes_keyexp (
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       // The zero key is expanded in the cycles after reset
       round_keys_q <= '0;
       step_q <= 4'd1;
@@ -42,6 +51,6 @@ module cb_aes_keyexp (
 
   // ASSERTIONS
   StepRange :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step_q <= LastStep);
+  assert property (@(posedge clk_i) disable iff (!rst_n) step_q <= LastStep);
 
 endmodule

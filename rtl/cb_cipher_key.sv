@@ -19,6 +19,15 @@ module cb_cipher_key
     output logic                 key_busy_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // RANDOM KEY SWITCH
   // A written key is expanded into the schedule of the other generation. The
   // old generation's blocks are dropped at the end of the cycle of switch_q,
@@ -42,8 +51,8 @@ module cb_cipher_key
   // A write in the cycle the expansion ends restarts it, so the last write wins
   assign switch_d = shadow_pending_q && !rand_busy_i[shadow_gen] && !rand_key_load_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rand_gen_q <= 1'b0;
       shadow_pending_q <= 1'b0;
       switch_q <= 1'b0;
@@ -70,7 +79,7 @@ module cb_cipher_key
 
   // ASSERTIONS
   ActiveScheduleExpanded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     key_loaded_q && !switch_q |-> !rand_busy_i[rand_gen_q] && !rand_load_o[rand_gen_q]);
 
 endmodule

@@ -30,6 +30,15 @@ module cb_cipher_pipe
     output logic empty_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Stages = CipherStages;
   localparam logic [SetW-1:0] SetMask = SetW'(Cfg.TagSets - 1);
 
@@ -96,8 +105,8 @@ module cb_cipher_pipe
   // Valid bits are reset, payloads are not, because a bubble's payload is never used.
   logic [NumPaths-1:0][Stages:1] info_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       info_valid_q <= '0;
       pipe_valid_q <= '0;
     end else begin
@@ -173,7 +182,7 @@ module cb_cipher_pipe
   for (genvar path = 0; path < NumPaths; path++) begin : gen_path_assert
     for (genvar s = 1; s <= Stages; s++) begin : gen_stage_assert
       NoStaleBlockAtSwitch :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assert property (@(posedge clk_i) disable iff (!rst_n)
         switch_i && info_valid_q[path][s] && info_q[path][s].random |->
             info_q[path][s].rand_gen == rand_gen_i);
     end

@@ -28,6 +28,15 @@ module cb_cipher_stream
     output logic         [$clog2(BlockW / RandW * Cfg.RandFifoBlocks + 1)-1:0] sys_draws_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned FifoDepth = Cfg.RandFifoBlocks;
   localparam int unsigned FifoPtrW = (FifoDepth > 1) ? $clog2(FifoDepth) : 1;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
@@ -98,8 +107,8 @@ module cb_cipher_stream
   assign rotation_next = switch_i ? '0 : (rotation_move ? rotation_moved : rotation_q);
   assign slot_next = rotation_move ? slot_moved : slot_kept;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rotation_q  <= '0;
       slot_stream <= '0;
     end else begin
@@ -156,8 +165,8 @@ module cb_cipher_stream
   end
 
   // At the switch every stream restarts at counter zero and drops what it holds
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       counter_q <= '0;
       carry_q <= '0;
       stored_q <= '0;
@@ -240,24 +249,24 @@ module cb_cipher_stream
 
   // ASSERTIONS
   SlotStreamRange :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slot_stream) < NumStreams);
+  assert property (@(posedge clk_i) disable iff (!rst_n) 32'(slot_stream) < NumStreams);
 
   NoRefillBeforeLoad :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !key_loaded_i |-> !rand_issue);
+  assert property (@(posedge clk_i) disable iff (!rst_n) !key_loaded_i |-> !rand_issue);
 
   OnePush :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(&path_push));
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(&path_push));
 
   SysDrawCount :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     32'(sys_draws_q) == DrawsPerBlock * 32'(stored_q[SysStream]) - 32'(word_q[SysStream]));
 
   for (genvar stream = 0; stream < NumStreams; stream++) begin : gen_fifo_assert
     PopWhenAvailable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) pop[stream] |-> rand_avail_o[stream]);
+    assert property (@(posedge clk_i) disable iff (!rst_n) pop[stream] |-> rand_avail_o[stream]);
 
     FifoBound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
       32'(stored_q[stream]) + 32'(inflight_q[stream]) <= FifoDepth);
   end
 
@@ -265,7 +274,7 @@ module cb_cipher_stream
   // the pop input from the clock edge would show the assertion the next pop.
   for (genvar stream = 0; stream < NumParts; stream++) begin : gen_next_assert
     NextBecomesHead :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+    assert property (@(posedge clk_i) disable iff (!rst_n) !$stable(
         word_q[stream]
     ) && $past(
         rand_next_avail_o[stream] && !switch_i

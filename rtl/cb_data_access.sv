@@ -50,6 +50,15 @@ module cb_data_access
     output logic hold_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   typedef logic [ClusterW-1:0] cluster_t;
   typedef logic [LineBits-1:0] offset_t;
 
@@ -110,8 +119,8 @@ module cb_data_access
   assign sae_rptr_offered = sae_rptr_due && !(main_rptr_due && same_rptr_bank);
   assign sae_rptr_done_d  = sae_rptr_done_q || sae_rptr_offered || !write_sae_rptr_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       data_done_q      <= 1'b0;
       main_rptr_done_q <= 1'b0;
       sae_rptr_done_q  <= 1'b0;
@@ -168,8 +177,8 @@ module cb_data_access
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       data_read_q    <= '0;
       rptr_read_q    <= '0;
       read_offset_q  <= '0;
@@ -239,8 +248,8 @@ module cb_data_access
   logic                rptr_pair_q;
   logic                tracks_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       main_at_q      <= '0;
       sae_at_q       <= '0;
       same_cluster_q <= 1'b0;
@@ -298,8 +307,8 @@ module cb_data_access
       (rptr_pair_n && !writes_done_n && !sae_rptr_done_n && same_cluster_n) ||
       (track_full_next_i && tracks_n);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       hold_q <= 1'b0;
     end else begin
       hold_q <= hold_d;
@@ -324,12 +333,12 @@ module cb_data_access
       (track_full_i && tracks_q);
 
   hold_register_exact_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q == hold_now);
+  assert property (@(posedge clk_i) disable iff (!rst_n) hold_q == hold_now);
 
   // The bank registers follow the D1 and D3 ops.
   for (genvar c = 0; c < Clusters; c++) begin : g_select_check
     d1_read_select_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) data_read_q[c] == (reads_data(
+    assert property (@(posedge clk_i) disable iff (!rst_n) data_read_q[c] == (reads_data(
         d1_i
     ) && cluster_of(
         read_line(d1_i)
@@ -342,7 +351,7 @@ module cb_data_access
     ));
 
     d3_write_address_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         write_offset_q[c] == (!init_done_i ? walk_i : d3_i.valid ? offset_of(
         d3_main_line
     ) : write_offset_q[c]));

@@ -19,6 +19,15 @@ module cb_data_bank #(
     output logic                 pending_next_o  // pending_o of the next cycle
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // PENDING WRITE
   // The pending entry retires in an advancing cycle without a read. In a
   // frozen cycle it stays, because the op in D2 may still be forwarding
@@ -103,8 +112,8 @@ module cb_data_bank #(
     assign copy_addr[copy] = ram_addr;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pending_q      <= 1'b0;
       pending_addr_q <= '0;
       read_addr_q    <= '0;
@@ -151,13 +160,13 @@ module cb_data_bank #(
   // The reset in disable iff looks like a synchronous use to the linter, so that warning is
   // off for the assertions only.
   no_lost_write_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(advance_i && conflict_o));
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(advance_i && conflict_o));
 
   one_access_per_cycle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i && read_i |-> !ram_we);
+  assert property (@(posedge clk_i) disable iff (!rst_n) advance_i && read_i |-> !ram_we);
 
   known_controls_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_n) !$isunknown(
       {advance_i, read_i, write_i}
   ));
   // verilator lint_on SYNCASYNCNET

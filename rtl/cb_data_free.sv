@@ -22,6 +22,15 @@ module cb_data_free
     output logic          [           31:0] walk_free_o      // lines past the cluster read free
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Clusters = Cfg.Clusters;
   localparam int unsigned Lines = Cfg.LinesPerCluster;
   localparam int unsigned LineBits = $clog2(Lines);
@@ -57,8 +66,8 @@ module cb_data_free
   logic      [2:0] release_q;
   line_idx_t [2:0] release_line_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       release_q      <= '0;
       release_line_q <= '0;
     end else begin
@@ -74,8 +83,8 @@ module cb_data_free
     assign release_offset[r]  = release_line_q[r][LineBits-1:0];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       for (int unsigned c = 0; c < Clusters; c++) begin
         free_q[c] <= '1;
       end
@@ -152,8 +161,8 @@ module cb_data_free
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       settle_q <= '0;
     end else begin
       settle_q <= flush;
@@ -161,8 +170,8 @@ module cb_data_free
   end
 
   // Stage 1: first two words with a free line
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       first_valid_q  <= '0;
       first_word_q   <= '0;
       second_valid_q <= '0;
@@ -229,8 +238,8 @@ module cb_data_free
   end
 
   // Queues
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       queue_q <= '0;
       count_q <= '0;
     end else begin
@@ -334,8 +343,8 @@ module cb_data_free
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       usable_q     <= '0;
       after_last_q <= '0;  // the first claim takes the lowest usable cluster
       after_cand_q <= '0;
@@ -400,8 +409,8 @@ module cb_data_free
   // word only after its address has stood for a cycle.
   logic [31:0] walk_free_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       walk_free_q <= '1;
     end else begin
       walk_free_q <= '1;
@@ -422,41 +431,41 @@ module cb_data_free
   end
 
   claimed_line_free_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       claim_i |-> 32'(claim_cluster) < Clusters && free_q[claim_cluster][claim_offset]);
 
   for (genvar r = 0; r < 3; r++) begin : g_release_check
     released_line_used_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         release_q[r] |-> 32'(release_cluster[r]) < Clusters &&
                          !free_q[release_cluster[r]][release_offset[r]]);
   end
 
   if (LineBits < LineInClusterW) begin : g_offset_check
     claim_offset_in_range_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         claim_i |-> claim_line_i[LineInClusterW-1:LineBits] == '0);
   end
 
   claim_is_candidate_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_i |-> $onehot(claimed_by));
+  assert property (@(posedge clk_i) disable iff (!rst_n) claim_i |-> $onehot(claimed_by));
 
   claim_is_head_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       claim_i |-> count_q[claim_cluster] != '0 && queue_q[claim_cluster][0] == claim_offset);
 
   for (genvar c = 0; c < Clusters; c++) begin : g_queue_check
     queued_lines_free_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         count_q[c] != '0 |-> free_q[c][queue_q[c][0]]);
 
     queue_bounded_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q[c]) <= QueueDepth);
+    assert property (@(posedge clk_i) disable iff (!rst_n) 32'(count_q[c]) <= QueueDepth);
   end
 
   for (genvar p = 0; p < NumParts; p++) begin : g_cand_check
     candidate_free_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         cand_q[p].valid |->
           free_q[cand_q[p].line[LineInClusterW+:ClusterW]][cand_q[p].line[LineBits-1:0]]);
   end

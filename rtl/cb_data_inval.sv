@@ -53,6 +53,15 @@ module cb_data_inval
     output logic                            sae_mismatch_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   logic hit_error;
   logic sae_declared;
 
@@ -159,8 +168,8 @@ module cb_data_inval
   // entry is pushed in the same edge and waits for the answer as before.
   cb_tinv_req_t request_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       request_q <= '0;
     end else begin
       request_q       <= request;
@@ -179,8 +188,8 @@ module cb_data_inval
   line_idx_t   d4_sae_dline_q;
   line_addr_t  d4_sae_line_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       d4_frees_q     <= 1'b0;
       d4_sae_loc_q   <= '0;
       d4_sae_dline_q <= '0;
@@ -230,7 +239,7 @@ module cb_data_inval
 
   // A hit whose reverse pointer does not name its tag has its tag cleared.
   hit_tag_cleared_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       advance_i && hit_error |=> tinv_req_o.valid && tinv_req_o.force_inv);
   // verilator lint_on SYNCASYNCNET
 

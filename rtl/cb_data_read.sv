@@ -37,6 +37,15 @@ module cb_data_read
     output logic                                       d3_rptr_corr_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   typedef logic [ClusterW-1:0] cluster_t;
 
   // BANK SELECT
@@ -100,8 +109,8 @@ module cb_data_read
   logic                        rptr_bad_q;
   logic                        rptr_corr_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       bad_q       <= '0;
       data_corr_q <= 1'b0;
       rptr_q      <= '0;

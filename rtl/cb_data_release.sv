@@ -38,6 +38,15 @@ module cb_data_release
     output line_idx_t [            2:0] free_line_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   typedef logic [ClusterW-1:0] cluster_t;
 
   // RESERVED LINES
@@ -71,8 +80,8 @@ module cb_data_release
   logic d2_drop_free_q;
   logic d3_drop_free_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       d1_drop_free_q <= 1'b0;
       d2_drop_free_q <= 1'b0;
       d3_drop_free_q <= 1'b0;

@@ -22,6 +22,15 @@ module cb_data_resv
     output logic [1:0] busy_o  // some fill holds the line, this cycle's claim included
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Entries = Cfg.NumMshr;
 
   logic      [Entries-1:0] valid_q;
@@ -30,8 +39,8 @@ module cb_data_resv
   // TABLE
   // A later claim of the same line takes it over, because a victim draw is
   // uniform over every line of the partition, reserved ones included.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       valid_q <= '0;
       line_q  <= '0;
     end else begin
@@ -80,23 +89,23 @@ module cb_data_resv
   for (genvar m = 0; m < Entries; m++) begin : g_unique
     for (genvar n = m + 1; n < Entries; n++) begin : g_other
       line_reserved_once_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assert property (@(posedge clk_i) disable iff (!rst_n)
           !(valid_q[m] && valid_q[n] && line_q[m] == line_q[n]));
     end
   end
 
   claim_mshr_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_i |-> 32'(claim_mshr_i) < Entries);
+  assert property (@(posedge clk_i) disable iff (!rst_n) claim_i |-> 32'(claim_mshr_i) < Entries);
 
   release_mshr_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       release_i |-> 32'(release_mshr_i) < Entries);
 
   fail_mshr_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fail_i |-> 32'(fail_mshr_i) < Entries);
+  assert property (@(posedge clk_i) disable iff (!rst_n) fail_i |-> 32'(fail_mshr_i) < Entries);
 
   no_claim_and_release_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(claim_i && release_i));
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(claim_i && release_i));
   // verilator lint_on SYNCASYNCNET
 
 endmodule

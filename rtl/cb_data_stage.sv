@@ -22,6 +22,15 @@ module cb_data_stage
     output logic         [   LineBits-1:0] walk_o        // line the init walk clears
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Clusters = Cfg.Clusters;
   localparam int unsigned Lines = Cfg.LinesPerCluster;
 
@@ -35,8 +44,8 @@ module cb_data_stage
   cb_pipe_t d2_q;
   cb_pipe_t d3_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       d1_q <= '0;
       d2_q <= '0;
       d3_q <= '0;
@@ -56,8 +65,8 @@ module cb_data_stage
   logic [MaxClusters-1:0] owned_q;
   pid_t [MaxClusters-1:0] owner_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       owned_q <= '0;
       owner_q <= '0;
     end else begin
@@ -81,8 +90,8 @@ module cb_data_stage
   logic                init_done_q;
   logic [LineBits-1:0] walk_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       init_done_q <= 1'b0;
       walk_q      <= '0;
     end else if (!init_done_q) begin
@@ -101,7 +110,7 @@ module cb_data_stage
   // The reset in disable iff looks like a synchronous use to the linter, so that warning is
   // off for the assertions only.
   no_op_during_init_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_q |-> !k_i.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_n) !init_done_q |-> !k_i.valid);
   // verilator lint_on SYNCASYNCNET
 
 endmodule

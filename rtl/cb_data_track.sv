@@ -39,6 +39,15 @@ module cb_data_track
     output logic [1:0] decl_hit_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   typedef struct packed {
     logic         need_rsp;
     logic         got_rsp;
@@ -174,8 +183,8 @@ module cb_data_track
   end
 
   // QUEUE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       entry_q    <= '0;
       live_q     <= '0;
       head_q     <= '0;
@@ -265,8 +274,8 @@ module cb_data_track
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       tail_valid_q <= '0;
       tail_line_q  <= '0;
       tail_count_q <= '0;
@@ -308,22 +317,22 @@ module cb_data_track
   // The reset in disable iff looks like a synchronous use to the linter, so that warning is
   // off for the assertions only.
   push_when_full_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o || pop);
+  assert property (@(posedge clk_i) disable iff (!rst_n) push_i |-> !full_o || pop);
 
   response_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tinv_rsp_i.valid |-> rsp_slot_found);
+  assert property (@(posedge clk_i) disable iff (!rst_n) tinv_rsp_i.valid |-> rsp_slot_found);
 
   // The tag a victim's reverse pointer names points back at the victim line,
   // unless a younger SAE install took the tag over first.
   victim_pointers_agree_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       pop && head.victim && head.kind == VictimMiss && head.need_rsp |-> head.match || head.patched);
 
   live_matches_count_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(live_q) == 32'(count_q));
+  assert property (@(posedge clk_i) disable iff (!rst_n) $countones(live_q) == 32'(count_q));
 
   tail_has_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_push |-> |tail_free);
+  assert property (@(posedge clk_i) disable iff (!rst_n) tail_push |-> |tail_free);
   // verilator lint_on SYNCASYNCNET
 
 endmodule

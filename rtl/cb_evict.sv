@@ -17,6 +17,15 @@ module cb_evict
     output logic          [   NumParts-1:0][OccW-1:0] occ_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Clusters = Cfg.Clusters;
   localparam int unsigned LineBits = $clog2(Cfg.LinesPerCluster);
   localparam int unsigned CountW = $clog2(MaxClusters + 1);  // 0 .. 64 clusters
@@ -35,8 +44,8 @@ module cb_evict
 
   cluster_mask_t [NumParts-1:0] eligible_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       eligible_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumParts; p++) begin
@@ -77,8 +86,8 @@ module cb_evict
   count_t        [MaxClusters-1:0] rank_q;
   count_t        [   NumParts-1:0] owned_count_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       usable_q      <= '0;
       owner_q       <= '0;
       rank_q        <= '0;
@@ -180,8 +189,8 @@ module cb_evict
 
   // Saturate both ways so that a line lost to an uncorrectable reverse
   // pointer cannot wrap the count. The assertions flag it in testing.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       occ_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumParts; p++) begin
@@ -219,35 +228,35 @@ module cb_evict
     end
 
     one_owner_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(owners));
+    assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(owners));
   end
 
   draw_is_stream_head_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       alloc_req_i.valid |-> alloc_req_i.draw == part_draw_i[alloc_req_i.pid]);
 
   victim_owned_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       alloc_req_i.valid && alloc_rsp_o.ok |->
         mask[alloc_rsp_o.line[LineInClusterW+:ClusterW]]);
 
   for (genvar p = 0; p < NumParts; p++) begin : g_victim_check
     victim_one_cluster_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) owned_count_q[p] != '0 |-> $onehot(
+    assert property (@(posedge clk_i) disable iff (!rst_n) owned_count_q[p] != '0 |-> $onehot(
         g_victim[p].pick
     ));
 
     target_in_range_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         owned_count_q[p] != '0 |-> g_victim[p].target < owned_count_q[p]);
   end
 
   for (genvar p = 0; p < NumParts; p++) begin : g_occ_check
     occupancy_no_underflow_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !occ_next[p][OccW+1]);
+    assert property (@(posedge clk_i) disable iff (!rst_n) !occ_next[p][OccW+1]);
 
     occupancy_in_range_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) occ_next[p] <= (OccW + 2)'(OccMax));
+    assert property (@(posedge clk_i) disable iff (!rst_n) occ_next[p] <= (OccW + 2)'(OccMax));
   end
 
   // verilator lint_on SYNCASYNCNET

@@ -15,6 +15,15 @@ module cb_front_buf
     output logic     empty_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Depth = Cfg.FrontBufDepth;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned FlightWidth = $clog2(Depth + 2);
@@ -59,8 +68,8 @@ module cb_front_buf
   assign count_take   = empty_q ? count_q : count_q + CountWidth'(c11_i.valid) - 1'b1;
   assign read_ptr_inc = (read_ptr_q == LastPlace) ? '0 : read_ptr_q + 1'b1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
@@ -95,8 +104,8 @@ module cb_front_buf
   assign empty_next = empty_q ? (take || !c11_i.valid) :
       (count_q == CountWidth'(1) && pop && !c11_i.valid);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       empty_q <= 1'b1;
     end else begin
       empty_q <= empty_next;
@@ -128,8 +137,8 @@ module cb_front_buf
   // CREDITS
   logic credit_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       credit_q <= 1'b0;
     end else begin
       credit_q <= take;
@@ -143,8 +152,8 @@ module cb_front_buf
   logic [ CountWidth-1:0] credits_q;
   logic [FlightWidth-1:0] flight_q;  // ops from C1 to the buffer's last place
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       credits_q <= CountWidth'(Depth);
       flight_q  <= '0;
     end else begin
@@ -159,43 +168,43 @@ module cb_front_buf
   end
 
   no_overflow_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push && full |-> pop);
+  assert property (@(posedge clk_i) disable iff (!rst_n) push && full |-> pop);
 
   credit_count_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credits_q) <= Depth);
+  assert property (@(posedge clk_i) disable iff (!rst_n) 32'(credits_q) <= Depth);
 
   issue_holds_credit_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       issue_valid_i && !credit_o |-> credits_q != '0);
 
   ops_within_credits_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(flight_q) <= Depth);
+  assert property (@(posedge clk_i) disable iff (!rst_n) 32'(flight_q) <= Depth);
 
   stored_within_flight_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= 32'(flight_q));
+  assert property (@(posedge clk_i) disable iff (!rst_n) 32'(count_q) <= 32'(flight_q));
 
   pop_when_empty_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_n) pop |-> count_q != '0);
 
   empty_flag_agrees_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) empty_q == (count_q == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_n) empty_q == (count_q == '0));
 
   head_register_agrees_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !empty_q |-> head_q == storage_q[read_ptr_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_n) !empty_q |-> head_q == storage_q[read_ptr_q]);
 
   count_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth);
+  assert property (@(posedge clk_i) disable iff (!rst_n) 32'(count_q) <= Depth);
 
   pointers_agree_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       (count_q == '0 || 32'(count_q) == Depth) |-> write_ptr_q == read_ptr_q);
 
   // The credit loop of FrontBufDepth cycles assumes this latency.
   cipher_latency_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       issue_valid_i |-> ##(CipherStages) c11_i.valid);
 
   head_is_oldest_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !empty_q |-> head_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_n) !empty_q |-> head_o.valid);
 
 endmodule

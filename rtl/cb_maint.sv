@@ -33,6 +33,15 @@ module cb_maint
     output logic                         busy_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Clusters = Cfg.Clusters;
   localparam int unsigned Lines = Cfg.LinesPerCluster;
   localparam int unsigned WordBits = (Lines < 32) ? Lines : 32;
@@ -154,8 +163,8 @@ module cb_maint
   logic exit_retry;
   logic exit_line;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       maint_exit <= 1'b0;
       exit_retry <= 1'b0;
       exit_line  <= 1'b0;
@@ -170,8 +179,8 @@ module cb_maint
   end
 
   // STATE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       mode_q          <= MaintIdle;
       op_q            <= MaintClean;
       line_q          <= '0;
@@ -268,21 +277,21 @@ module cb_maint
   end
 
   take_offered_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) svc_take_i |-> svc_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_n) svc_take_i |-> svc_valid_o);
 
   exit_was_issued_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) maint_exit |-> inflight_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_n) maint_exit |-> inflight_q != '0);
 
   start_when_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_i.start |-> mode_q == MaintIdle);
+  assert property (@(posedge clk_i) disable iff (!rst_n) cmd_i.start |-> mode_q == MaintIdle);
 
   word_address_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_n) load |-> $stable(
       {fetch_cluster_q, fetch_word_q}
   ));
 
   walk_ops_never_retry_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !exit_line);
+  assert property (@(posedge clk_i) disable iff (!rst_n) !exit_line);
   // verilator lint_on SYNCASYNCNET
 
 endmodule

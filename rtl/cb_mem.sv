@@ -27,6 +27,15 @@ module cb_mem
     output logic         [NumParts-1:0] stall_token_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // Accumulators count 1/256 line and hold at most one window's worth
   localparam int unsigned LineUnits = 256;
   localparam int unsigned AccW = TokenW + 8;
@@ -74,8 +83,8 @@ module cb_mem
   // The token flags are registered from the next bucket values, so the MSHR
   // write and read arbiters start from flops. A new rate is therefore seen by
   // the flags one cycle after it arrives.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rd_acc_q <= '0;
       wr_acc_q <= '0;
       rd_token_ok_q <= '0;
@@ -122,7 +131,7 @@ module cb_mem
       .Depth(SkidDepth)
   ) u_ar_skid (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (rd_take),
       .data_i (ar_in),
       .full_o (ar_full),
@@ -175,7 +184,7 @@ module cb_mem
       .Depth(SkidDepth)
   ) u_aw_skid (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (wr_take),
       .data_i (aw_in),
       .full_o (aw_full),
@@ -190,7 +199,7 @@ module cb_mem
       .Depth(SkidDepth)
   ) u_w_skid (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (wr_take),
       .data_i (w_in),
       .full_o (w_full),
@@ -200,8 +209,8 @@ module cb_mem
       .count_o(w_count)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       aw_ahead_q <= '0;
     end else begin
       aw_ahead_q <= aw_ahead_q + CreditW'(aw_fire) - CreditW'(w_fire);
@@ -236,41 +245,41 @@ module cb_mem
 
   // ASSERTIONS
   ar_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
       axi_req_o.ar
   ));
 
   aw_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(
       axi_req_o.aw
   ));
 
   w_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(
       axi_req_o.w
   ));
 
   w_after_aw_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.w_valid |-> aw_ahead_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_n) axi_req_o.w_valid |-> aw_ahead_q != '0);
 
   single_beat_r_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.r_valid |-> axi_rsp_i.r.last);
+  assert property (@(posedge clk_i) disable iff (!rst_n) axi_rsp_i.r_valid |-> axi_rsp_i.r.last);
 
   regulated_read_has_tokens_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       rd_take && rd_i.regulated |-> rd_token_ok_o[rd_i.pid]);
 
   regulated_write_has_tokens_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       wr_take && wr_i.regulated |-> wr_token_ok_o[wr_i.pid]);
 
   for (genvar part = 0; part < NumParts; part++) begin : gen_bucket_assert
     token_flags_current_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-        rst_ni
+    assert property (@(posedge clk_i) disable iff (!rst_n) $past(
+        rst_n
     ) && $stable(
         part_cfg_i[part]
     ) |-> rd_token_ok_o[part] == ((part_cfg_i[part].rd_tokens == '0) ||
@@ -279,7 +288,7 @@ module cb_mem
 
 
     rd_bucket_cap_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         rd_acc_q[part] <= {part_cfg_i[part].rd_tokens, 8'h00} || $changed(
         part_cfg_i[part].rd_tokens
     ));

@@ -53,6 +53,15 @@ module cb_mshr_buf
     output logic mw_corr_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned WordW = DataW / WordsPerLine;
   localparam int unsigned WordBytes = WordW / 8;
   localparam int unsigned WordCodeW = WordW + secded_check_width(WordW);
@@ -124,8 +133,8 @@ module cb_mshr_buf
   assign fill_re = k1_fill_read_i || ans_gnt_o;
   assign fill_raddr = k1_fill_read_i ? k1_idx_i : ans_idx_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       turn_q      <= 1'b0;
       mw_victim_q <= 1'b0;
       ans_read_q  <= 1'b0;
@@ -205,8 +214,8 @@ module cb_mshr_buf
   // a partial write into an uncorrectable word of a data line would be.
   assign d1_merge_bad_o = wbuf_we && (|(wbuf_poison & words_touched(d1_mask)));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       d1_write_q  <= 1'b0;
       d1_first_q  <= 1'b0;
       fwd_valid_q <= 1'b0;
@@ -312,7 +321,7 @@ module cb_mshr_buf
       .Width(LineCodeW)
   ) u_fill_ram (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .we_i   (fill_we_i),
       .waddr_i(fill_idx_i),
       .wdata_i(fill_wcode),
@@ -326,7 +335,7 @@ module cb_mshr_buf
       .Width(LineCodeW)
   ) u_wbuf_ram (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .we_i   (wbuf_we),
       .waddr_i(d1_idx_q),
       .wdata_i(wbuf_wcode),
@@ -340,7 +349,7 @@ module cb_mshr_buf
       .Width(LineCodeW)
   ) u_victim_ram (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .we_i   (victim_we_i),
       .waddr_i(victim_idx_i),
       .wdata_i(victim_wcode),
@@ -351,18 +360,18 @@ module cb_mshr_buf
 
   // ASSERTIONS
   one_wbuf_reader_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(
       {k1_wbuf_read_i, ans_gnt_o, mw_gnt_o && !mw_victim_i}
   ));
 
   answer_line_written_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ans_gnt_o |-> !busy_q[ans_idx_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_n) ans_gnt_o |-> !busy_q[ans_idx_i]);
 
   memory_write_line_written_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       mw_gnt_o && !mw_victim_i |-> !busy_q[mw_idx_i]);
 
   write_was_pending_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wbuf_we |-> busy_q[d1_idx_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_n) wbuf_we |-> busy_q[d1_idx_q]);
 
 endmodule

@@ -75,6 +75,15 @@ module cb_mshr_decide
     output logic targets_full_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // verilator lint_off UNUSEDSIGNAL
   cb_op_t op;  // request fields, answered elsewhere
   // verilator lint_on UNUSEDSIGNAL
@@ -321,6 +330,6 @@ module cb_mshr_decide
 
   // ASSERTIONS
   match_onehot_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) k1_valid_i |-> $onehot0(fill_match));
+  assert property (@(posedge clk_i) disable iff (!rst_n) k1_valid_i |-> $onehot0(fill_match));
 
 endmodule

@@ -111,6 +111,15 @@ module cb_mshr_entry
     output logic [Entries-1:0] retire_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // STATE
   logic [Entries-1:0] valid_q;
   pid_t [Entries-1:0] pid_q;
@@ -260,8 +269,8 @@ module cb_mshr_entry
 
   assign full_line = &op_i.mask;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       valid_q <= '0;
       active_q <= '0;
       taken_q <= '0;
@@ -492,32 +501,32 @@ module cb_mshr_entry
 
   // ASSERTIONS
   fill_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       r_here |-> valid_q[r_idx] && fetch_wait_q[r_idx]);
 
   b_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       b_here |-> valid_q[b_idx] && (vic_q[b_idx] == VicWaitB || wr_wait_q[b_idx]));
 
   victim_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       victim_i.valid && victim_i.kind == VictimMiss |-> vic_q[victim_i.mshr] == VicWait);
 
   one_take_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(inst_take_i));
+  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(inst_take_i));
 
   take_offered_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       take_any |-> inst_offer_o[take_pid].valid);
 
   give_back_once_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_here |-> !give_back_q[r_idx]);
+  assert property (@(posedge clk_i) disable iff (!rst_n) r_here |-> !give_back_q[r_idx]);
 
   lost_write_entry_valid_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       d1_lost_i || d1_merge_bad_i |-> valid_q[d1_idx_i] && tgt_valid_q[d1_idx_i][d1_tgt_i]);
 
   allocation_has_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i && alloc_i |-> !valid_q[new_idx_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_n) commit_i && alloc_i |-> !valid_q[new_idx_i]);
 
 endmodule

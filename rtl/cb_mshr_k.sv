@@ -99,6 +99,15 @@ module cb_mshr_k
     output logic                               d1_alloc_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   logic advance;
   logic commit_k1;
 
@@ -147,8 +156,8 @@ module cb_mshr_k
 
   assign op = k1_q.op;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       k1_valid_q        <= 1'b0;
       k1_fresh_q        <= 1'b0;
       prev_alloc_q      <= 1'b0;
@@ -201,8 +210,8 @@ module cb_mshr_k
   assign maint_wait_clear = commit_k1 && op.kind == OpMaintAddr && act_i != ActRetry;
   assign maint_block_o = k1_maint_match_q || (prev_maint_wait_q && same_line_o);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       maint_wait_q <= 1'b0;
       maint_line_q <= '0;
     end else begin
@@ -242,8 +251,8 @@ module cb_mshr_k
   logic part_pop_q;
   pid_t part_pop_pid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       part_pop_q     <= 1'b0;
       part_pop_pid_q <= '0;
     end else begin
@@ -276,8 +285,8 @@ module cb_mshr_k
       (act_i == ActReadHit || act_i == ActWriteHit || (act_i == ActMerge && !alloc_new_i));
   assign k1_miss = commit_k1 && is_request_i && !stale_i && (alloc_new_i || act_i == ActTagErr);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       commit_q <= '0;
       wake_o   <= '0;
       hit_o    <= 1'b0;
@@ -337,8 +346,8 @@ module cb_mshr_k
   strb_t d1_new_bytes_q;
   logic d1_alloc_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       k_valid_q  <= 1'b0;
       k_act_q    <= ActNone;
       d1_lost_q  <= 1'b0;
@@ -389,16 +398,16 @@ module cb_mshr_k
 
   // ASSERTIONS
   commit_once_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_q.valid |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) commit_q.valid |-> $past(
       commit_k1 && is_request_i
   ));
 
   maint_wait_one_line_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       maint_wait_set && maint_wait_q |-> op.line == maint_line_q);
 
   lost_only_writes_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       lost_view |-> k_payload_q.op.kind == OpWrite || k_payload_q.op.kind == OpStash);
 
 endmodule

@@ -46,6 +46,15 @@ module cb_mshr_mem
     output logic       [    IdxW-1:0] offer_idx_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // READS
   logic [Entries-1:0] rd_req;
   // verilator lint_off UNUSEDSIGNAL
@@ -63,7 +72,7 @@ module cb_mshr_mem
       .N(Entries)
   ) u_rd_arb (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .req_i    (rd_req),
       .take_i   (rd_take),
       .gnt_o    (rd_gnt),
@@ -121,7 +130,7 @@ module cb_mshr_mem
       .N(Entries)
   ) u_wr_arb (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .req_i    (wr_req),
       .take_i   (pick_load),
       .gnt_o    (wr_gnt),
@@ -134,8 +143,8 @@ module cb_mshr_mem
   assign send = pick_q && (pick_victim_q || !(|(pick_vec_q & line_busy_i)));
   assign pick_load = !send || mw_gnt_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pick_q      <= 1'b0;
       pick_vec_q  <= '0;
       offer_q     <= 1'b0;
@@ -191,12 +200,12 @@ module cb_mshr_mem
 
   // ASSERTIONS
   pick_vectors_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       pick_vec_q == (pick_q ? (Entries'(1) << pick_idx_q) : '0) &&
       offer_vec_q == (offer_q ? (Entries'(1) << offer_idx_q) : '0));
 
   picked_victim_waits_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       pick_q && pick_victim_q |-> vic_send_i[pick_idx_q]);
 
 endmodule

@@ -30,6 +30,15 @@ module cb_mshr_part
     output logic         [NumParts-1:0] stall_rand_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned CountW = $clog2(Entries + 1);
 
   logic [NumParts-1:0][CountW-1:0] used_q;
@@ -86,8 +95,8 @@ module cb_mshr_part
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       retire_count_q <= '0;
     end else begin
       retire_count_q <= retire_count;
@@ -113,8 +122,8 @@ module cb_mshr_part
   logic [NumParts-1:0] quota_grown_q;
   logic grown_q;  // the op ahead allocated
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       quota_kept_q <= '0;
       quota_grown_q <= '0;
       grown_q <= 1'b0;
@@ -145,8 +154,8 @@ module cb_mshr_part
 
   assign wake_o = blocked_q & wait_over;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       used_q <= '0;
       blocked_q <= '0;
       for (int p = 0; p < NumParts; p++) cause_q[p] <= RetryNone;
@@ -179,10 +188,10 @@ module cb_mshr_part
   // ASSERTIONS
   for (genvar p = 0; p < NumParts; p++) begin : gen_part_assert
     used_bound_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) used_q[p] <= CountW'(Entries));
+    assert property (@(posedge clk_i) disable iff (!rst_n) used_q[p] <= CountW'(Entries));
 
     allocation_allowed_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         alloc_i && alloc_pid_i == pid_t'(p) |-> quota_ok_o[p]);
   end
 
@@ -209,14 +218,14 @@ module cb_mshr_part
   end
 
   quota_exact_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
+  assert property (@(posedge clk_i) disable iff (!rst_n) $past(
+      rst_n
   ) && $stable(
       part_cfg_i
   ) |-> quota_ok_o == quota_now);
 
   one_partition_blocked_once_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       retry_i |-> !blocked_q[retry_pid_i] || wake_o[retry_pid_i]);
 
 endmodule

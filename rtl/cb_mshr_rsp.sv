@@ -55,6 +55,15 @@ module cb_mshr_rsp
     output logic [TgtW-1:0] wr_clear_tgt_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // ANSWERS OWED
   logic  [Entries-1:0]              rd_due_any;
   logic  [Entries-1:0]              wr_due_any;
@@ -102,7 +111,7 @@ module cb_mshr_rsp
       .N(Entries)
   ) u_rd_arb (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .req_i    (rd_due_any),
       .take_i   (ans_gnt_i),
       .gnt_o    (rd_gnt),
@@ -114,7 +123,7 @@ module cb_mshr_rsp
       .N(Entries)
   ) u_wr_arb (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .req_i    (wr_due_any),
       .take_i   (mshr_wr_take),
       .gnt_o    (wr_gnt),
@@ -140,8 +149,8 @@ module cb_mshr_rsp
   assign ans_line = ans_fresh_q ? ans_line_i : ans_hold_q;
   assign ans_bad = ans_fresh_q ? ans_bad_i : ans_bad_hold_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       ans_valid_q <= 1'b0;
       ans_fresh_q <= 1'b0;
       ans_vec_q   <= '0;
@@ -186,8 +195,8 @@ module cb_mshr_rsp
   assign k_wr = k_i.valid && (k_i.act == ActWriteHit ||
                               (k_i.act == ActTagErr && k_i.op.kind != OpRead));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rd_stage_q <= '0;
       wr_stage_q <= '0;
     end else if (advance) begin
@@ -243,8 +252,8 @@ module cb_mshr_rsp
   assign hold_d = (rd_next && (!rsp_rd_ready_i || (rd_turn_d && rd_wait_d))) ||
       (wr_next && (!rsp_wr_ready_i || (wr_turn_d && wr_wait_d)));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rd_room_q <= 1'b0;
       wr_room_q <= 1'b0;
       rd_turn_q <= 1'b0;
@@ -316,33 +325,33 @@ module cb_mshr_rsp
 
   // ASSERTIONS
   pipe_read_has_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) d_rd_valid_i |-> rd_room_q);
+  assert property (@(posedge clk_i) disable iff (!rst_n) d_rd_valid_i |-> rd_room_q);
 
   pipe_write_has_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) d_wr_valid_i |-> wr_room_q);
+  assert property (@(posedge clk_i) disable iff (!rst_n) d_wr_valid_i |-> wr_room_q);
 
   read_push_named_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       rsp_rd_valid_o |-> rsp_rd_dest_o[rsp_rd_o.port]);
 
   write_push_named_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       rsp_wr_valid_o |-> rsp_wr_dest_o[rsp_wr_o.port]);
 
   pipe_read_known_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       rd_pending_i == rd_stage_q[Stages-1] && d_rd_valid_i == (advance && rd_pending_i));
 
   pipe_write_known_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       wr_pending_i == wr_stage_q[Stages-1] && d_wr_valid_i == (advance && wr_pending_i));
 
   answer_vector_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       ans_vec_q == (ans_valid_q ? (Entries'(1) << ans_idx_q) : '0));
 
   answer_still_due_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       ans_valid_q |-> rd_due[ans_idx_q][ans_tgt_q]);
 
 endmodule

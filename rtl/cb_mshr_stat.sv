@@ -57,6 +57,15 @@ module cb_mshr_stat
     output cb_err_evt_t                  err_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // MEMORY RETURNS
   logic r_here;
   logic b_here;
@@ -124,8 +133,8 @@ module cb_mshr_stat
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       err_o <= '0;
     end else begin
       err_o <= err;

@@ -47,6 +47,15 @@ module cb_mshr_wb
     output line_addr_t sent_line_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Entries = Cfg.NumWb;
   localparam int unsigned IdxW = $clog2(Entries);
   localparam int unsigned WordW = DataW / WordsPerLine;
@@ -124,7 +133,7 @@ module cb_mshr_wb
       .N(Entries)
   ) u_send_arb (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .req_i    (send_req),
       .take_i   (pick_load),
       .gnt_o    (send_gnt),
@@ -132,8 +141,8 @@ module cb_mshr_wb
       .valid_o  (send_any)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pick_q     <= 1'b0;
       pick_vec_q <= '0;
     end else if (pick_load) begin
@@ -193,7 +202,7 @@ module cb_mshr_wb
       .Width(LineCodeW)
   ) u_ram (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .we_i   (ram_we),
       .waddr_i(victim_i.wb),
       .wdata_i(ram_wdata),
@@ -203,8 +212,8 @@ module cb_mshr_wb
   );
 
   // Registered at the take, to keep the decoder out of the counter and log paths
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       sent_corr_o   <= 1'b0;
       sent_uncorr_o <= 1'b0;
     end else begin
@@ -246,8 +255,8 @@ module cb_mshr_wb
   assign release_idx = IdxW'(release_id_i);
   assign victim_idx  = IdxW'(victim_i.wb);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q  <= '{default: WbFree};
       maint_q  <= '0;
       poison_o <= 1'b0;
@@ -279,47 +288,47 @@ module cb_mshr_wb
 
   // ASSERTIONS
   ids_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       (!reserve_i || 32'(reserve_id_i) < Entries) && (!resolve_i || 32'(resolve_id_i) < Entries) &&
       (!release_i || 32'(release_id_i) < Entries) &&
       (!victim_i.valid || victim_i.kind == VictimMiss || 32'(victim_i.wb) < Entries));
 
   reserve_free_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       reserve_i |-> state_q[reserve_id_i] == WbFree);
 
   resolve_reserved_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       resolve_i |-> state_q[resolve_id_i] == WbReserved);
 
   victim_waited_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       victim_i.valid && victim_i.kind == VictimSae |-> state_q[victim_i.wb] == WbWaitData);
 
   maint_victim_reserved_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       victim_i.valid && victim_i.kind == VictimMaint |->
         state_q[victim_i.wb] == WbReserved && maint_q[victim_i.wb]);
 
   release_reserved_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       release_i |-> state_q[release_id_i] == WbReserved && maint_q[release_id_i]);
 
   b_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_here |-> state_q[b_idx] == WbWaitB);
+  assert property (@(posedge clk_i) disable iff (!rst_n) b_here |-> state_q[b_idx] == WbWaitB);
 
   take_valid_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_take_i |-> pick_q);
+  assert property (@(posedge clk_i) disable iff (!rst_n) wr_take_i |-> pick_q);
 
   pick_vector_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       pick_vec_q == (pick_q ? (Entries'(1) << pick_idx_q) : '0));
 
   pick_sending_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_q |-> state_q[pick_idx_q] == WbSend);
+  assert property (@(posedge clk_i) disable iff (!rst_n) pick_q |-> state_q[pick_idx_q] == WbSend);
 
   victim_not_read_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       ram_we && ram_re |-> victim_i.wb != ram_raddr);
 
 endmodule

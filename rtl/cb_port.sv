@@ -25,6 +25,15 @@ module cb_port #(
     input  cb_pkg::cb_wrack_t                        wrack_i
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   import cb_pkg::*;
 
   localparam int unsigned PageW = 12;  // a legal burst stays in one 4 KiB page
@@ -172,7 +181,7 @@ module cb_port #(
       .Depth(QueueDepth)
   ) u_ar_queue (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (axi_req_i.ar_valid && ar_ready),
       .data_i (axi_req_i.ar),
       .full_o (ar_full),
@@ -187,7 +196,7 @@ module cb_port #(
       .Depth(QueueDepth)
   ) u_aw_queue (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (axi_req_i.aw_valid && aw_ready),
       .data_i (axi_req_i.aw),
       .full_o (aw_full),
@@ -239,8 +248,8 @@ module cb_port #(
   assign aw_pop_id = (aw_push && (aw_write_q == aw_read_after)) ? axi_req_i.aw.id :
       aw_id_q[aw_read_after];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       ar_write_q <= '0;
       ar_read_q  <= '0;
       aw_write_q <= '0;
@@ -281,8 +290,8 @@ module cb_port #(
   assign ar_next_bad = (ar_push && (ar_write_q == ar_read_next)) ? ar_first_in.bad :
       ar_first_q[ar_read_next].bad;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rd_bad_q <= 1'b0;
     end else begin
       rd_bad_q <= ar_next_bad;
@@ -302,7 +311,7 @@ module cb_port #(
       .Depth(QueueDepth)
   ) u_lreq_queue (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .push_i (rd_push || wr_push),
       .data_i (lreq_in),
       .full_o (lreq_full),
@@ -363,8 +372,8 @@ module cb_port #(
   assign rd_push      = rd_go && !rd_bad;
   assign ar_pop       = rd_go && rd_last_line;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rd_started_q <= 1'b0;
       rd_line_q    <= '0;
       rd_next_q    <= '0;
@@ -462,8 +471,8 @@ module cb_port #(
   assign wr_push     = w_take && wr_closes && !wr_bad && (merged_mask != '0);
   assign aw_pop      = w_take && wr_last_beat;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       wr_started_q <= 1'b0;
       wr_addr_q    <= '0;
       wr_left_q    <= '0;
@@ -497,8 +506,8 @@ module cb_port #(
   assign wr_grant = !lreq_full && wr_want && (!rd_want || prio_write_q);
   assign rd_grant = !lreq_full && rd_want && !wr_grant;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       prio_write_q <= 1'b0;
     end else if (rd_want && wr_want && !lreq_full) begin
       prio_write_q <= !prio_write_q;
@@ -528,7 +537,7 @@ module cb_port #(
       .Cfg(Cfg)
   ) u_rob (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .alloc_i      (rd_go),
       .alloc_id_i   (ar_head.id),
       .stay_id_i    (ar_stay_id),
@@ -550,7 +559,7 @@ module cb_port #(
       .Cfg(Cfg)
   ) u_wtrack (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .alloc_i      (w_take && !wr_started_q),
       .alloc_id_i   (aw_head.id),
       .stay_id_i    (aw_stay_id),
@@ -585,42 +594,42 @@ module cb_port #(
 
   // Upstream handshakes
   aw_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       axi_req_i.aw_valid && !aw_ready |=> axi_req_i.aw_valid && $stable(
       axi_req_i.aw
   ));
 
   w_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       axi_req_i.w_valid && !w_ready |=> axi_req_i.w_valid && $stable(
       axi_req_i.w
   ));
 
   ar_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       axi_req_i.ar_valid && !ar_ready |=> axi_req_i.ar_valid && $stable(
       axi_req_i.ar
   ));
 
   no_ready_behind_reset_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !ready_i |-> !aw_ready && !w_ready && !ar_ready);
 
   wlast_matches_len_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       w_take |-> axi_req_i.w.last == wr_last_beat);
 
   ar_shadow_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !ar_empty |-> ar_id_q[ar_read_q] == ar_head.id);
 
   aw_shadow_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !aw_empty |-> aw_id_q[aw_read_q] == aw_head.id);
 
   // Line requests
   lreq_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       lreq_valid_o && !lreq_ready_i |=> lreq_valid_o && $stable(
       lreq_o
   ) && $stable(
@@ -628,40 +637,40 @@ module cb_port #(
   ));
 
   one_push_per_cycle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_push && wr_push));
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(rd_push && wr_push));
 
   push_has_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_push || wr_push |-> !lreq_full);
+  assert property (@(posedge clk_i) disable iff (!rst_n) rd_push || wr_push |-> !lreq_full);
 
   write_mask_nonzero_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       lreq_valid_o && lreq_o.write |-> lreq_o.mask != '0);
 
   read_progress_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_started_q |-> !ar_empty);
+  assert property (@(posedge clk_i) disable iff (!rst_n) rd_started_q |-> !ar_empty);
 
   read_bad_early_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !ar_empty |-> rd_bad_q == rd_bad);
+  assert property (@(posedge clk_i) disable iff (!rst_n) !ar_empty |-> rd_bad_q == rd_bad);
 
   read_last_line_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !ar_empty |-> rd_last_line == (rd_rest == '0));
 
   later_line_beats_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       rd_started_q |-> BeatsW'(rd_beats_q) < line_beats);
 
   write_progress_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       wr_started_q |-> !aw_empty && wr_left_q != '0);
 
   write_last_beat_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !aw_empty |-> wr_last_beat == (wr_left == BeatsW'(1)));
 
   // A beat of a good burst closes its line exactly where the next beat's line differs.
   write_closes_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       !aw_empty && !wr_bad |->
       wr_closes == (wr_last_beat || (wr_next[PageW-1:LineOffW] != wr_addr[PageW-1:LineOffW])));
 

@@ -32,6 +32,15 @@ module cb_rekey
     output logic          done_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Ways = Cfg.BaseWays + Cfg.ReserveWays;
   localparam int unsigned Sets = Cfg.TagSets;
   localparam int unsigned SetIndexW = $clog2(Sets);
@@ -136,8 +145,8 @@ module cb_rekey
   assign pass_done = state_q == StateWalk && walk_end_q && walks_q == '0 && buf_valid_q == '0 &&
       outstanding_q == '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       walk_q        <= '0;
       walk_end_q    <= 1'b0;
       pass_q        <= '0;
@@ -205,8 +214,8 @@ module cb_rekey
   assign finish = state_q == StateLoadCur && !key_busy_i;
   assign sys_pop_o = state_q == StateKey && sys_avail_i && !sys_taken_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q        <= StateIdle;
       key_q          <= '0;
       epoch_q        <= 1'b0;
@@ -286,27 +295,27 @@ module cb_rekey
 
   // ASSERTIONS
   take_offered_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) svc_take_i |-> svc_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_n) svc_take_i |-> svc_valid_o);
 
   walk_answers_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_rsp_i.valid |-> walks_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_n) walk_rsp_i.valid |-> walks_q != '0);
 
   buffer_free_for_answer_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       walk_rsp_i.valid && walk_rsp_i.ways != '0 |-> !buf_valid_q[tail_q] ||
       (take_reloc && head_q == tail_q && head_left == '0));
 
   relocation_entry_free_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_take_o |-> wb_free_any_i);
+  assert property (@(posedge clk_i) disable iff (!rst_n) wb_take_o |-> wb_free_any_i);
 
   done_ops_were_issued_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) op_done_i |-> outstanding_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_n) op_done_i |-> outstanding_q != '0);
 
   ops_only_while_walking_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) svc_valid_o |-> state_q == StateWalk);
+  assert property (@(posedge clk_i) disable iff (!rst_n) svc_valid_o |-> state_q == StateWalk);
 
   walker_ways_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       walk_rsp_i.valid |-> (walk_rsp_i.ways & ~BuiltWays) == '0);
 
 endmodule

@@ -67,6 +67,15 @@ module cb_slice_ctl
     output line_idx_t                      claim_line_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned StreamW = $clog2(NumStreams);
 
   // BACK HOLD
@@ -99,7 +108,7 @@ module cb_slice_ctl
       .N(2)
   ) u_svc_arb (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .req_i    (svc_req),
       .take_i   (svc_load),
       .gnt_o    (svc_gnt),
@@ -116,8 +125,8 @@ module cb_slice_ctl
   // cycle the register loads.
   assign svc_load = !svc_valid_q || svc_take_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       svc_valid_q <= 1'b0;
       svc_op_q    <= '0;
     end else if (svc_load) begin
@@ -146,8 +155,8 @@ module cb_slice_ctl
   logic issue_stop_q;
   logic rekey_mode_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       issue_stop_q <= 1'b1;
       rekey_mode_q <= 1'b0;
     end else begin
@@ -163,8 +172,8 @@ module cb_slice_ctl
   // WALKER PROGRESS
   logic walker_op_done_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       walker_op_done_q <= 1'b0;
     end else begin
       walker_op_done_q <= k_i.valid && (k_i.op.kind inside {OpWalk, OpReloc}) && !hold_back;
@@ -225,41 +234,41 @@ module cb_slice_ctl
 
   // ASSERTIONS
   service_take_granted_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) svc_take_i |-> svc_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_n) svc_take_i |-> svc_valid_o);
 
   service_offer_kept_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) svc_valid_q && !svc_take_i |=>
+  assert property (@(posedge clk_i) disable iff (!rst_n) svc_valid_q && !svc_take_i |=>
       svc_valid_q && $stable(
       svc_op_q
   ));
 
   service_entry_free_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       reloc_wb_take_o || maint_wb_take_o |-> wb_free_any_i);
 
   service_source_take_one_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rekey_svc_take_o && maint_svc_take_o));
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(rekey_svc_take_o && maint_svc_take_o));
 
   claim_is_free_line_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_o |-> !alloc_rsp_i.no_cluster);
+  assert property (@(posedge clk_i) disable iff (!rst_n) claim_o |-> !alloc_rsp_i.no_cluster);
 
   claim_is_response_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_o |-> claim_line_o == alloc_rsp_i.line);
+  assert property (@(posedge clk_i) disable iff (!rst_n) claim_o |-> claim_line_o == alloc_rsp_i.line);
 
   no_issue_while_stopped_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_stop_q && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) issue_stop_q && $past(
       issue_stop_q
   ) |-> !issue_valid_i);
 
   mode_changes_while_stopped_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rekey_mode_q != $past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) rekey_mode_q != $past(
       rekey_mode_q
   ) |-> $past(
       issue_stop_q
   ));
 
   popped_draw_taken_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rand_pop_o.part_pop |->
+  assert property (@(posedge clk_i) disable iff (!rst_n) rand_pop_o.part_pop |->
       rand_avail_i[StreamW'(part_pop_pid_i)] && part_pop_pid_i == $past(
       alloc_req_i.pid
   ) && rand_head_i[StreamW'(part_pop_pid_i)] == $past(
@@ -267,6 +276,6 @@ module cb_slice_ctl
   ));
 
   no_allocation_before_key_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !key_loaded_i |-> !claim_o);
+  assert property (@(posedge clk_i) disable iff (!rst_n) !key_loaded_i |-> !claim_o);
 
 endmodule

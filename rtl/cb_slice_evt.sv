@@ -35,6 +35,15 @@ module cb_slice_evt
     output cb_slice_status_t                          status_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // EVENTS
   // Errors of one cycle are logged tag first, then data, then MSHR. The
   // partition-queue stalls are the crossbar's and are added at the top.
@@ -69,7 +78,7 @@ module cb_slice_evt
 
   // ASSERTIONS
   one_error_source_kept_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       evt_o.err.valid |-> tag_err_i.valid || data_err_i.valid || mshr_err_i.valid);
 
 endmodule

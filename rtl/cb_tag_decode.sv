@@ -33,6 +33,15 @@ module cb_tag_decode
     output logic                                                                t2_corr_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned EntryWidth = $bits(cb_tag_entry_t);
   localparam int unsigned BankWidth = $clog2(Banks);
   localparam int unsigned GroupOld = 0;
@@ -50,8 +59,8 @@ module cb_tag_decode
   set_t [Groups-1:0][NumSkews-1:0] t1_set_q;
   logic t1_split_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       t1_q       <= '0;
       t1_read_q  <= 1'b0;
       t1_en_q    <= '0;
@@ -77,8 +86,8 @@ module cb_tag_decode
   logic [NumSkews-1:0][BankWidth-1:0] pre_bank_q;
   logic [NumSkews-1:0][Ways-1:0][CodeWidth-1:0] pre_code_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pre_fresh_q <= 1'b0;
       pre_bank_q  <= '0;
     end else begin
@@ -115,8 +124,8 @@ module cb_tag_decode
   logic [Groups-1:0][NumSkews-1:0][Ways-1:0] t1_uncorr;
   logic t1_corr;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       t1_fresh_q <= 1'b0;
     end else begin
       t1_fresh_q <= !hold_back_i && read_i;
@@ -152,8 +161,8 @@ module cb_tag_decode
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       t1_saved_entry_q  <= '0;
       t1_saved_uncorr_q <= '0;
       t1_saved_corr_q   <= 1'b0;
@@ -176,8 +185,8 @@ module cb_tag_decode
   set_t [Groups-1:0][NumSkews-1:0] t2_set_q;
   logic t2_corr_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       t2_q        <= '0;
       t2_read_q   <= 1'b0;
       t2_entry_q  <= '0;
@@ -205,14 +214,14 @@ module cb_tag_decode
 
   // ASSERTIONS
   fresh_read_in_t1_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) t1_fresh_q |-> t1_read_q && t1_q.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_n) t1_fresh_q |-> t1_read_q && t1_q.valid);
 
   saved_read_after_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) t1_read_q && !t1_fresh_q |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_n) t1_read_q && !t1_fresh_q |-> $past(
       hold_back_i
   ));
 
   read_only_when_advancing_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> go_i);
+  assert property (@(posedge clk_i) disable iff (!rst_n) read_i |-> go_i);
 
 endmodule

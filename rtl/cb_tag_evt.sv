@@ -19,6 +19,15 @@ module cb_tag_evt
     output logic               ecc_corr_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // COUNTS
   // An uncorrectable entry met by an invalidation is answered with uncorr and
   // reported by the requester, so err_o carries one event per op.
@@ -41,8 +50,8 @@ module cb_tag_evt
   assign corr_total = 4'(corr_owed_q) + 4'(t3_advance && t3_corr_i) + 4'(tinv_corr_i);
   assign corr_now = corr_total != '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       corr_owed_q <= '0;
       sae_owed_q  <= '0;
     end else begin
@@ -58,8 +67,8 @@ module cb_tag_evt
   cb_err_evt_t err_q;
   logic ecc_corr_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       sae_q      <= 1'b0;
       err_q      <= '0;
       ecc_corr_q <= 1'b0;
@@ -76,7 +85,7 @@ module cb_tag_evt
 
   // ASSERTIONS
   known_events_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_n) !$isunknown(
       {sae_o, err_o.valid, ecc_corr_o}
   ));
 

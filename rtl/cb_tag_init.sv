@@ -13,11 +13,20 @@ module cb_tag_init #(
     output logic epoch_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   logic busy_q;
   logic [RowWidth-1:0] row_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       busy_q <= 1'b1;
       row_q  <= '0;
     end else if (busy_q) begin
@@ -39,8 +48,8 @@ module cb_tag_init #(
   logic rekey_mode_q;
   logic epoch_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rekey_mode_q <= 1'b0;
       epoch_q      <= 1'b0;
     end else begin
@@ -58,6 +67,6 @@ module cb_tag_init #(
   end
 
   walk_ends_once_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_q |=> !busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_n) !busy_q |=> !busy_q);
 
 endmodule

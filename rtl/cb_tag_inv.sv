@@ -27,6 +27,15 @@ module cb_tag_inv
     input cb_tag_entry_t find_entry_i
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned EntryWidth = $bits(cb_tag_entry_t);
   localparam int unsigned BankWidth = $clog2(Banks);
   localparam int unsigned WayIndexWidth = $clog2(Ways);
@@ -40,8 +49,8 @@ module cb_tag_inv
   assign pending_o = tinv_q.valid;
   assign pending_loc_o = tinv_q.loc;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       tinv_q <= '0;
     end else begin
       tinv_q.valid <= tinv_read;
@@ -64,8 +73,8 @@ module cb_tag_inv
   logic [Ways-1:0] tinv_way_q;
   logic [CodeWidth-1:0] tinv_code;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       tinv_bank_q <= '0;
       tinv_way_q  <= '0;
     end else begin
@@ -123,8 +132,8 @@ module cb_tag_inv
   cb_tinv_rsp_t tinv_rsp_q;
   logic tinv_corr_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       tinv_rsp_q  <= '0;
       tinv_corr_q <= 1'b0;
     end else begin
@@ -143,14 +152,14 @@ module cb_tag_inv
 
   // ASSERTIONS
   tinv_after_init_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tinv_req_i.valid |-> !init_busy_i);
+  assert property (@(posedge clk_i) disable iff (!rst_n) tinv_req_i.valid |-> !init_busy_i);
 
   tinv_location_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       tinv_req_i.valid |-> 32'(tinv_req_i.loc.way) < Ways &&
       32'(tinv_req_i.loc.set) < Cfg.TagSets);
 
   tinv_answer_latency_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tinv_read |-> ##2 tinv_rsp_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_n) tinv_read |-> ##2 tinv_rsp_o.valid);
 
 endmodule

@@ -34,6 +34,15 @@ module cb_tag_pick
     output logic empty_o  // no op in the buffer or T1 to T3
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned GroupOld = 0;
   localparam int unsigned GroupNew = 1;
   localparam int unsigned DeferLevel = Ways - 2;  // 12 of 14 at full size
@@ -171,8 +180,8 @@ module cb_tag_pick
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       walk_valid_q <= 1'b0;
     end else begin
       walk_valid_q <= walk_rsp.valid;
@@ -268,8 +277,8 @@ module cb_tag_pick
   logic t3_err_q;
   logic [31:0] t3_where_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       t3_q       <= '0;
       t3_epoch_q <= 1'b0;
       t3_corr_q  <= 1'b0;
@@ -293,31 +302,31 @@ module cb_tag_pick
 
   // ASSERTIONS
   hit_in_one_way_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) t2_read_i |-> $onehot0(sel_match));
+  assert property (@(posedge clk_i) disable iff (!rst_n) t2_read_i |-> $onehot0(sel_match));
 
   install_line_absent_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) t2_install |-> !(|sel_hit));
+  assert property (@(posedge clk_i) disable iff (!rst_n) t2_install |-> !(|sel_hit));
 
   install_into_free_way_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       t2_install && !sel_sae[place_group] |->
       !t2_entry_i[place_group][sel_ins_skew[place_group]][WayIndexWidth'(sel_ins_way[place_group])].valid ||
       t2_uncorr_i[place_group][sel_ins_skew[place_group]][WayIndexWidth'(sel_ins_way[place_group])]);
 
   sae_candidate_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       t2_install && sel_sae[place_group] |-> 32'(candidate_i) < 2 * 32'(usable_i));
 
   sae_victim_usable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       t2_install && sel_sae[place_group] |-> 32'(sel_ins_way[place_group]) < 32'(usable_i));
 
   relocation_keeps_its_line_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       t2_reloc && reloc_still |-> !sel_hit[GroupNew]);
 
   install_leaves_with_placement_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       t3_q.valid && t3_q.op.kind == OpInstall |-> t3_q.ins_valid);
 
 endmodule

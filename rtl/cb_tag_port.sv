@@ -33,6 +33,15 @@ module cb_tag_port
     output logic        [CodeWidth-1:0] wdata_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Rows = Cfg.TagSets / Cfg.TagBanks;
   localparam int unsigned BankWidth = $clog2(Cfg.TagBanks);
   localparam int unsigned GroupOld = 0;
@@ -55,8 +64,8 @@ module cb_tag_port
   logic init_busy_q;
   logic [RowWidth-1:0] init_row_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       init_busy_q <= 1'b1;
       init_row_q  <= '0;
     end else if (init_busy_q) begin
@@ -133,18 +142,18 @@ module cb_tag_port
 
   // ASSERTIONS
   access_names_ways_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_o |-> way_en_o != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_n) req_o |-> way_en_o != '0);
 
   write_one_or_all_ways_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_o && we_o |-> $onehot(
+  assert property (@(posedge clk_i) disable iff (!rst_n) req_o && we_o |-> $onehot(
       way_en_o
   ) || (&way_en_o));
 
   drain_when_popped_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_here == (wbuf_pop_i && head_here));
+  assert property (@(posedge clk_i) disable iff (!rst_n) drain_here == (wbuf_pop_i && head_here));
 
   one_access_per_bank_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(
       {tinv_here, drain_here, read_here && bank_access_i}
   ) && !(init_busy_q && (tinv_here || read_here)));
 

@@ -46,6 +46,15 @@ module cb_tag_post
     output logic          [    Probes-1:0] probe_hit_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Lanes = 4;
   localparam int unsigned BankWidth = $clog2(Banks);
   localparam int unsigned EntryWidth = $bits(cb_tag_entry_t);
@@ -95,7 +104,7 @@ module cb_tag_post
       .Probes(Probes)
   ) u_wbuf (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .push_i      (push),
       .push_loc_i  (push_loc),
       .push_entry_i(push_entry),
@@ -128,6 +137,6 @@ module cb_tag_post
 
   // ASSERTIONS
   install_posts_outside_init_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (|push) |-> !init_busy_i);
+  assert property (@(posedge clk_i) disable iff (!rst_n) (|push) |-> !init_busy_i);
 
 endmodule

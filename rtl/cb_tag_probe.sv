@@ -52,6 +52,15 @@ module cb_tag_probe
     output logic                                           stop_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned Sets = Cfg.TagSets;
   localparam int unsigned Banks = Cfg.TagBanks;
   localparam int unsigned BankWidth = $clog2(Banks);
@@ -174,8 +183,8 @@ module cb_tag_probe
   reloc_shadow_t k1_reloc_q;
   reloc_shadow_t kreg_reloc_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       k1_reloc_q   <= '0;
       kreg_reloc_q <= '0;
     end else if (!hold_back_i) begin
@@ -240,8 +249,8 @@ module cb_tag_probe
   // again, and only the cycle after an advance takes the data.
   assign bank_try_o = head_reads && !init_busy_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       phase_q <= 1'b0;
     end else if (early_read) begin
       phase_q <= 1'b1;
@@ -252,18 +261,18 @@ module cb_tag_probe
 
   // ASSERTIONS
   split_read_completes_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q |-> head_reads && split);
+  assert property (@(posedge clk_i) disable iff (!rst_n) phase_q |-> head_reads && split);
 
   read_after_posted_writes_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       bank_access_o |-> !(|(wbuf_probe_hit_i & probe_en)) && !(|tinv_pending) && !(|declared));
 
   walk_outside_rekey_never_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       head_reads && (head_i.op.kind inside {OpWalk, OpReloc}) |-> rekey_mode_i);
 
   stopped_during_init_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) init_busy_i |-> stop_o);
+  assert property (@(posedge clk_i) disable iff (!rst_n) init_busy_i |-> stop_o);
 
   if (WbufDepth <= WritesPerOp * OpsPastFront + TinvBacklog + TinvStages) begin : g_size_check
     $error("cb_tag_probe: the write buffer cannot cover the ops past the front");

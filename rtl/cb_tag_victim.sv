@@ -31,6 +31,15 @@ module cb_tag_victim
     output logic     [CandWidth-1:0] candidate_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // Three draws cover the installs in T1, T2 and at the head, and the fourth
   // lets the store refill while they are held.
   localparam int unsigned DrawDepth = 4;
@@ -79,8 +88,8 @@ module cb_tag_victim
     if (rand_switch_i && draw_left > draw_keep_head) draw_base_head = draw_keep_head;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       draw_count_q <= '0;
     end else if (head_take_i) begin
       draw_count_q <= draw_base_head + DrawCountWidth'(sys_pop_o);
@@ -113,8 +122,8 @@ module cb_tag_victim
   assign usable_d = (WayW + 1)'(Cfg.BaseWays) +
       ((32'(rsv_ways_i) > Cfg.ReserveWays) ? (WayW + 1)'(Cfg.ReserveWays) : (WayW + 1)'(rsv_ways_i));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       usable_q      <= (WayW + 1)'(Ways);
       usable_mask_q <= '1;
     end else begin
@@ -166,20 +175,20 @@ module cb_tag_victim
 
   // ASSERTIONS
   sae_has_draw_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) draw_pop_i |-> !draw_empty);
+  assert property (@(posedge clk_i) disable iff (!rst_n) draw_pop_i |-> !draw_empty);
 
   draws_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(draw_count_q) <= DrawDepth);
+  assert property (@(posedge clk_i) disable iff (!rst_n) 32'(draw_count_q) <= DrawDepth);
 
   sys_pop_when_available_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sys_pop_o |-> sys_avail_i);
+  assert property (@(posedge clk_i) disable iff (!rst_n) sys_pop_o |-> sys_avail_i);
 
   reserved_install_advances_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       head_install_i && head_take_i |-> draw_count_q > installs_ahead);
 
   usable_ways_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       32'(usable_q) >= Cfg.BaseWays && 32'(usable_q) <= Ways &&
       usable_mask_q == Ways'((32'd1 << usable_q) - 1));
 

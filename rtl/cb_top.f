@@ -5,6 +5,7 @@ rtl/common/cb_secded_dec.sv
 rtl/common/cb_fifo.sv
 rtl/common/cb_rr_arb.sv
 rtl/common/cb_rst_sync.sv
+rtl/common/cb_rst_stage.sv
 rtl/common/cb_ram_sp.sv
 rtl/common/cb_ram_1r1w.sv
 rtl/cb_port_order.sv

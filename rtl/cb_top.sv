@@ -22,11 +22,18 @@ module cb_top
 );
 
   // RESET
+  logic rst_sync_n;  // to the laid-out blocks, which stage it once more
   logic rst_n;
 
   cb_rst_sync u_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
+      .rst_no(rst_sync_n)
+  );
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_n),
       .rst_no(rst_n)
   );
 
@@ -84,7 +91,7 @@ module cb_top
         .axi_rsp_t(up_rsp_t)
     ) u_port (
         .clk_i        (clk_i),
-        .rst_ni       (rst_n),
+        .rst_ni       (rst_sync_n),
         .ready_i      (ready),
         .axi_req_i    (up_req_i[port]),
         .axi_rsp_o    (up_rsp_o[port]),
@@ -136,7 +143,7 @@ module cb_top
       .Cfg(Cfg)
   ) u_xbar (
       .clk_i         (clk_i),
-      .rst_ni        (rst_n),
+      .rst_ni        (rst_sync_n),
       .lreq_valid_i  (lreq_valid),
       .lreq_i        (lreq),
       .lreq_slice_i  (lreq_slice),
@@ -195,7 +202,7 @@ module cb_top
         .SliceId(slice)
     ) u_slice (
         .clk_i         (clk_i),
-        .rst_ni        (rst_n),
+        .rst_ni        (rst_sync_n),
         .issue_valid_i (issue_valid[slice]),
         .issue_op_i    (issue_op[slice]),
         .issue_refill_i(issue_refill[slice]),

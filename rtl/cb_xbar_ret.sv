@@ -26,6 +26,15 @@ module cb_xbar_ret
     output cb_err_evt_t   [NumSlices-1:0] err_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned RetDepth = Cfg.RetQueueDepth;
   localparam int unsigned PosW = (RetDepth > 1) ? $clog2(RetDepth) : 1;
   localparam int unsigned CountW = $clog2(RetDepth + 1);
@@ -77,8 +86,8 @@ module cb_xbar_ret
 
   logic                                     out_of_reset_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       out_of_reset_q <= 1'b0;
     end else begin
       out_of_reset_q <= 1'b1;
@@ -124,8 +133,8 @@ module cb_xbar_ret
       assign wr_room_next[port] = ({1'b0, wr_count} + (CountW + 1)'(rsp_wr_dest_i[slice][port]) -
           (CountW + 1)'(wr_pop[slice][port])) < (CountW + 1)'(RetDepth);
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
+      always_ff @(posedge clk_i or negedge rst_n) begin
+        if (!rst_n) begin
           head_q[port]  <= '0;
           tail_q[port]  <= '0;
           count_q[port] <= '0;
@@ -146,7 +155,7 @@ module cb_xbar_ret
           .Depth(RetDepth)
       ) u_wr_queue (
           .clk_i  (clk_i),
-          .rst_ni (rst_ni),
+          .rst_ni (rst_n),
           .push_i (wr_push[slice][port]),
           .data_i (wr_in[slice]),
           .full_o (wr_full[slice][port]),
@@ -199,7 +208,7 @@ module cb_xbar_ret
         .Width(LineCodeW)
     ) u_ram (
         .clk_i  (clk_i),
-        .rst_ni (rst_ni),
+        .rst_ni (rst_n),
         .we_i   (|rd_push[slice]),
         .waddr_i(push_row),
         .wdata_i(push_code),
@@ -208,8 +217,8 @@ module cb_xbar_ret
         .rdata_o(pop_code)
     );
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         popped_q <= 1'b0;
       end else begin
         popped_q <= accept_any[slice];
@@ -252,7 +261,7 @@ module cb_xbar_ret
         .N(NumPorts)
     ) u_accept_arb (
         .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
+        .rst_ni   (rst_n),
         .req_i    (granted_by),
         .take_i   (1'b1),
         .gnt_o    (slice_accept[slice]),
@@ -292,7 +301,7 @@ module cb_xbar_ret
         .N(NumSlices)
     ) u_rd_arb (
         .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
+        .rst_ni   (rst_n),
         .req_i    (rd_request),
         .take_i   (port_taken[port]),
         .gnt_o    (port_grant[port]),
@@ -307,7 +316,7 @@ module cb_xbar_ret
         .N(NumSlices)
     ) u_wr_arb (
         .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
+        .rst_ni   (rst_n),
         .req_i    (wr_request),
         .take_i   (1'b1),
         .gnt_o    (wr_grant),
@@ -318,8 +327,8 @@ module cb_xbar_ret
     // OUTPUTS
     // Read data comes from the RAM output register of the slice read last cycle,
     // checked on the way out.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         rd_valid_q <= 1'b0;
         rd_from_q  <= '0;
         wr_valid_q <= 1'b0;
@@ -354,35 +363,35 @@ module cb_xbar_ret
   // ASSERTIONS
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_check
     rd_one_push_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_push[slice]));
+    assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(rd_push[slice]));
 
     wr_one_push_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_push[slice]));
+    assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(wr_push[slice]));
 
     rd_pop_present_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_pop[slice] & rd_empty[slice]) == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_n) (rd_pop[slice] & rd_empty[slice]) == '0);
 
     rd_push_room_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_push[slice] & rd_full[slice]) == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_n) (rd_push[slice] & rd_full[slice]) == '0);
 
     wr_push_room_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_push[slice] & wr_full[slice]) == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_n) (wr_push[slice] & wr_full[slice]) == '0);
 
     rd_push_named_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         (rd_push[slice] & ~rsp_rd_dest_i[slice]) == '0);
 
     wr_push_named_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_n)
         (wr_push[slice] & ~rsp_wr_dest_i[slice]) == '0);
 
     rd_push_after_ready_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_rd_valid_i[slice] |-> $past(
+    assert property (@(posedge clk_i) disable iff (!rst_n) rsp_rd_valid_i[slice] |-> $past(
         rsp_rd_ready_o[slice]
     ));
 
     wr_push_after_ready_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_wr_valid_i[slice] |-> $past(
+    assert property (@(posedge clk_i) disable iff (!rst_n) rsp_wr_valid_i[slice] |-> $past(
         rsp_wr_ready_o[slice]
     ));
   end
@@ -395,7 +404,7 @@ module cb_xbar_ret
     end
 
     rd_one_slice_per_port_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(taken_from));
+    assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(taken_from));
   end
 
 endmodule

@@ -44,6 +44,15 @@ module cb_xbar_slice
     output cb_err_evt_t                                 err_o
 );
 
+  // RESET
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned WbufSlotW = (Cfg.WdataSlots > 1) ? $clog2(Cfg.WdataSlots) : 1;
   localparam int unsigned QueueDepth = Cfg.PartQueueDepth;
   localparam int unsigned QueuePtrW = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
@@ -87,7 +96,7 @@ module cb_xbar_slice
       .Cfg(Cfg)
   ) u_ingress (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .lreq_valid_i (lreq_valid_i),
       .lreq_i       (lreq_i),
       .lreq_part_i  (lreq_part_i),
@@ -122,7 +131,7 @@ module cb_xbar_slice
         .WordW(WordW)
     ) u_wbuf (
         .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
+        .rst_ni        (rst_n),
         .free_o        (wbuf_free[port]),
         .alloc_slot_o  (wbuf_slot[port]),
         .alloc_i       (wbuf_alloc[port]),
@@ -144,7 +153,7 @@ module cb_xbar_slice
       .Cfg(Cfg)
   ) u_wdata (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .wd_rd_i         (wd_rd_i),
       .wbuf_code_i     (wbuf_code),
       .wbuf_read_o     (wbuf_read),
@@ -175,7 +184,7 @@ module cb_xbar_slice
         .Depth(QueueDepth)
     ) u_queue (
         .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
+        .rst_ni      (rst_n),
         .push_i      (queue_push[part]),
         .full_o      (queue_full[part]),
         .ready_o     (queue_ready[part]),
@@ -213,7 +222,7 @@ module cb_xbar_slice
       .Cfg(Cfg)
   ) u_issue (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_n),
       .part_cfg_i        (part_cfg_i),
       .rekey_share_i     (rekey_share_i),
       .credit_i          (credit_i),
@@ -275,7 +284,7 @@ module cb_xbar_slice
       .Width(QueueCodeW)
   ) u_queue_ram (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .we_i   (queue_we),
       .waddr_i(queue_waddr),
       .wdata_i(queue_wdata),
@@ -289,7 +298,7 @@ module cb_xbar_slice
       .Width(ReleaseWordW)
   ) u_release_ram (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .we_i   (release_we),
       .waddr_i(queue_waddr),
       .wdata_i(release_wdata),
@@ -300,17 +309,17 @@ module cb_xbar_slice
 
   // ASSERTIONS
   grant_eligible_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_n)
       ((part_grant & ~eligible) == '0) && $onehot0(
       part_grant
   ) && (!part_grant_valid || (part_grant != '0)));
 
   release_with_queue_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) release_we == queue_we);
+  assert property (@(posedge clk_i) disable iff (!rst_n) release_we == queue_we);
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port_check
     routed_here_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) lreq_valid_i[port] |-> slice_of(
+    assert property (@(posedge clk_i) disable iff (!rst_n) lreq_valid_i[port] |-> slice_of(
         lreq_i[port].line
     ) == slice_id_t'(SliceId));
   end

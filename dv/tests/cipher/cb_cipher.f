@@ -1,4 +1,5 @@
 rtl/cb_pkg.sv
+rtl/common/cb_rst_stage.sv
 rtl/cb_aes_pkg.sv
 rtl/cb_aes_keyexp.sv
 rtl/cb_aes_round.sv

@@ -1,4 +1,5 @@
 rtl/cb_pkg.sv
+rtl/common/cb_rst_stage.sv
 rtl/common/cb_ram_sp.sv
 rtl/common/cb_fifo.sv
 rtl/common/cb_secded_enc.sv
