@@ -233,6 +233,17 @@ module cb_tb_top #(
     #1 reset_edge_seen = 1'b1;
   end
 
+`ifdef VERILATOR
+  // A reset stage behind the synchronizer gets no edge when the synchronizer
+  // starts low, and keeps its random start value until the first clock edge.
+  // The design's own checks are therefore held until that edge has passed.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    #1 $asserton;
+  end
+`endif
+
 
   // Request channels of the memory ports hold until taken
   for (genvar i = 0; i < NumSlices; i++) begin : g_mem_checks

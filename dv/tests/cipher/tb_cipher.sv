@@ -472,7 +472,10 @@ module tb_cipher;
     void'($urandom(32'h5eed_0001));
     errors = 0;
     cycle = 0;
-    rst_n = 1'b0;
+    // Fall from high after time zero, so that every asynchronous reset sees an
+    // edge whatever the random start value of rst_n.
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     issue_valid = 1'b0;
     issue_op = '0;
     traffic_on = 1'b0;

@@ -540,8 +540,11 @@ module tb_cb_data;
       seen_occ[p]   = 0;
       last_claim[p] = MaxClusters - 1;
     end
-    repeat (3) @(posedge clk);
+    // Release between edges, so that the unit sees it at the third edge
+    repeat (2) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
+    @(posedge clk);
 
     // Init walk
     wait (init_done);

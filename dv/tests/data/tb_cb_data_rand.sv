@@ -627,8 +627,11 @@ module tb_cb_data_rand;
       event_occ[p]  = 0;
       expect_sum[p] = 0;
     end
-    repeat (3) @(posedge clk);
+    // Release between edges, so that the unit sees it at the third edge
+    repeat (2) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
+    @(posedge clk);
     wait (init_done);
     part_cfg[1].clusters = 64'h3;
     part_cfg[2].clusters = 64'h4;

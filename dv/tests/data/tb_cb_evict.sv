@@ -138,8 +138,11 @@ module tb_cb_evict;
     alloc_req = '0;
     other_draws = '0;
     occ_evt   = '0;
-    repeat (3) @(posedge clk);
+    // Release between edges, so that the unit sees it at the third edge
+    repeat (2) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
+    @(posedge clk);
 
     // k-th owned cluster against the model, random maps and drains
     for (int trial = 0; trial < 3000; trial++) begin
@@ -271,7 +274,9 @@ module tb_cb_evict;
     if (occ != '0) fail("occupancy not cleared by reset");
     occ_evt = '0;
     repeat (2) @(negedge clk);
-    rst_n   = 1'b1;
+    rst_n = 1'b1;
+    // The unit's reset stage holds it in reset for one more edge
+    @(negedge clk);
     occ_evt = '{inc: 1'b1, inc_pid: 4'd2, dec: 1'b0, dec_pid: '0, dec2: 1'b0, dec2_pid: '0};
     @(posedge clk);
     #0.1;

@@ -977,7 +977,8 @@ module tb_cb_tag;
     @(negedge clk);
     rst_n = 1'b1;
     // Every way reads invalid after the walk, and the front is held until then.
-    for (int unsigned count = 0; count < Rows; count++) begin
+    // The unit's reset stage takes the first edge, and each row one more.
+    for (int unsigned count = 0; count < 1 + Rows; count++) begin
       @(posedge clk);
       if (!u_dut.stop) fail("front buffer not stopped during the init walk");
       if (init_done) fail("init done before the walk ended");
