@@ -1,4 +1,4 @@
-// Unit test of cb_rst_sync: immediate assertion and release on the second clock edge.
+// Unit test of cb_rst_sync, or of cb_rst_stage with CB_RST_STAGE: immediate assertion and timed release.
 module tb_cb_rst_sync;
 
   localparam int unsigned Trials = 50;
@@ -13,11 +13,23 @@ module tb_cb_rst_sync;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
+`ifdef CB_RST_STAGE
+  localparam int unsigned ReleaseEdges = 1;
+
+  cb_rst_stage u_dut (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .rst_no(rst_sync_n)
+  );
+`else
+  localparam int unsigned ReleaseEdges = 2;
+
   cb_rst_sync u_dut (
       .clk_i (clk),
       .rst_ni(rst_n),
       .rst_no(rst_sync_n)
   );
+`endif
 
   task automatic fail(input string reason);
     $display("FAIL %s: %s", test_name, reason);
@@ -38,7 +50,7 @@ module tb_cb_rst_sync;
       for (int unsigned edge_count = 1; edge_count <= 3; edge_count++) begin
         @(posedge clk);
         #1;
-        if (rst_sync_n !== (edge_count >= 2)) begin
+        if (rst_sync_n !== (edge_count >= ReleaseEdges)) begin
           fail($sformatf("trial %0d: output %b after %0d edges", trial, rst_sync_n, edge_count));
         end
       end
