@@ -775,6 +775,98 @@ long long cbm_beat_lanes(long long addr, int len, int size, int burst, int n) {
   return (long long)lanes;
 }
 
+/* PARTITION CONFIGURATION
+ * Acceptance of MSHR and TOKENS writes, and the memory transactions that an
+ * empty token bucket allows since its rate was set. Every slice has its own
+ * bucket, and the bound is per slice. */
+enum { PartMshr = 0x0C, PartTokens = 0x10 };
+enum { DirRead = 0, DirWrite = 1 };
+
+static int part_mshrs;
+static unsigned part_min[NUM_PARTS];
+static unsigned part_max[NUM_PARTS];
+static unsigned part_rate[NUM_PARTS][2];
+static uint64_t bucket_since[NUM_PARTS][2];
+static uint64_t bucket_credit[NUM_PARTS][2];  /* in 1/256 line, before bucket_since */
+
+void cbm_part_reset(int mshrs) {
+  part_mshrs = mshrs;
+  for (int p = 0; p < NUM_PARTS; p++) {
+    part_min[p] = 0;
+    part_max[p] = (unsigned)mshrs;
+  }
+  memset(part_rate, 0, sizeof(part_rate));
+  memset(bucket_since, 0, sizeof(bucket_since));
+  memset(bucket_credit, 0, sizeof(bucket_credit));
+}
+
+/* At least one MSHR of a slice stays unreserved, so the sum of the minimums
+ * is at most MSHRS - 1 */
+static int mshr_refused(int pid, unsigned min, unsigned max) {
+  unsigned sum = min;
+  if (max == 0 || max > (unsigned)part_mshrs || min > max) return 1;
+  for (int p = 0; p < NUM_PARTS; p++) {
+    if (p != pid) sum += part_min[p];
+  }
+  return sum > (unsigned)part_mshrs - 1;
+}
+
+static void bucket_rate(int pid, int dir, unsigned rate, uint64_t now) {
+  unsigned old = part_rate[pid][dir];
+  if (old == 0) {
+    bucket_credit[pid][dir] = 0;
+  } else {
+    bucket_credit[pid][dir] += (uint64_t)old * (now - bucket_since[pid][dir]);
+  }
+  bucket_since[pid][dir] = now;
+  part_rate[pid][dir] = rate;
+}
+
+/* Returns 1 when the write is accepted */
+int cbm_part_write(int pid, int offset, unsigned value, long long now) {
+  pid &= 15;
+  if (offset == PartMshr) {
+    unsigned min = value & 0x7F;
+    unsigned max = (value >> 16) & 0x7F;
+    if (mshr_refused(pid, min, max)) return 0;
+    part_min[pid] = min;
+    part_max[pid] = max;
+    return 1;
+  }
+  if (offset == PartTokens) {
+    unsigned rd = value & 0x1FF;
+    unsigned wr = (value >> 16) & 0x1FF;
+    if (rd > 256 || wr > 256) return 0;
+    bucket_rate(pid, DirRead, rd, (uint64_t)now);
+    bucket_rate(pid, DirWrite, wr, (uint64_t)now);
+    return 1;
+  }
+  return 1;
+}
+
+unsigned cbm_part_read(int pid, int offset) {
+  pid &= 15;
+  if (offset == PartMshr) return part_min[pid] | (part_max[pid] << 16);
+  if (offset == PartTokens) return part_rate[pid][DirRead] | (part_rate[pid][DirWrite] << 16);
+  return 0;
+}
+
+/* Transactions of one direction on one memory port from the cycle of the
+ * TOKENS write that ended an unregulated span up to now. The bucket starts
+ * empty there, and a transaction that issues in that very cycle is charged
+ * without going below empty, hence the one added. The cap never binds on this
+ * count, since a bucket drained as fast as it fills never reaches it. Returns
+ * -1 while the direction is unregulated. */
+long long cbm_bucket_bound(int pid, int dir, long long now) {
+  uint64_t credit;
+  pid &= 15;
+  dir &= 1;
+  if (part_rate[pid][dir] == 0) return -1;
+  credit = bucket_credit[pid][dir] +
+           (uint64_t)part_rate[pid][dir] * ((uint64_t)now - bucket_since[pid][dir]);
+  return (long long)(credit / 256 + 1);
+}
+
 #ifdef __cplusplus
 }
 #endif
