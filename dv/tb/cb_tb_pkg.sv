@@ -727,6 +727,10 @@ package cb_tb_pkg;
     bit              check_hazard = 1;
     longint          stall_until = 0;
     int              write_delay = 0;  // added to the latency of B
+    bit              pair_armed;  // hold R and B until both can go in one cycle
+    bit [1:0]        pair_r_resp;
+    bit [1:0]        pair_b_resp;
+    longint          pair_cycle = -1;  // cycle the held pair was driven
 
     // statistics
     longint          reads_seen;
@@ -795,6 +799,43 @@ package cb_tb_pkg;
       return RespOkay;
     endfunction
 
+    function void start_read(int i, bit [1:0] resp, longint now);
+      bit [511:0] data;
+      r_cur = reads[i];
+      reads.delete(i);
+      rsp.r = '0;
+      rsp.r.id = r_cur.id;
+      rsp.r.last = 1'b1;
+      rsp.r.resp = resp;
+      if (rsp.r.resp != RespOkay) begin
+        for (int w = 0; w < 16; w++) data[32*w+:32] = $urandom();
+        cbm_mem_err(longint'(r_cur.line), now);
+        errors_sent++;
+      end else begin
+        cbm_mem_read(longint'(r_cur.line), data);
+      end
+      rsp.r.data = data;
+    endfunction
+
+    function void start_write(int i, bit [1:0] resp, longint now);
+      b_cur = writes[i];
+      rsp.b = '0;
+      rsp.b.id = b_cur.id;
+      rsp.b.resp = resp;
+      if (rsp.b.resp != RespOkay) begin
+        cbm_mem_err(longint'(b_cur.line), now);
+        errors_sent++;
+      end
+      if (traced(b_cur.line)) begin
+        $display("TRACE %0d: memory %0d writes id %0d strb %h data %h resp %0d", now, slice,
+                 b_cur.id, b_cur.strb, b_cur.data, rsp.b.resp);
+      end
+      if (rsp.b.resp == RespOkay || !drop_on_error) begin
+        cbm_mem_write(longint'(b_cur.line), b_cur.data, b_cur.strb);
+      end
+      line_strobes[b_cur.line] = b_cur.strb;
+    endfunction
+
     function void drive(longint now, bit in_reset);
       bit stalled = now < stall_until;
       if (in_reset) begin
@@ -805,48 +846,32 @@ package cb_tb_pkg;
       rsp.aw_ready = !stalled && $urandom_range(99) < aw_ready_pct;
       rsp.w_ready = !stalled && $urandom_range(99) < w_ready_pct;
 
+      // held pair
+      if (pair_armed) begin
+        if (r_cur == null && b_cur == null && !stalled) begin
+          int r = pick(reads, now, 0);
+          int w = pick(writes, now, 1);
+          if (r >= 0 && w >= 0) begin
+            start_read(r, pair_r_resp, now);
+            start_write(w, pair_b_resp, now);
+            pair_armed = 0;
+            pair_cycle = now;
+          end
+        end
+        rsp.r_valid = r_cur != null;
+        rsp.b_valid = b_cur != null;
+        return;
+      end
+
       if (r_cur == null && !stalled) begin
         int i = pick(reads, now, 0);
-        if (i >= 0) begin
-          bit [511:0] data;
-          r_cur = reads[i];
-          reads.delete(i);
-          rsp.r = '0;
-          rsp.r.id = r_cur.id;
-          rsp.r.last = 1'b1;
-          rsp.r.resp = draw_resp();
-          if (rsp.r.resp != RespOkay) begin
-            for (int w = 0; w < 16; w++) data[32*w+:32] = $urandom();
-            cbm_mem_err(longint'(r_cur.line), now);
-            errors_sent++;
-          end else begin
-            cbm_mem_read(longint'(r_cur.line), data);
-          end
-          rsp.r.data = data;
-        end
+        if (i >= 0) start_read(i, draw_resp(), now);
       end
       rsp.r_valid = r_cur != null;
 
       if (b_cur == null && !stalled) begin
         int i = pick(writes, now, 1);
-        if (i >= 0) begin
-          b_cur = writes[i];
-          rsp.b = '0;
-          rsp.b.id = b_cur.id;
-          rsp.b.resp = draw_resp();
-          if (rsp.b.resp != RespOkay) begin
-            cbm_mem_err(longint'(b_cur.line), now);
-            errors_sent++;
-          end
-          if (traced(b_cur.line)) begin
-            $display("TRACE %0d: memory %0d writes id %0d strb %h data %h resp %0d", now, slice,
-                     b_cur.id, b_cur.strb, b_cur.data, rsp.b.resp);
-          end
-          if (rsp.b.resp == RespOkay || !drop_on_error) begin
-            cbm_mem_write(longint'(b_cur.line), b_cur.data, b_cur.strb);
-          end
-          line_strobes[b_cur.line] = b_cur.strb;
-        end
+        if (i >= 0) start_write(i, draw_resp(), now);
       end
       rsp.b_valid = b_cur != null;
     endfunction
