@@ -1080,5 +1080,6 @@ package cb_tb_pkg;
   `include "cb_tb_flow.svh"
   `include "cb_tb_review.svh"
   `include "cb_tb_bursts.svh"
+  `include "cb_tb_faults.svh"
 
 endpackage
