@@ -1055,5 +1055,6 @@ package cb_tb_pkg;
   `include "cb_tb_flow.svh"
   `include "cb_tb_review.svh"
   `include "cb_tb_bursts.svh"
+  `include "cb_tb_rates.svh"
 
 endpackage
