@@ -1081,5 +1081,6 @@ package cb_tb_pkg;
   `include "cb_tb_review.svh"
   `include "cb_tb_bursts.svh"
   `include "cb_tb_faults.svh"
+  `include "cb_tb_rates.svh"
 
 endpackage
