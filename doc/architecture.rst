@@ -33,6 +33,15 @@ units is a struct from ``cb_pkg``. One clock drives the whole block. The reset
 input is asserted asynchronously and its release is synchronized once in
 ``cb_top``.
 
+Every block that is laid out alone (a unit of the place-and-route table in the
+Makefile) and takes a reset registers the synchronized reset once more in its
+own reset stage (``cb_rst_stage``). That stage resets every other register of
+the block and of the modules it contains. A block holds the whole net from its
+stage to its registers, so its layout times the release. ``cb_top`` adds one
+stage of its own after the synchronizer for ``cb_regs``, the one part with
+registers outside those blocks. Every register with a reset therefore leaves
+reset on the same edge, the third after ``rst_ni`` rises.
+
 Design basis
 ------------
 

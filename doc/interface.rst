@@ -1727,7 +1727,9 @@ While ``rst_ni`` is low, ``aw_ready``, ``w_ready``, ``ar_ready``, ``b_valid`` an
 ``r_valid`` of every upstream port are low, every memory port's ``aw_valid``,
 ``w_valid`` and ``ar_valid`` are low, ``pready`` is low and ``irq_o`` is low.
 
-After reset each slice clears its tag valid bits, reverse pointers and free
+The release of ``rst_ni`` takes three rising edges of ``clk_i`` to reach the
+registers, and every register with a reset leaves it on the third. After
+reset each slice clears its tag valid bits, reverse pointers and free
 bitmaps in a hardware walk (about 1,024 cycles at full size, fewer at reduced
 size). No upstream port accepts an AW, W or AR, and the APB port completes no
 access, until every slice has finished. The memory ports are idle during the
