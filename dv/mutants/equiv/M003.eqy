@@ -5,14 +5,14 @@
 # partition, because the owed value depends on the flag being set exactly when
 # the total is nonzero.
 [gold]
-read_slang --allow-use-before-declare gold/cb_pkg.sv gold/cb_tag_evt.sv --top cb_tag_evt
+read_slang --allow-use-before-declare gold/cb_pkg.sv gold/cb_rst_stage.sv gold/cb_tag_evt.sv --top cb_tag_evt
 prep -top cb_tag_evt
 memory_map
 opt_clean
 async2sync
 
 [gate]
-read_slang --allow-use-before-declare gate/cb_pkg.sv gate/cb_tag_evt.sv --top cb_tag_evt
+read_slang --allow-use-before-declare gate/cb_pkg.sv gate/cb_rst_stage.sv gate/cb_tag_evt.sv --top cb_tag_evt
 prep -top cb_tag_evt
 memory_map
 opt_clean
