@@ -119,6 +119,26 @@ Tests not written or not run
 Targets not met or not measured
 -------------------------------
 
+- The all-hit rate of 0.9 lookups per cycle per slice is not met on the
+  required stream of random single-line reads (four ports, partition p on
+  port p, 96 resident lines per partition over all slices, ARLEN 0).
+  ``m_all_hit_random.alt`` measures 0.778 in its slowest slice on its seed,
+  and 0.741 to 0.790 over eight seeds (full size, second simulator, commit
+  4f0bd8e), and fails. The burst stream of ``m_all_hit``, whose every AR
+  keeps all four slices busy, gives 1.000. A port keeps 64 lines in flight,
+  and the single return-queue ready per slice (see Weaknesses) holds a slice
+  whenever one of its four return queues may be full, which lengthens the
+  loaded hit latency to about 80 cycles against the 71 at which 64 lines in
+  flight give 0.9. In scratch builds outside the repository (Verilator, one
+  seed each), a ready per port gave 0.86 to 0.88 in the slowest slice, and
+  serving nearly full queues first with a second matching round in
+  cb_xbar_ret gave 0.898 to 0.906 over four seeds, so neither change alone
+  meets the target, and neither was landed.
+- During a rekey the same stream (``m_all_hit_random_rekey.alt``) measures
+  0.760 in its slowest slice on its seed and 0.735 to 0.793 over eight seeds,
+  so the target of 0.75 is missed on two of those eight seeds. The test
+  passes on its listed seed.
+
 - In their own synthesis on commit ff64192 (``make synth``, wires by fan-out),
   two parts miss the 400 MHz clock after two attempts each. The cb_top part
   misses by -46.2 ps on the B response path of cb_port_wtrack (from
@@ -184,9 +204,12 @@ Weaknesses
 - A victim that arrives with an uncorrectable word and an uncorrectable word
   found at a send can be reported in the same cycle, and then only the
   arrival is logged.
-- A crossbar ECC event in the same cycle as a slice ECC event of the same
-  kind is counted once, because each counter takes one event per slice and
-  cycle.
+- A crossbar uncorrectable event in the same cycle as an uncorrectable event
+  of the slice is counted once in ``ECC_UNCORR_COUNT``, which takes one event
+  per slice and cycle.
+- ``ECC_CORR_COUNT`` adds every unit's correction of a cycle (tag, data,
+  MSHR, ingress and return queues of each slice) only in the register unit
+  test. No top-level test aligns corrections of two units in one cycle.
 - The slice reports at most one error per cycle to the error log, and its
   own report goes before the crossbar's, so a second error in the same cycle
   is counted but not logged.
@@ -220,6 +243,10 @@ Weaknesses
   drives it is in reset, because a reset synchronizer that starts low gives
   the logic behind it no reset edge and some random start states fired the
   range check of the partition-queue RAMs at the first clock edge.
+- Under Verilator the top-level testbench turns the design's assertions off
+  until the first clock edge, because a reset stage behind a synchronizer
+  that starts low gets no reset edge and keeps its random start value until
+  that edge.
 - The reference model knows which data line a miss takes only when a test
   fixes the commit order in each slice, so the error-injection tests other
   than ``s4_rptr_mismatch`` flip the same bits in every line of the cluster.
@@ -281,4 +308,6 @@ Weaknesses
 Expected to fail
 ----------------
 
-No test is expected to fail, and ``dv/tests/known_fail.list`` is empty.
+``m_all_hit_random.alt`` fails, because the all-hit rate on random
+single-line reads is under its target (Targets not met or not measured). It
+is listed in ``dv/tests/known_fail.list``.
