@@ -254,7 +254,7 @@ endif
 # coverage check. CI_PROOFS are the entries of FORMAL_PROOFS that CI runs, one a
 # line. An entry joins them only if it ends within ten minutes on one core and
 # reaches every goal of its tasks. ci_noninterference checks noninterference to
-# depth 11, where both copies claim a line and draw a victim. ci_pointers proves
+# depth 12, where both copies claim a line and draw a victim. ci_pointers proves
 # no pointer property and took 537 s on six cores, so it is left to make formal.
 # issue_arb_pairs16 stays there too, because its abc pdr task ended in 75 s on
 # one idle core but gave no answer in 13 minutes on the loaded machine.

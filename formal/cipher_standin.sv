@@ -32,6 +32,17 @@ module cb_cipher
     output logic                          key_busy_o
 );
 
+  // RESET
+  // The units of cb_cipher each hold one reset stage, so the stand-in holds
+  // one too and leaves reset with the rest of the slice.
+  logic rst_n;
+
+  cb_rst_stage u_rst_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned StreamW = $clog2(NumStreams);
   localparam int unsigned CountW = 8;
   localparam int unsigned BusyCycles = 2;
@@ -43,8 +54,8 @@ module cb_cipher
   logic [1:0] current_busy_q;
   logic [1:0] next_busy_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       key_current_q  <= '0;
       key_rand_q     <= '0;
       current_busy_q <= 2'(BusyCycles);
@@ -80,8 +91,8 @@ module cb_cipher
   cb_pipe_t [Stages:1] pipe_q;
   logic     [Stages:1] pipe_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pipe_valid_q <= '0;
     end else begin
       pipe_valid_q[1] <= issue_valid_i;
@@ -133,8 +144,8 @@ module cb_cipher
     if (rand_pop_i.sys_pop) pop[SysStream] = 1'b1;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       stored_q <= '0;
       count_q  <= '0;
     end else if (rand_key_load_i) begin
@@ -162,8 +173,8 @@ module cb_cipher
   logic switched_q;
   logic key_loaded_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       switched_q   <= 1'b0;
       key_loaded_q <= 1'b0;
     end else begin

@@ -79,11 +79,20 @@ module mshr_lines
   logic                            mem_err;
   cb_err_evt_t                     err;
 
+  // RESET
+  logic unit_rst_n;
+
+  unit_reset u_reset (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .unit_rst_no(unit_rst_n)
+  );
+
   cb_mshr #(
       .Cfg(Cfg)
   ) u_mshr (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (unit_rst_n),
       .t3_i          (t3_i),
       .hold_back_i   (hold_back_i),
       .rsp_hold_o    (rsp_hold),
@@ -154,7 +163,6 @@ module mshr_lines
   end
 
   always_comb begin
-    assume (rst_ni == !first_q);
     assume (t3_i.op.kind inside {OpNone, OpRead, OpWrite, OpStash});
     assume (t3_i.valid || t3_i.op.kind == OpNone);
     assume (!t3_i.hit && !t3_i.sae && !t3_i.tag_uncorr);

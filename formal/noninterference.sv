@@ -88,6 +88,15 @@ module noninterference
     cfg_regs.draining = '0;
   end
 
+  // RESET
+  logic unit_rst_n;
+
+  unit_reset u_reset (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .unit_rst_no(unit_rst_n)
+  );
+
   // COPIES
   logic          [Copies-1:0][NumPorts-1:0] lreq_valid;
   cb_lreq_t      [Copies-1:0][NumPorts-1:0] lreq;
@@ -111,7 +120,7 @@ module noninterference
         .Reads(Reads)
     ) u_copy (
         .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
+        .rst_ni        (unit_rst_n),
         .lreq_valid_i  (lreq_valid[copy]),
         .lreq_i        (lreq[copy]),
         .lreq_data_i   (lreq_data[copy]),
@@ -210,7 +219,7 @@ module noninterference
 
   always_ff @(posedge clk_i) begin
     first_q   <= 1'b0;
-    started_q <= !first_q;
+    started_q <= rst_ni;
   end
 
   settings_contract #(
@@ -233,8 +242,7 @@ module noninterference
   end
 
   always_comb begin
-    assume (rst_ni == !first_q);
-    assume (rand_key_load_i == (!first_q && !started_q));
+    assume (rand_key_load_i == (rst_ni && !started_q));
     assume (32'(part) < NumParts);
     for (int unsigned index = 0; index < Requests; index++) begin
       assume (!request[index].line[LineAddrW-1]);

@@ -8,11 +8,11 @@ installcover install
 [options]
 vcd_sim on
 mode bmc
-goals: depth 22
-rekeygoals: depth 19
-flipgoals: depth 18
-cigoals: depth 15
-installcover: depth 24
+goals: depth 23
+rekeygoals: depth 20
+flipgoals: depth 19
+cigoals: depth 16
+installcover: depth 25
 installcover: expect fail
 
 [engines]
@@ -22,11 +22,11 @@ each: abc bmc3 -a -x
 install: abc bmc3
 
 [script]
-idle: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G Reach=7
-ciidle: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G GoalSet=5'b10110 -G Reach=5
-install: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G GoalSet=5'b00001 -G Reach=1
-rekey: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G InRekey=1 -G Reach=5
-flip: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G InRekey=2 -G Reach=3
+idle: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_rst_stage.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv unit_reset.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G Reach=7
+ciidle: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_rst_stage.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv unit_reset.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G GoalSet=5'b10110 -G Reach=5
+install: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_rst_stage.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv unit_reset.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G GoalSet=5'b00001 -G Reach=1
+rekey: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_rst_stage.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv unit_reset.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G InRekey=1 -G Reach=5
+flip: read_slang --allow-use-before-declare cb_pkg_narrow.sv cb_rst_stage.sv cb_fifo.sv cb_rr_arb.sv cb_ram_sp.sv cb_ram_1r1w.sv cb_part_queue.sv cb_issue_arb.sv cb_xbar_wbuf.sv cb_xbar_fifo.sv cb_xbar_ingress.sv cb_xbar_wdata.sv cb_xbar_issue.sv cb_xbar_slice.sv cb_tag_bank.sv cb_tag_sel.sv cb_tag_wbuf.sv cb_front_buf.sv cb_tag_init.sv cb_tag_port.sv cb_tag_inv.sv cb_tag_post.sv cb_tag_probe.sv cb_tag_decode.sv cb_tag_victim.sv cb_tag_pick.sv cb_tag_evt.sv cb_tag.sv cb_rekey.sv cb_data_pkg.sv cb_data_bank.sv cb_data_free.sv cb_data_resv.sv cb_data_track.sv cb_data_check.sv cb_data_merge.sv cb_data_stage.sv cb_data_access.sv cb_data_read.sv cb_data_release.sv cb_data_inval.sv cb_data_resp.sv cb_data.sv cb_evict.sv cb_mem.sv cb_mshr_wb.sv cb_mshr_buf.sv cb_mshr_rsp.sv cb_mshr_part.sv cb_mshr_entry.sv cb_mshr_mem.sv cb_mshr_decide.sv cb_mshr_k.sv cb_mshr_stat.sv cb_mshr.sv cb_maint.sv cb_slice_ctl.sv cb_slice_evt.sv cb_slice.sv proof_pkg.sv held_value.sv settings_contract.sv request_contract.sv secded_enc_standin.sv secded_dec_standin.sv cipher_standin.sv mem_model.sv slice_copy.sv pointer_check.sv pointer_bind.sv unit_reset.sv reach_goals.sv warm_taps.sv pointers.sv --top pointers -G InRekey=2 -G Reach=3
 prep -top pointers
 select -assert-min 8 c:$driver$*u_tag.u_init.busy_q c:$driver$*u_port.init_busy_q c:$driver$*u_data.u_stage.init_done_q c:$driver$*u_data.u_free.free_q* c:$driver$*u_evict.occ_q* %u %u %u %u
 techmap -map warm_map.v c:$driver$*u_tag.u_init.busy_q c:$driver$*u_port.init_busy_q c:$driver$*u_data.u_stage.init_done_q c:$driver$*u_data.u_free.free_q* c:$driver$*u_evict.occ_q* %u %u %u %u
@@ -44,6 +44,7 @@ setundef -anyseq
 
 [files]
 rtl/cb_pkg_narrow.sv
+rtl/cb_rst_stage.sv
 rtl/cb_fifo.sv
 rtl/cb_rr_arb.sv
 rtl/cb_ram_sp.sv
@@ -112,6 +113,7 @@ harness/mem_model.sv
 harness/slice_copy.sv
 harness/pointer_check.sv
 harness/pointer_bind.sv
+harness/unit_reset.sv
 harness/reach_goals.sv
 harness/warm_taps.sv
 harness/warm_map.v

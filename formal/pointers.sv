@@ -58,6 +58,15 @@ module pointers
     cfg_regs.draining = '0;
   end
 
+  // RESET
+  logic unit_rst_n;
+
+  unit_reset u_reset (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .unit_rst_no(unit_rst_n)
+  );
+
   // SLICE
   logic [NumPorts-1:0] lreq_ready;
   cb_slice_status_t    status;
@@ -77,7 +86,7 @@ module pointers
       .Reads(Reads)
   ) u_copy (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (unit_rst_n),
       .lreq_valid_i  (lreq_valid_i),
       .lreq_i        (lreq_i),
       .lreq_data_i   (lreq_data_i),
@@ -132,7 +141,6 @@ module pointers
   );
 
   always_comb begin
-    assume (rst_ni == !first_q);
     assume (!maint_i.start || (!status.maint.busy && maint_i.op != MaintReassign));
     assume (32'(maint_i.cluster) < Clusters);
     assume (32'(maint_i.pid) < NumParts);

@@ -32,6 +32,15 @@ module port_order
   localparam int unsigned PageLines = 4096 >> LineOffW;
   localparam int unsigned PageLineW = $clog2(PageLines) + 2;
 
+  // RESET
+  logic unit_rst_n;
+
+  unit_reset u_reset (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .unit_rst_no(unit_rst_n)
+  );
+
   // DESIGN
   cb_up_rsp_t                    axi_rsp;
   logic                          lreq_valid;
@@ -61,7 +70,7 @@ module port_order
       .PortId(0)
   ) u_port (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (unit_rst_n),
       .ready_i      (ready_i),
       .axi_req_i    (axi_req_i),
       .axi_rsp_o    (axi_rsp),
@@ -79,7 +88,7 @@ module port_order
       .Cfg(Cfg)
   ) u_ret (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (unit_rst_n),
       .rsp_rd_valid_i(rsp_rd_valid),
       .rsp_rd_i      (rsp_rd),
       .rsp_rd_ready_o(rsp_rd_ready),
@@ -169,14 +178,12 @@ module port_order
   // Full-line INCR bursts of IDs 0 and 1 inside one 4 KiB page, reads of up
   // to four lines and writes of one. W follows its AW with every strobe set
   // and zero data, because the proof is about order and not about merging.
-  logic       first_q = 1'b1;  // formal start only
   cb_up_req_t req_q;
   logic       ar_wait_q;
   logic       aw_wait_q;
   logic       w_wait_q;
 
   always_ff @(posedge clk_i) begin
-    first_q   <= 1'b0;
     req_q     <= axi_req_i;
     ar_wait_q <= axi_req_i.ar_valid && !axi_rsp.ar_ready;
     aw_wait_q <= axi_req_i.aw_valid && !axi_rsp.aw_ready;
@@ -184,7 +191,6 @@ module port_order
   end
 
   always_comb begin
-    assume (rst_ni == !first_q);
     assume (axi_req_i.ar.burst == BurstIncr && axi_req_i.ar.size == 3'(LineOffW));
     assume (axi_req_i.ar.len < 8'd4 && axi_req_i.ar.id < UpIdW'(2));
     assume ((PageLineW'(axi_req_i.ar.addr[11:LineOffW]) + PageLineW'(axi_req_i.ar.len)) <

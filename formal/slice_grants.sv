@@ -51,12 +51,21 @@ module slice_grants
     assign lreq_part[port] = NumParts'(1) << lreq_i[port].pid;
   end
 
+  // RESET
+  logic unit_rst_n;
+
+  unit_reset u_reset (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .unit_rst_no(unit_rst_n)
+  );
+
   cb_xbar_slice #(
       .Cfg    (Cfg),
       .SliceId(0)
   ) u_slice (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (unit_rst_n),
       .lreq_valid_i (lreq_valid_i),
       .lreq_i       (lreq_i),
       .lreq_part_i  (lreq_part),
@@ -121,7 +130,6 @@ module slice_grants
   end
 
   always_comb begin
-    assume (rst_ni == !first_q);
     assume (rekey_share_i < ShareW'(16));
     assume (32'(watch_i) < NumParts && 32'(commit_i.pid) < NumParts);
     assume (!commit_i.valid || issued_any[commit_i.pid]);
