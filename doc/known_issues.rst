@@ -25,19 +25,19 @@ Not built
   be reachable from reset, so across rekeys, maintenance and evictions from
   reset both properties are checked in simulation only (``slice_pair.alt``,
   ``slice_pair.rekey.alt``).
-- Noninterference is checked to a bounded depth only (16 in ``make formal``,
-  11 in CI), from a warm start, with the harness loading ``RAND_KEY`` once
+- Noninterference is checked to a bounded depth only (17 in ``make formal``,
+  12 in CI), from a warm start, with the harness loading ``RAND_KEY`` once
   after reset, because the specification gives isolation only between two
   loads and the copies' decisions are compared as they are made. The bytes
   an install writes and the later hit on the installed line lie past that
   depth and are checked in simulation only (``slice_pair.alt``,
   ``slice_pair.rekey.alt``, ``s3_noninterference``).
-- ``port_order`` runs at depth 11 on a line of one 8-byte beat, so a burst
+- ``port_order`` runs at depth 12 on a line of one 8-byte beat, so a burst
   of lines is a burst of beats and the data beats of a line are not split.
 - ``slice_persist`` is proved at 4 partitions only, with 2 and with 14 issue
   credits, because at 16 partitions abc pdr gave no answer and cb_part_queue
   refuses the queue of one entry that would shrink the model.
-- ``mshr_lines`` takes tag misses only and runs to depth 20, so SAEs,
+- ``mshr_lines`` takes tag misses only and runs to depth 21, so SAEs,
   installs and maintenance reach the MSHR checker in simulation only.
 - The grant count at 16 partitions with 8-bit weights is proved in steps
   (``issue_arb_pairs16``: each other partition's count, the steps adding up
@@ -128,7 +128,7 @@ Targets not met or not measured
   paths of these parts by 50 to 125 ps from build to build, and the composed
   block meets (+62.1 ps). Registering the B arbiter's requests gave the
   cb_top part +29.7 ps but adds a cycle to every B and needs the same-ID
-  order proof at depth 12, so it was not landed.
+  order proof at depth 13, so it was not landed.
 - The rate targets are reported but not applied at the reduced size in
   Verilator, because the reorder buffer of 32 lines per port (64 at full
   size) limits what one port keeps in flight (0.727 lookups per cycle per

@@ -32,9 +32,9 @@ flag per goal and asserts that not every flag is set. Every other assertion
 is removed from the model, and the assumptions stay. The task runs abc bmc3
 with ``expect fail``, so it passes only when the engine finds a trace in
 which every goal has held, and ``formal/cover_steps.py`` then reads from that
-trace the first step at which each goal held. Steps count clock cycles, and
-step 0 is the reset cycle. Where the trace leaves a goal undefined, it is
-printed as ``<=N``, N being the step at which the engine saw every goal.
+trace the first step at which each goal held. Steps count clock cycles from
+step 0. Where the trace leaves a goal undefined, it is printed as ``<=N``, N
+being the step at which the engine saw every goal.
 
 The whole-slice proofs and ``port_order`` check their goals and their
 properties in one run instead (the ``goals`` tasks). The harness keeps its
@@ -47,6 +47,17 @@ output names, and prints the step at which each goal first fails, which is
 the first step at which the goal can hold under the contract. sby itself
 calls such a run undecided, because it reads only the first failed output of
 bmc3, so its verdict is not used for these tasks.
+
+Every laid-out unit holds its registers in reset for one clock edge after its
+``rst_ni`` rises (``cb_rst_stage``). The harnesses of ``port_order``,
+``mshr_lines``, ``slice_persist`` and the whole-slice proofs therefore drive
+the units' reset from ``formal/unit_reset.sv``, which is low in step 0 only,
+and hold their own reset low in steps 0 and 1. Their contracts, models and
+checkers run on their own reset, so they leave reset at step 2 together with
+the units, and an input that a unit drops in step 1 is dropped by the
+harness too. The cipher stand-in holds one stage, as each unit of cb_cipher
+does. The arbiter and queue proofs drive units without a stage, and their
+reset is low in step 0 only.
 
 The proof front end rejects the implication and ``$onehot0`` in the RTL's own
 assertions, so the flow reads a build copy of each RTL file in which every
@@ -65,14 +76,16 @@ Results
 -------
 
 Run times are wall times of one entry (cover task and proof, or goals
-tasks) on the shared development machine, at a load of 35 to 60 on its eight
-cores, and include reading the RTL. The unit rows and ``port_order`` are
-from ``make ci-formal OUT=build/ci2 JOBS=2`` on commit 24a760f, whose RTL is
-that of main commit f7333ee. The noninterference row is from its goals
-task on commit ae71bd5, at a load of about 18. The pointers row is from the
-goals tasks described under Pointers, which ran on the RTL of commit
-ae50db1, before cb_maint, cb_slice, cb_slice_ctl, cb_data_free and the
-crossbar's ingress changed.
+tasks) on the shared development machine, and include reading the RTL. The
+unit rows and ``port_order`` are from ``make formal
+FORMAL_PROOFS=<entry>`` on commit d5e8e3b, whose RTL is that of commit
+f96e05b, with each entry alone on one core (``taskset``) at a load of 6 to 14
+on the machine's eight cores. The arbiter and queue entries gave the same
+goal steps on commit 720f5f1, before the reset stage. The noninterference
+row is described under Goals and depth. The pointers row is from the goals
+tasks described under Pointers, which ran on the RTL of commit ae50db1,
+before the reset stage and before cb_maint, cb_slice, cb_slice_ctl,
+cb_data_free and the crossbar's ingress changed.
 
 .. list-table::
    :header-rows: 1
@@ -91,8 +104,8 @@ crossbar's ingress changed.
        grant per cycle at most, only in an issue slot, only to an eligible
        partition, and a slot with any work is never idle.
      - abc pdr, unbounded
-     - tight bound 16, service wait 18
-     - 11 s
+     - tight bound 9, service wait 18
+     - 2 s
    * - ``issue_arb_slots``
      - as above
      - A partition that stays eligible is granted within
@@ -100,22 +113,22 @@ crossbar's ingress changed.
        slots, the bound of *Cutbank-SLC interface specification*, section
        Issue and memory rates.
      - smtbmc with bitwuzla, k-induction of length 4
-     - tight bound 11, service wait 18
-     - 29 s
+     - tight bound 18, service wait 18
+     - 5 s
    * - ``issue_arb_grants8``
      - cb_issue_arb, 8 partitions, 2-bit weights
      - The grant count of ``issue_arb_grants`` for a partition that the
        solver picks, with the rotation lemmas below.
      - smtbmc with bitwuzla, k-induction of length 1
-     - tight bound 16, service wait 18
-     - 322 s
+     - tight bound 18, service wait 18
+     - 13 s
    * - ``issue_arb_grants16``
      - cb_issue_arb, 16 partitions, 1-bit weights
      - The grant count of ``issue_arb_grants8`` at the slice's partition
        count, where every quantum is one grant.
      - smtbmc with bitwuzla, k-induction of length 1
      - tight bound 18, service wait 18
-     - 37 s
+     - 6 s
    * - ``issue_arb_pairs16``
      - cb_issue_arb, 16 partitions, 8-bit weights
      - While a partition that the solver picks waits, each other partition
@@ -123,7 +136,7 @@ crossbar's ingress changed.
        at most S grants to others (see Grant bound at 16 partitions).
      - smtbmc with yices, k-induction of length 1, and abc pdr, four tasks
      - full quantum of two or more 18, service wait 18
-     - 91 s (``make formal``)
+     - 91 s (``make formal`` on commit f11d355)
    * - ``queue_pointers``
      - cb_fifo and cb_part_queue, depth 3
      - Count within depth, commit <= issue <= write on the ring, and both
@@ -133,7 +146,7 @@ crossbar's ingress changed.
        reordered across a rewind.
      - abc pdr, unbounded
      - FIFO wrap 4, queue wrap 4, rewind of two 5
-     - 20 s
+     - 2 s
    * - ``slice_persist``
      - cb_xbar_slice, 4 partitions, queues of depth 2, 2 ingress entries,
        2 write slots per port and 2 issue credits
@@ -142,14 +155,14 @@ crossbar's ingress changed.
        its own request is retried, and its grant always takes its install or
        its oldest unissued request.
      - abc pdr, unbounded
-     - queued grant after two 5, install 7, grant after retry 7
-     - 92 s
+     - queued grant after two 6, install 2, grant after retry 8
+     - 19 s
    * - ``slice_persist14``
      - as above, with the design's 14 issue credits
      - as above
      - abc pdr, unbounded
-     - 5, 7, 7
-     - 284 s (``make formal``)
+     - 6, 2, 8
+     - 17 s (``make formal``)
    * - ``mshr_lines``
      - cb_mshr, 2 MSHRs, 2 targets each
      - No two valid MSHRs in the miss phase hold the same line. A miss that
@@ -157,9 +170,9 @@ crossbar's ingress changed.
        MSHR or a free slot of the matching one). Every response leaves for a
        slot that holds a request and has not been answered, and an MSHR
        retires only after each of its targets was due and answered.
-     - abc bmc3, depth 20 from reset
-     - both MSHRs 7, merge 3, read answer 6, retire of two targets 7
-     - 626 s
+     - abc bmc3, depth 21 from reset
+     - both MSHRs 6, merge 4, read answer 7, retire of two targets 8
+     - 67 s
    * - ``port_order``
      - cb_port and cb_xbar_ret, 4 reorder-buffer and write-tracker entries,
        4 slices answering in any order, a line of one 8-byte beat
@@ -168,9 +181,9 @@ crossbar's ingress changed.
        burst of its ID has ended. Its beats carry its own lines in address
        order with RLAST on beat LEN, and its B carries the response of its own
        line.
-     - abc bmc3 -a, depth 11 from reset
-     - write behind 9, read burst behind 10
-     - 73 s (``make formal`` on commit 08e3abb)
+     - abc bmc3 -a, depth 12 from reset
+     - write behind 10, read burst behind 11
+     - 17 s
    * - ``noninterference``
      - Two copies of cb_xbar_slice and cb_slice with their memories, the
        proof configuration below
@@ -182,10 +195,10 @@ crossbar's ingress changed.
        request of p of its own kind that was sent, and none is answered twice.
        Each decision of K and each line write of p agrees in both copies (see
        Noninterference).
-     - abc bmc3 -a, depth 16 from a warm start, 11 in CI
-     - free line claimed 10, victim 10, other partition's miss answered 13,
-       line of p written 13, read miss of p answered 15
-     - 1,696 s on ff64192 (``make formal``)
+     - abc bmc3 -a, depth 17 from a warm start, 12 in CI
+     - free line claimed 11, victim 11, other partition's miss answered 14,
+       line of p written 14, read miss of p answered 16
+     - 570 s (``make formal``)
    * - ``pointers``
      - cb_xbar_slice and cb_slice with its memory, the proof configuration
        below, rekey and maintenance engines live
@@ -193,7 +206,7 @@ crossbar's ingress changed.
        pointer names a data line whose reverse pointer is valid and names the
        tag, every valid reverse pointer names a valid tag that points back,
        and no two valid tags of either epoch hold the same line.
-     - abc bmc3 -a, depths 22, 19 and 18 from warm starts, 15 in CI
+     - abc bmc3 -a, depths 23, 20 and 19 from warm starts, 16 in CI
      - quiet point 3, maintenance invalidation 13, eviction 14, SAE 17,
        walk finds an old tag 7, relocation 18, end of the rekey 16, install not
        reached by 18; not proved
@@ -491,7 +504,7 @@ cluster.
 Decisions
 ^^^^^^^^^
 
-A hit of p on a line that p's own miss installed comes about 28 steps after
+A hit of p on a line that p's own miss installed comes about 29 steps after
 the warm start, too deep for the engine on two slices. So the harness also
 compares the decisions that fix p's later outcomes, in the cycle that the
 later copy makes each one (``formal/ni_decisions.sv``). Each copy records them
@@ -546,18 +559,20 @@ for the other partition's miss:
   leaves K1, is answered while a request of p is in flight;
 - a write hit or an install writes a line of p in both copies.
 
-In the simulator, on the proof configuration with memory answering in the
-next cycle, a read of p sent at step 2 missed, was answered at step 15 and
-installed at step 24, and reads of the same line sent right after the answer
-waited behind the install and hit, answered at steps 29 and 30.
+In the simulator, on the proof configuration before the reset stage and with
+memory answering in the next cycle, a read of p sent at step 2 missed, was
+answered at step 15 and installed at step 24, and reads of the same line sent
+right after the answer waited behind the install and hit, answered at steps
+29 and 30.
 
 The ``goals`` task checks the property, the decision checks and the five
-goals to depth 16, that is steps 0 to 15. On commit ae71bd5 (``make formal
-FORMAL_PROOFS=noninterference:noninterference:goals``, 1,881 s of wall time,
-of which 248 s elaboration, at a load of about 18) it solved every step with
-no assertion failed and reached the goals at these steps. On the RTL of
-commit ff64192 the same run passed in 1,696 s with the goals at the same
-steps.
+goals to depth 17, that is steps 0 to 16. On commit d5e8e3b (the RTL of
+commit f96e05b, ``make formal
+FORMAL_PROOFS=noninterference:noninterference:goals`` alone on one core, 570 s
+of wall time, of which 168 s elaboration, at a load of 8 to 12) it solved
+every step with no assertion failed and reached the goals at these steps.
+Each goal is one step later than at depth 16 before the reset stage (commit
+ff64192, 1,696 s), because the slice leaves reset one step later.
 
 .. list-table::
    :header-rows: 1
@@ -566,25 +581,25 @@ steps.
    * - Goal
      - First step
    * - Read miss of p answered in both copies
-     - 15
+     - 16
    * - Free line claimed in both copies
-     - 10
+     - 11
    * - Victim drawn in p's cluster in both copies
-     - 10
+     - 11
    * - Other partition's miss answered while p waits
-     - 13
+     - 14
    * - Line of p written in both copies
-     - 13
+     - 14
 
-Step 15 alone took 19 of the 27 minutes of solving. The depth holds an
+Step 16 alone took 307 of the 400 s of solving. The depth holds an
 allocating miss of p through its line claim and its victim, and the answer
-of a read miss. The install of the claimed line (near step 24) and the hit
-on it (near step 28) lie beyond it, so the bytes that an install writes are
+of a read miss. The install of the claimed line (near step 25) and the hit
+on it (near step 29) lie beyond it, so the bytes that an install writes are
 compared in simulation only, while the line it will write is compared at
-step 10.
+step 11.
 
-``ci_noninterference`` checks the same assertions to depth 11 with the claim
-and victim goals, which are reached at step 10 (see Continuous integration).
+``ci_noninterference`` checks the same assertions to depth 12 with the claim
+and victim goals, which are reached at step 11 (see Continuous integration).
 
 Noninterference is not proved for unbounded time. A relational invariant
 across the two copies, which would close the proof by induction, would
@@ -664,12 +679,20 @@ pointer assertions removed, and found it at step 21 (``make formal
 FORMAL_PROOFS=pinstall:pointers:installcover`` on commit 277b912, 595 s;
 the entry itself failed, because ``cover_steps.py`` then read every goal of
 the harness instead of the one kept, and the step was read from its trace
-with the corrected script). So the goals task needs depth 22, and its step time grew from under a minute
-at step 12 to 30 minutes at step 18. The install is beyond what the task
-reached, and the pointer property is not proved.
+with the corrected script). So the goals task needed depth 22 on that RTL,
+and its step time grew from under a minute at step 12 to 30 minutes at step
+18. The install is beyond what the task reached, and the pointer property is
+not proved.
 
-``ci_pointers`` checks the property to depth 15 with the quiet point, the
-maintenance invalidation and the capacity eviction.
+``ci_pointers`` checks the property with the quiet point, the maintenance
+invalidation and the capacity eviction, which it reached within depth 15 on
+that RTL.
+
+These runs came before the units' reset stage, which holds the slice in
+reset for one more step. Each depth in ``formal/pointers.sby`` was raised by
+one for it (23, 20 and 19, 16 for ``ci_pointers`` and 25 for
+``installcover``), as for ``noninterference``, whose goals all moved by one
+step. The pointer tasks have not been run on the staged RTL.
 
 Induction
 ~~~~~~~~~
@@ -738,8 +761,9 @@ many free-line claims, victims and line writes were compared in both
 copies, and it fails when any of the three is zero. Both tests compared 8
 claims, 17 victims and 32 line writes with the default seed, and both
 passed with ``SEED=2``, ``3`` and ``4`` added to their commands as well (on
-commit ae71bd5). With the fault below in which an allocating miss draws from
-another partition's stream, ``same_decision_a`` failed at request 12 and
+commit ae71bd5, and again on commit d5e8e3b with the reset stage). With the
+fault below in which an allocating miss draws from another partition's
+stream, ``same_decision_a`` failed at request 12 and
 ``same_outcome_a`` only at request 17.
 
 The crossbar takes every response that the slice sends, and its ready only
@@ -757,10 +781,10 @@ testbench asserts that each one follows a cycle with its ready set
      - Options
    * - ``slice_pair.alt``
      - ``tests.list``
-     - ``+maint``, about 45 s
+     - ``+maint``, 2 s
    * - ``slice_pair.rekey.alt``
      - ``tests.list``
-     - ``+rekey +maint``, about 65 s
+     - ``+rekey +maint``, 10 s
 
 Split of the cipher
 -------------------
@@ -788,7 +812,7 @@ CI runs ``make ci-formal``, which takes the entries of ``CI_PROOFS`` in the
 ``Makefile`` from ``FORMAL_PROOFS``. An entry joins ``CI_PROOFS`` only if it
 ends within ten minutes on one core and reaches every goal of its tasks. Four
 of the five properties of the specification are in it: noninterference as
-``ci_noninterference`` (depth 11, where both copies claim a line and draw a
+``ci_noninterference`` (depth 12, where both copies claim a line and draw a
 victim), the MSHR lines (``mshr_lines``), same-ID order (``port_order``) and
 the grant bound (``slice_persist`` and the arbiter entries). ``ci_pointers``
 proves no pointer property within its depth, so it left CI and runs in
@@ -797,19 +821,10 @@ task (``pairbudget16w``) ended in 75 s on an idle core but gave no answer in
 13 minutes at a load of about 14, which would hold CI up to the proofs'
 wall-clock limit.
 
-In the pinned two-core CI run of commit 877733f (*Cutbank-SLC sign-off*,
-section CI runs) the nine entries passed, and ``ci_noninterference`` took
-667 s with its goals at steps 10, 10.
-
-``make ci-formal OUT=build/ci2 JOBS=2`` on commit 24a760f (the RTL of main
-commit f7333ee) passed all ten entries in 2,011 s of wall time, under
-``taskset -c 2-7`` on the shared machine at a load of 65 to 80. An earlier
-run on commit 277b912 (the RTL of ae50db1), at a load of 35 to 52, passed
-all ten in 1,486 s. In both runs ``port_order`` still proved reads and
-writes in two tasks, each with the other channel idle. It now proves both
-channels together in one task, which passed with the same goal steps in
-73 s (``make formal FORMAL_PROOFS=port_order:port_order:goals`` on commit
-08e3abb).
+On commit d5e8e3b (the RTL of commit f96e05b) every entry of ``CI_PROOFS``
+passed, each run alone on one core by ``make formal FORMAL_PROOFS=<entry>``
+under ``taskset``, at a load of 6 to 14 on the shared machine. ``make
+ci-formal JOBS=1`` on one core passed all nine in 279 s of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -820,38 +835,35 @@ channels together in one task, which passed with the same goal steps in
      - Goals, first step
      - Wall time
    * - ``ci_noninterference``
-     - 11
-     - free line claimed in both copies 10, victim drawn in both copies 10
-     - 327 s on one core, of which elaboration 283 s (``make formal
-       FORMAL_PROOFS=ci_noninterference:noninterference:cigoals`` under
-       ``taskset -c 7`` on commit 7a6681b, at a load of about 18)
-   * - ``ci_pointers``
-     - 15
-     - capacity eviction 14, maintenance invalidation 14, quiet point with a
-       line resident 3
-     - 963 s, of which elaboration 758 s
+     - 12
+     - free line claimed in both copies 11, victim drawn in both copies 11
+     - 182 s, of which elaboration 160 s
    * - ``port_order``
-     - 11
-     - read burst behind 10, write behind 9
-     - 326 s, as two tasks of one channel each
+     - 12
+     - read burst behind 11, write behind 10
+     - 17 s
    * - ``slice_persist``
      - unbounded
-     - 5, 7, 7
-     - 92 s
+     - 6, 2, 8
+     - 19 s
    * - ``mshr_lines``
-     - 20
-     - 7, 3, 6, 7
-     - 626 s
+     - 21
+     - 6, 4, 7, 8
+     - 67 s
    * - ``issue_arb_grants``, ``issue_arb_slots``, ``issue_arb_grants8``,
        ``issue_arb_grants16``, ``queue_pointers``
      - unbounded
      - as in Results
-     - 11 s, 29 s, 322 s, 37 s and 20 s
+     - 2 s, 5 s, 13 s, 6 s and 2 s
 
-The elaboration of two slices takes 370 s of processor time (68 s to read
-the RTL, 36 s to prepare the model and 266 s to write the AIGER file, most of
-it in the optimizer's clean-up passes), and one slice 173 s, so the two
-``ci_`` entries are longer than a few minutes even on an idle core. The same-ID
+``ci_pointers`` (depth 16) has not been run on the staged RTL. On the RTL of
+commit ae50db1, at depth 15, it reached the capacity eviction and the
+maintenance invalidation at step 14 and a quiet point with a line resident at
+step 3, in 963 s of which elaboration took 758 s.
+
+Most of the time of ``ci_noninterference`` is the elaboration of two slices
+(32 s to read the RTL, 19 s to prepare the model and 108 s to write the
+AIGER file), so the entry takes minutes even on an idle core. The same-ID
 order of the port also stays in CI in simulation, as ``cb_port.order.alt``
 of ``tests.list``.
 
@@ -991,8 +1003,8 @@ These earlier tries at the whole count are kept in
 
 ``slice_persist`` is proved at 4 partitions with the package narrowed by
 ``narrow_pkg.py``, with 2 issue credits and, as ``slice_persist14``, with
-the design's 14 (abc pdr, 284 s of wall time in ``make formal`` on commit
-7a45cd4). At the slice's 16 partitions abc pdr gave no answer
+the design's 14 (abc pdr, 17 s of wall time alone on one core on commit
+d5e8e3b). At the slice's 16 partitions abc pdr gave no answer
 within 1,100 s in the earlier round, on the crossbar slice with one enqueue
 per slice and a single queue RAM. The 16-partition task (``parts16``) stays
 in ``formal/slice_grants.sby`` and is not in ``make formal``. A queue of one
@@ -1055,7 +1067,7 @@ round were run in it.
 Not proved
 ----------
 
-- Noninterference is checked to depth 16 only, not proved for unbounded
+- Noninterference is checked to depth 17 only, not proved for unbounded
   time. The install of a line that p's miss claimed, and p's later hit on
   it, lie beyond that depth. The line is compared when it is claimed, and
   the bytes that an install writes are compared in simulation only.
@@ -1084,3 +1096,10 @@ In the clean-clone CI run of commit 7886ade (``.ci/run`` on five and then
 six cores of the shared machine, beside other runs), all ten entries of
 ``CI_PROOFS`` passed, and ``ci_noninterference`` took 782 s and
 ``ci_pointers`` 537 s.
+
+Before the reset stage, in the pinned two-core CI run of commit 877733f
+(*Cutbank-SLC sign-off*, section CI runs), the nine entries passed, and
+``ci_noninterference`` took 667 s at depth 11 with its goals at steps 10, 10.
+``make ci-formal OUT=build/ci2 JOBS=2`` passed all ten entries of that time in
+2,011 s on commit 24a760f, at a load of 65 to 80, and in 1,486 s on commit
+277b912, at a load of 35 to 52.
