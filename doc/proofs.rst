@@ -56,8 +56,10 @@ and hold their own reset low in steps 0 and 1. Their contracts, models and
 checkers run on their own reset, so they leave reset at step 2 together with
 the units, and an input that a unit drops in step 1 is dropped by the
 harness too. The cipher stand-in holds one stage, as each unit of cb_cipher
-does. The arbiter and queue proofs drive units without a stage, and their
-reset is low in step 0 only.
+does. The pointer checker is bound into cb_slice and runs on the units'
+reset, but its quiet point needs two cycles without issue, so it checks
+nothing before step 3. The arbiter and queue proofs drive units without a
+stage, and their reset is low in step 0 only.
 
 The proof front end rejects the implication and ``$onehot0`` in the RTL's own
 assertions, so the flow reads a build copy of each RTL file in which every
@@ -692,7 +694,9 @@ These runs came before the units' reset stage, which holds the slice in
 reset for one more step. Each depth in ``formal/pointers.sby`` was raised by
 one for it (23, 20 and 19, 16 for ``ci_pointers`` and 25 for
 ``installcover``), as for ``noninterference``, whose goals all moved by one
-step. The pointer tasks have not been run on the staged RTL.
+step. Of the pointer entries only ``ci_pointers`` has been run on the staged
+RTL (see Continuous integration), and its eviction and maintenance goals
+moved by one step too.
 
 Induction
 ~~~~~~~~~
@@ -856,10 +860,10 @@ ci-formal JOBS=1`` on one core passed all nine in 279 s of wall time.
      - as in Results
      - 2 s, 5 s, 13 s, 6 s and 2 s
 
-``ci_pointers`` (depth 16) has not been run on the staged RTL. On the RTL of
-commit ae50db1, at depth 15, it reached the capacity eviction and the
-maintenance invalidation at step 14 and a quiet point with a line resident at
-step 3, in 963 s of which elaboration took 758 s.
+``ci_pointers``, which stays in ``make formal``, passed at depth 16 on commit
+5881b1b in 81 s alone on one core. It reached the capacity eviction and the
+maintenance invalidation at step 15 and a quiet point with a line resident at
+step 3 (14, 14 and 3 at depth 15 before the reset stage).
 
 Most of the time of ``ci_noninterference`` is the elaboration of two slices
 (32 s to read the RTL, 19 s to prepare the model and 108 s to write the
