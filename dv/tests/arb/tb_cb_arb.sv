@@ -60,7 +60,7 @@ module tb_cb_arb;
   logic           [NumSlices-1:0][NumPorts-1:0] rsp_rd_dest;
   logic           [NumSlices-1:0][NumPorts-1:0] rsp_wr_dest;
   logic           [NumSlices-1:0][NumParts-1:0] stall_full;
-  logic           [NumSlices-1:0]               ecc_corr;
+  logic           [NumSlices-1:0][          1:0] ecc_corr;  // return queue, ingress queue
   logic           [NumSlices-1:0]               ecc_uncorr;
   cb_err_evt_t    [NumSlices-1:0]               err;
 
