@@ -12,13 +12,14 @@ set_clock_uncertainty 50 [get_clocks clk]
 # PORTS
 # Every port of a unit meets a register of its neighbour, so a fifth of the
 # period is left on each side for the wire and that register, as in synthesis.
-# The earliest change at an input is the clock-to-Q of the neighbour's register
-# at the fast corner with no wire, and an output must hold for the hold time
-# and skew of the register it feeds. The reset comes from the block's reset
-# synchronizer, so its release is timed like any other input.
+# An output must hold its value for port_hold after the clock, and an input is
+# taken to change no earlier, so the hold of a path between two blocks is
+# split between the two layouts with nothing left over. The figure is below
+# the fastest clock-to-Q of the flops at the fast corner (32 ps at small
+# loads). The reset comes from a register on the same clock, so its release
+# is timed at the block's reset stage like any other input.
 set port_delay_max [expr {$clock_period / 5}]
-set input_delay_min 50
-set output_delay_min -25
+set port_hold 25
 set timed_inputs [delete_from_list [all_inputs] [get_ports -quiet clk_i]]
 
 # The neighbour's register hangs on the same clock tree as the unit's own
@@ -31,9 +32,9 @@ if {[llength $clock_pins]} {
   set reference [list -reference_pin [lindex $clock_pins 0]]
 }
 set_input_delay -max $port_delay_max -clock clk {*}$reference $timed_inputs
-set_input_delay -min $input_delay_min -clock clk {*}$reference $timed_inputs
+set_input_delay -min $port_hold -clock clk {*}$reference $timed_inputs
 set_output_delay -max $port_delay_max -clock clk {*}$reference [all_outputs]
-set_output_delay -min $output_delay_min -clock clk {*}$reference [all_outputs]
+set_output_delay -min [expr {-$port_hold}] -clock clk {*}$reference [all_outputs]
 
 # LOADS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $timed_inputs
