@@ -12,8 +12,11 @@ foreach lib $::env(PNR_BC_LIBS) {
 
 # PORT DELAYS
 # Every port but the clock's must get a minimum and a maximum delay. The delay
-# commands are wrapped while the constraints are read, to see which they set.
+# commands are wrapped while the constraints are read, to see which they set
+# and the minimum values they give.
 set delay_kinds [dict create]
+set min_delays [dict create input {} output {}]
+set unparsed_delays 0
 proc names_of {objects} {
   set names {}
   foreach object $objects {
@@ -23,18 +26,32 @@ proc names_of {objects} {
 }
 proc record_delay {direction arguments} {
   set kinds {}
-  foreach word $arguments {
+  set values {}
+  for {set index 0} {$index < [llength $arguments]} {incr index} {
+    set word [lindex $arguments $index]
     if {$word in {-min -max}} {
       lappend kinds [string range $word 1 end]
+    } elseif {$word in {-clock -reference_pin}} {
+      incr index
+    } elseif {[string is double -strict $word] || ![string match -* $word]} {
+      lappend values $word
     }
   }
   if {$kinds eq {}} {
     set kinds {min max}
   }
+  set delay [lindex $values 0]
+  if {[llength $values] != 2 || ![string is double -strict $delay]} {
+    incr ::unparsed_delays
+    return
+  }
   foreach port [names_of [lindex $arguments end]] {
     foreach kind $kinds {
       dict set ::delay_kinds $direction $port $kind 1
     }
+  }
+  if {"min" in $kinds} {
+    dict lappend ::min_delays $direction $delay
   }
 }
 foreach {command direction} {set_input_delay input set_output_delay output} {
@@ -67,6 +84,21 @@ foreach {direction ports} [list input [all_inputs] output [all_outputs]] {
     puts "${direction}_delays both"
   }
 }
+puts "unparsed_delays $unparsed_delays"
+
+# PORT HOLD
+# The latest minimum delay of an input against the shortest hold of an
+# output, which is its minimum delay negated. A block's input must not be
+# taken to change later than its neighbour's output is made to hold.
+set input_mins [dict get $min_delays input]
+set output_mins [dict get $min_delays output]
+if {[llength $input_mins]} {
+  puts "input_min_delay [format %.1f [tcl::mathfunc::max {*}$input_mins]]"
+}
+if {[llength $output_mins]} {
+  puts "output_hold [format %.1f [expr {-[tcl::mathfunc::min {*}$output_mins]}]]"
+}
+
 read_spef -corner WC $results/6_final.spef
 read_spef -corner BC $results/6_final.spef
 set_propagated_clock [all_clocks]

@@ -234,18 +234,20 @@ pnr-signoff:
 	@drc_report=$(PNR_OUT)/reports/asap7/$(PNR_TOP)/base/5_route_drc.rpt; \
 	test -f $$drc_report || { echo "FAIL pnr: no DRC report of the router"; exit 1; }; \
 	drc=$$(grep -c 'violation type' $$drc_report || true); \
-	grep -E '^(setup|hold)_(WC|BC) |^signal_nets |^unrouted_nets |^(input|output)_delays ' \
+	grep -E '^(setup|hold)_(WC|BC) |^(signal|unrouted)_nets |^(input|output)_delays |^unparsed_delays |^input_min_delay |^output_hold ' \
 	  $(PNR_OUT)/check.log > $(PNR_OUT)/summary.txt; \
 	echo "route_drc $$drc" >> $(PNR_OUT)/summary.txt; \
 	sed "s/^/$(PNR_TOP) /" $(PNR_OUT)/summary.txt; \
-	awk '{ seen[$$1] = 1 } \
+	awk '{ seen[$$1] = 1; value[$$1] = $$2 } \
 	  /^(setup|hold)_/ && $$2 < 0 { print "FAIL pnr: $(PNR_TOP) " $$1 " " $$2 " ps"; bad = 1 } \
-	  /^(unrouted_nets|route_drc) / && $$2 > 0 { print "FAIL pnr: $(PNR_TOP) " $$1 " " $$2; bad = 1 } \
+	  /^(unrouted_nets|route_drc|unparsed_delays) / && $$2 > 0 { print "FAIL pnr: $(PNR_TOP) " $$1 " " $$2; bad = 1 } \
 	  /^(input|output)_delays / && $$2 != "both" { print "FAIL pnr: $(PNR_TOP) " $$1 " " $$2; bad = 1 } \
 	  END { \
-	    if (!seen["setup_WC"] || !seen["hold_WC"] || !seen["setup_BC"] || !seen["hold_BC"] || \
-	        !seen["unrouted_nets"] || !seen["route_drc"] || !seen["input_delays"] || \
-	        !seen["output_delays"]) { print "FAIL pnr: $(PNR_TOP) a figure is missing"; bad = 1 } \
+	    split("setup_WC hold_WC setup_BC hold_BC unrouted_nets route_drc input_delays output_delays " \
+	      "unparsed_delays input_min_delay output_hold", figures, " "); \
+	    for (i in figures) if (!seen[figures[i]]) { print "FAIL pnr: $(PNR_TOP) " figures[i] " is missing"; bad = 1 } \
+	    if (seen["input_min_delay"] && seen["output_hold"] && value["input_min_delay"] + 0 > value["output_hold"] + 0) { \
+	      print "FAIL pnr: $(PNR_TOP) inputs may change " value["input_min_delay"] " ps after the clock but outputs hold only " value["output_hold"] " ps"; bad = 1 } \
 	    exit bad }' $(PNR_OUT)/summary.txt
 	@echo "PASS pnr: $(PNR_TOP) laid out"
 
