@@ -109,6 +109,47 @@ foreach corner {WC BC} {
   puts "hold_$corner [format %.1f [worst_slack -min -corner $corner]]"
 }
 
+# RESET RELEASE
+# Recovery and removal are the checks of the asynchronous group. A set or
+# clear pin tied to a constant has none and is left out, and every other one
+# must end a timed recovery path.
+set async_pins {}
+foreach pin [all_registers -async_pins] {
+  if {[sta::pin_sim_logic_value $pin] ni {0 1}} {
+    lappend async_pins [get_full_name $pin]
+  }
+}
+set async_count [llength $async_pins]
+puts "async_pins $async_count"
+foreach corner {WC BC} {
+  foreach {check delay} {recovery max removal min} {
+    set ends [find_timing_paths -path_group asynchronous -path_delay $delay -scenes $corner \
+      -group_path_count [expr {$async_count + 1}] -endpoint_path_count 1]
+    if {[llength $ends]} {
+      set worst [tcl::mathfunc::min {*}[lmap end $ends {get_property $end slack}]]
+      puts "${check}_$corner [format %.1f $worst]"
+    } elseif {$async_count == 0} {
+      puts "${check}_$corner none"
+    }
+    if {$check eq "recovery" && $corner eq "WC"} {
+      set timed [dict create]
+      foreach end $ends {
+        dict set timed [get_full_name [get_property $end endpoint]] 1
+      }
+      set untimed 0
+      foreach pin $async_pins {
+        if {![dict exists $timed $pin]} {
+          incr untimed
+          if {$untimed <= 5} {
+            puts "untimed async pin $pin"
+          }
+        }
+      }
+      puts "untimed_async_pins $untimed"
+    }
+  }
+}
+
 # ROUTING
 # A signal net with two or more pins and no wire is unrouted.
 set block [ord::get_db_block]
