@@ -18,10 +18,12 @@ export MACRO_PLACE_HALO = 4 4
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
 
-# A block whose inputs reach many registers directly can take more hold
-# buffers than the flow's repair allows, and then misses hold at the fast
-# corner by a few picoseconds. Such a block sets POST_CTS_TCL to this script.
+# The flow's hold repair stops at its buffer limit on blocks whose inputs
+# reach many registers directly, and then leaves hold missed at the fast
+# corner. Every block therefore repairs hold again after the clock tree with
+# this script, whose limit is higher.
 HOLD_REPAIR_TCL = $(abspath $(dir $(DESIGN_CONFIG))../hold_repair.tcl)
+export POST_CTS_TCL ?= $(HOLD_REPAIR_TCL)
 
 # A block with ports wired straight through sets POST_GLOBAL_PLACE_TCL to this
 # script, because the flow removes the buffers of such nets before placement.

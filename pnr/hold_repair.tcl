@@ -8,8 +8,19 @@ set buffer_percent 60
 if {[info exists ::env(HOLD_BUFFER_PERCENT)]} {
   set buffer_percent $::env(HOLD_BUFFER_PERCENT)
 }
-repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent $buffer_percent \
-  -warn_on_max_buffer_count
+# A block with more such paths than one repair's buffer cap covers sets
+# HOLD_REPAIR_ROUNDS, and each round may add buffers up to the cap again.
+set rounds 1
+if {[info exists ::env(HOLD_REPAIR_ROUNDS)]} {
+  set rounds $::env(HOLD_REPAIR_ROUNDS)
+}
+for {set round 0} {$round < $rounds} {incr round} {
+  repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent $buffer_percent \
+    -warn_on_max_buffer_count
+  if {[worst_slack -min] >= $::env(HOLD_SLACK_MARGIN)} {
+    break
+  }
+}
 
 detailed_placement
 check_placement -verbose
