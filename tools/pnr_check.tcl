@@ -150,6 +150,52 @@ foreach corner {WC BC} {
   }
 }
 
+# RESET TREE
+# A set or clear pin must be driven from a register or a port through
+# buffers and inverters alone, so that no gate can pulse it. The equivalence
+# check leaves this to the sign-off where a reset stage drives the clears.
+proc reset_source {pin} {
+  set net [get_nets -of_objects $pin]
+  set name [get_full_name $net]
+  if {[dict exists $::reset_sources $name]} {
+    return [dict get $::reset_sources $name]
+  }
+  set source gate
+  set drivers [get_pins -quiet -of_objects $net -filter "direction==output"]
+  if {[llength $drivers] != 1} {
+    if {[llength [get_ports -quiet -of_objects $net]]} {
+      set source port
+    }
+  } else {
+    set instance [get_property [lindex $drivers 0] instance]
+    set inputs [get_pins -of_objects $instance -filter "direction==input"]
+    set clocked 0
+    foreach input $inputs {
+      if {[get_property $input is_register_clock]} {
+        set clocked 1
+      }
+    }
+    if {$clocked} {
+      set source register
+    } elseif {[llength $inputs] == 1} {
+      set source [reset_source [lindex $inputs 0]]
+    }
+  }
+  dict set ::reset_sources $name $source
+  return $source
+}
+set reset_sources [dict create]
+set gated 0
+foreach pin $async_pins {
+  if {[reset_source [get_pins $pin]] eq "gate"} {
+    incr gated
+    if {$gated <= 5} {
+      puts "async pin behind a gate $pin"
+    }
+  }
+}
+puts "gated_async_pins $gated"
+
 # ROUTING
 # A signal net with two or more pins and no wire is unrouted.
 set block [ord::get_db_block]

@@ -234,17 +234,17 @@ pnr-signoff:
 	@drc_report=$(PNR_OUT)/reports/asap7/$(PNR_TOP)/base/5_route_drc.rpt; \
 	test -f $$drc_report || { echo "FAIL pnr: no DRC report of the router"; exit 1; }; \
 	drc=$$(grep -c 'violation type' $$drc_report || true); \
-	grep -E '^(setup|hold|recovery|removal)_(WC|BC) |^(signal|unrouted)_nets |^(input|output)_delays |^unparsed_delays |^input_min_delay |^output_hold |^(untimed_)?async_pins ' \
+	grep -E '^(setup|hold|recovery|removal)_(WC|BC) |^(signal|unrouted)_nets |^(input|output)_delays |^unparsed_delays |^input_min_delay |^output_hold |^(untimed_|gated_)?async_pins ' \
 	  $(PNR_OUT)/check.log > $(PNR_OUT)/summary.txt; \
 	echo "route_drc $$drc" >> $(PNR_OUT)/summary.txt; \
 	sed "s/^/$(PNR_TOP) /" $(PNR_OUT)/summary.txt; \
 	awk '{ seen[$$1] = 1; value[$$1] = $$2 } \
 	  /^(setup|hold|recovery|removal)_/ && $$2 != "none" && $$2 < 0 { print "FAIL pnr: $(PNR_TOP) " $$1 " " $$2 " ps"; bad = 1 } \
-	  /^(unrouted_nets|route_drc|unparsed_delays|untimed_async_pins) / && $$2 > 0 { print "FAIL pnr: $(PNR_TOP) " $$1 " " $$2; bad = 1 } \
+	  /^(unrouted_nets|route_drc|unparsed_delays|untimed_async_pins|gated_async_pins) / && $$2 > 0 { print "FAIL pnr: $(PNR_TOP) " $$1 " " $$2; bad = 1 } \
 	  /^(input|output)_delays / && $$2 != "both" { print "FAIL pnr: $(PNR_TOP) " $$1 " " $$2; bad = 1 } \
 	  END { \
 	    split("setup_WC hold_WC setup_BC hold_BC recovery_WC removal_WC recovery_BC removal_BC " \
-	      "async_pins untimed_async_pins unrouted_nets route_drc input_delays output_delays " \
+	      "async_pins untimed_async_pins gated_async_pins unrouted_nets route_drc input_delays output_delays " \
 	      "unparsed_delays input_min_delay output_hold", figures, " "); \
 	    for (i in figures) if (!seen[figures[i]]) { print "FAIL pnr: $(PNR_TOP) " figures[i] " is missing"; bad = 1 } \
 	    for (i in figures) if (value[figures[i]] == "none" && (figures[i] !~ /^(recovery|removal)_/ || value["async_pins"] != 0)) { \
