@@ -93,4 +93,13 @@ report_checks -path_count 20 -format end > $out/worst_endpoints.txt
 if {[env_or SYN_ENDPOINTS 0]} {
   report_checks -path_count 1 -no_wires > $out/worst_path.txt
   report_checks -path_count [env_or SYN_ENDPOINTS 0] -format end -no_wires > $out/endpoints.txt
+
+  # RESET RELEASE
+  # Every path out of the reset synchronizer, most of them the recovery checks
+  # of the reset stages it releases. The tool times no removal.
+  set synchronizer [get_cells -quiet u_rst_sync.*]
+  if {[llength $synchronizer]} {
+    report_checks -from $synchronizer -path_count [env_or SYN_ENDPOINTS 0] -format end -no_wires \
+      > $out/reset_release.txt
+  }
 }

@@ -98,11 +98,43 @@ if grep -q -E '^(UNPARSED|MISSING) ' "$out/units.txt"; then
 fi
 [[ -s $out/units.txt ]] || { echo "FAIL synth: no unit was reported"; fail=1; }
 grep -v -E '^(UNPARSED|MISSING) ' "$out/units.txt" >> "$summary"
+
+# RESET RELEASE
+# The checks after the synchronizer, the recovery of the stages it releases,
+# less its own inner path. The synthesis tool times no removal.
+release=$out/reset_release.txt
+if [[ -f $release ]]; then
+  read -r stages worst < <(awk '
+    !/^Endpoint [^,]+, slack -?[0-9.]+, from [^ ,]+$/ { print "unparsed " NR; exit }
+    $2 !~ /^u_rst_sync\./ {
+      value = substr($4, 1, length($4) - 1) + 0
+      if (count == 0 || value < worst) worst = value
+      count++
+    }
+    END { if (count) print count, worst; else print 0, "none" }' "$release")
+  if [[ $stages == unparsed ]]; then
+    echo "FAIL synth: line $worst of $release not read"
+    fail=1
+  elif (( stages == 0 )); then
+    echo "FAIL synth: no reset stage is timed from the synchronizer"
+    fail=1
+  fi
+  printf '\nreset release: %s endpoints after the synchronizer, worst recovery slack %s ps, removal not timed by synthesis\n' \
+    "$stages" "$worst" >> "$summary"
+else
+  printf '\nreset release: no reset synchronizer in the design\n' >> "$summary"
+fi
+
 cat "$summary"
 echo "design: cells $cells, worst slack $slack ps with pin loads alone, timed in $(cat "$out/seconds") s at $memory MB"
 
 if [[ $fail -ne 0 ]]; then
   echo "FAIL synth: a part or unit figure is missing"
+  exit 1
+fi
+if [[ -f $release && $stages != unparsed && $stages -gt 0 ]] \
+  && awk -v value="$worst" 'BEGIN { exit !(value < 0) }'; then
+  echo "FAIL synth: reset release misses recovery by $worst ps"
   exit 1
 fi
 if awk -v value="$slack" 'BEGIN { exit !(value < 0) }'; then
