@@ -23,8 +23,10 @@ set_load 3 [all_outputs]
 # synchronized inside the block, so no path from the pin itself is timed.
 set_false_path -from [get_ports rst_ni]
 
-# The synchronized reset reaches every register of the block on one net, which
-# synthesis leaves unbuffered for layout to build as a tree. Timing through
-# the synchronizer is therefore cut here, because that net alone would take
-# milliseconds. A layout run must time recovery and removal without this line.
-set_disable_timing [get_cells u_rst_sync.*]
+# Every laid-out block, and the top for the registers outside them, registers
+# the synchronized reset once more, and each stage clears its registers on one
+# net. Synthesis leaves reset nets unbuffered for layout to build as trees, so
+# such a net would take nanoseconds here. The paths out of the stages are cut.
+# Each layout times those of its own block, and the net of the top's own stage
+# is not timed. The paths from the synchronizer into every stage are timed.
+set_false_path -from [get_cells -hierarchical *u_rst_stage.stage_q*]
