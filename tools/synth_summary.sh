@@ -43,7 +43,10 @@ echo >> "$summary"
 # WHOLE DESIGN
 cells=$(awk '$1 == "cells" { print $2 }' "$out/results.txt" 2>/dev/null)
 memory=$(awk '$1 == "peak" && $2 == "memory" { print $3 }' "$out/results.txt" 2>/dev/null)
-slack=$(sed -n '1s/^Endpoint [^,]*, slack \([-0-9.]*\),.*/\1/p' "$out/endpoints.txt" 2>/dev/null)
+# The worst path that does not start at the reset synchronizer, whose paths
+# into the reset stages are given apart below.
+slack=$(grep -v -m1 ', from u_rst_sync\.' "$out/endpoints.txt" 2>/dev/null \
+  | sed -n 's/^Endpoint [^,]*, slack \([-0-9.]*\),.*/\1/p')
 if [[ -z $cells || -z $slack || -z $memory ]]; then
   echo "FAIL synth: results not read from $out/results.txt and endpoints.txt"
   exit 1
@@ -69,6 +72,7 @@ awk -v units="$units" '
     }
   }
   !/^Endpoint [^,]+, slack -?[0-9.]+, from [^ ,]+$/ { print "UNPARSED " NR; bad = 1; exit }
+  $6 ~ /^u_rst_sync\./ { next }
   {
     end = substr($2, 1, length($2) - 1)
     slack = substr($4, 1, length($4) - 1)
