@@ -2,5 +2,8 @@ export DESIGN_NAME = cb_tag_port
 export DESIGN_NICKNAME = cb_tag_port_1_0
 include $(dir $(DESIGN_CONFIG))../block.mk
 
-export CORE_UTILIZATION = 40
+# The die is sized for the hold buffers of the write code, which passes
+# through to wdata_o behind one gate. At 40% the rows were full before hold
+# was met.
+export CORE_UTILIZATION = 10
 export POST_CTS_TCL = $(HOLD_REPAIR_TCL)
