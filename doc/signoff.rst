@@ -30,17 +30,18 @@ large nets, is given beside it. The composed block's slack counts pin loads
 alone. *Tools* gives the steps and the tool that runs each.
 
 The parts build two at a time, each as soon as the part above it names it.
-On commit ff64192 with four jobs (``SYNTH_PARALLEL=2 JOBS=4``), beside other
-work on six cores, the whole run took 7 minutes, and on commit 9bed032 at a
-higher load 28 minutes. cb_data is the largest part (3.8 GB), and the timing
-of the composed netlist took 167 s at a peak of 6.8 GB. Earlier runs built the parts one after another and took 83
+On commit e593d0b, the RTL of the reset stages, with four jobs
+(``SYNTH_PARALLEL=2 JOBS=4``) beside six layout jobs, the whole run took 307
+s. On commit ff64192 it took 7 minutes, and on commit 9bed032 at a higher
+load 28 minutes. cb_data is the largest part (3.7 GB), and the timing of the
+composed netlist took 129 s at a peak of 6.8 GB. Earlier runs built the parts one after another and took 83
 minutes, and on the shared machine the out-of-memory killer twice ended the
 timing of commit f7333ee while other builds ran beside it.
 
 Parts
 ~~~~~
 
-On commit ff64192 two parts miss the clock in their own synthesis.
+On commit e593d0b three parts miss the clock in their own synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -50,27 +51,26 @@ On commit ff64192 two parts miss the clock in their own synthesis.
      - Slack
      - Estimate
      - Worst path
-   * - ``cb_top``
-     - -46.2 ps
-     - +23 ps
-     - Inside cb_port_wtrack of port 3, from ``release_idx_q`` of its order
-       lists through the head flags and the B arbiter into ``b_q``. The
-       same path was at +9.4 ps on commit 2ea32a1, whose worst path (-43.8
-       ps) ran from the AR queue's read pointer through the read/write
-       turn-taking into the write tracker. That path now starts at a
-       register of the next head's bad flag and is at +389 ps.
    * - ``cb_tag``
-     - -25.8 ps
-     - +8 ps
-     - From the op leaving C11 through the tag-stage conflict and the front
-       buffer's take into its head register.
+     - -170.5 ps
+     - +4 ps
+     - From the op entering at C11 (``c11_i``) into the front buffer's head
+       register (``head_q``).
+   * - ``cb_evict``
+     - -45.8 ps
+     - +19 ps
+     - From the partition's draw (``part_draw_i``) to the allocation answer
+       (``alloc_rsp_o``), port to port.
+   * - ``cb_data``
+     - -1.2 ps
+     - +38 ps
+     - From the read stage's pointer (``rptr_q``) into the access stage's
+       hold register (``hold_q``).
 
-The paths these parts missed by before this release meet now. In cb_port the
-burst split of the AR queue's head went from -132.2 ps to +223.2 ps (into
-``same_id_q``), and in cb_tag the write buffer's append from ``tinv_q`` went
-from -233.3 ps to +23.5 ps (commit 03299e1). The synthesis moves untouched
-paths of both parts by 50 to 125 ps from build to build, so one build shows
-no smaller margin.
+The cb_top part meets at +30.2 ps. On commit ff64192 it missed by 46.2 ps
+and cb_tag by 25.8 ps, and cb_evict and cb_data met. The synthesis moves
+untouched paths of these parts by 50 to 125 ps from build to build, so one
+build shows no smaller margin.
 
 Tried and not landed:
 
@@ -90,28 +90,24 @@ The other parts meet on the same commit.
 
    * - Part
      - Slack
-   * - cb_data
-     - +7.9 ps
-   * - cb_evict
-     - +12.2 ps
    * - cb_mshr
-     - +12.4 ps
+     - +4.4 ps
    * - crossbar
-     - +19.9 ps
+     - +75.7 ps
    * - ``cb_aes_round``
      - +39.5 ps (last round) and +101.1 ps
    * - cb_mem
-     - +128.0 ps
+     - +257.3 ps
    * - cb_rekey
-     - +365.2 ps
+     - +482.1 ps
    * - ``cb_aes_keyexp``
-     - +556.9 ps
+     - +568.1 ps
    * - cb_cipher's own logic
-     - +664.4 ps or more
+     - +672.2 ps or more
    * - cb_maint
-     - +1,095.2 ps or more
+     - +1,048.5 ps or more
    * - cb_slice, which only connects units and the service register
-     - +1,420.7 ps
+     - +1,423.3 ps
 
 The maintenance walk's free-bitmap word (one of 2,048 at full size) is
 selected into a register of ``cb_data_free``, and ``cb_maint`` loads it a
@@ -120,10 +116,13 @@ cycle after its address, to keep that select off cb_data's paths.
 Composed timing
 ~~~~~~~~~~~~~~~
 
-On commit ff64192 the composed block of 7,204,380 cells meets at +62.1 ps,
-inside cb_mem (``rd_token_ok_q`` into itself). The worst path into each unit
-instance of slice 0 is below, with the ports, the registers and the rekey and
-maintenance engines of every slice.
+On commit e593d0b the composed block of 7,219,328 cells misses the clock by
+66.2 ps, inside cb_mshr of slice 0, from ``d1_idx_q`` of cb_mshr_k into
+``inst_q`` of cb_mshr_entry. The same path is at +111.1, +16.8 and +68.8 ps
+in slices 1 to 3. The worst path into each unit instance of slice 0 is below,
+with the ports, the registers and the rekey and maintenance engines of every
+slice. The paths from the reset synchronizer are left out here and given in
+*Reset release*.
 
 .. list-table::
    :header-rows: 1
@@ -131,32 +130,32 @@ maintenance engines of every slice.
 
    * - Unit
      - Slack
-   * - cb_mem
-     - +62.1 ps
    * - cb_mshr
-     - +102.4 ps
+     - -66.2 ps
    * - cb_data
-     - +146.8 ps
+     - +212.7 ps
    * - cb_evict
-     - +148.5 ps
+     - +240.7 ps
    * - crossbar
-     - +314.1 ps
+     - +306.1 ps
    * - cipher
      - +342.0 ps
+   * - cb_mem
+     - +489.8 ps
    * - ports
-     - +539.2 ps or more
+     - +537.7 ps or more
    * - rekey
-     - +584.7 ps or more
+     - +565.8 ps or more
    * - cb_tag
-     - +607.1 ps
+     - +608.6 ps
    * - registers
-     - +677.6 ps
+     - +634.0 ps
    * - cb_maint
-     - +736.2 ps or more
+     - +753.2 ps or more
 
-On commit 9bed032 (before the last port and front-buffer changes) the block
-met at +62.1 ps as well, and on the RTL of f7333ee at +14.5 ps
-(7,209,846 cells). Commit 0eee6ed was at -176.8 ps and bfe6c17 at -512 ps.
+On commit ff64192 the block met at +62.1 ps (7,204,380 cells), inside cb_mem,
+and so did commit 9bed032. The RTL of f7333ee met at +14.5 ps (7,209,846
+cells). Commit 0eee6ed was at -176.8 ps and bfe6c17 at -512 ps.
 
 Crossbar units
 ~~~~~~~~~~~~~~
@@ -191,15 +190,25 @@ Place and route
 platform of the OpenROAD flow scripts at 400 MHz and signs it off from the
 routed parasitics at the slow (WC) and fast (BC) corners. It then proves the
 routed netlist equal to the block's RTL, with the RAM macros compared at
-their pins. A block passes with setup and hold slack of 0 ps or more at both
-corners, every signal net routed, no violation in the router's DRC report
-and a minimum and a maximum delay on every port.
+their pins. A block passes with setup, hold, recovery and removal slack of
+0 ps or more at both corners, every signal net routed, no violation in the
+router's DRC report, a minimum and a maximum delay on every port and no
+input whose minimum delay exceeds the hold of the outputs. Every set and
+clear pin that no constant ties must end a timed recovery path and be
+driven from a register or a port through buffers and inverters alone.
 
 Every block takes its constraints from ``pnr/block.sdc``. A port has a
-maximum delay of a fifth of the period, as in synthesis, and a minimum delay
-of 50 ps at an input and -25 ps at an output. These delays are taken from
-the clock pin of one register of the block, which stands for the
-neighbour's register on the same clock tree.
+maximum delay of a fifth of the period, as in synthesis. Its minimum delay
+comes from one figure, ``port_hold`` (25 ps): an output must hold its value
+for 25 ps after the clock (a minimum output delay of -25 ps), and an input
+is taken to change no earlier (a minimum input delay of 25 ps). The hold of
+a path between two blocks is thus split between their two layouts with
+nothing left unchecked. 25 ps is below the clock-to-Q of the flops at the
+fast corner (32 to 42 ps at small loads), so a neighbour's register cannot
+change an input sooner. The delays are taken from the clock pin of one
+register of the block, which stands for the neighbour's register on the same
+clock tree. The sign-off reads the minimum delays as the final SDC sets them
+and fails where the largest input delay exceeds the smallest output hold.
 
 cb_port and the crossbar are laid out at full size, the crossbar as its two
 units cb_xbar_slice and cb_xbar_ret, each under the layout limit of 40,000
@@ -209,9 +218,11 @@ cb_maint, cb_mem, cb_evict, cb_slice_ctl, cb_slice_evt and cb_front_buf are
 laid out whole, and cb_tag, cb_data, cb_mshr and cb_cipher, which only
 connect their units, by those units, each with the parameters it has in the
 reduced slice. A unit without a clock input is timed port to port on a
-virtual clock of the same period, and where a block's config names
-``pnr/hold_repair.tcl`` (cb_mem) hold is repaired a second time with room
-for more buffers.
+virtual clock of the same period. Every block repairs hold a second time
+after the clock tree (``pnr/hold_repair.tcl``) with room for more buffers.
+cb_slice_evt, which has no registers, repeats that repair up to four times
+(``HOLD_REPAIR_ROUNDS``), because one repair at its buffer cap left the
+paths from its inputs to its outputs short of hold.
 
 cb_ram_1r1w builds a RAM of 128 entries or more from 64-entry tiles
 (``fakeregfile_64x64``) rather than the platform's 128-entry tile
@@ -225,431 +236,537 @@ change.
 Every block of ``PNR_BLOCKS`` passes. The figures come from ``make pnr-block
 PNR_TOP=<block>`` (synthesis, layout, sign-off and equivalence), cb_port,
 cb_xbar_slice and cb_xbar_ret at full size and the others at the reduced
-configuration. The RTL is that of commit ff64192. A block laid out on an
-earlier commit (63e20cc, 7b461a0 for the units of cb_cipher, f7333ee, 812eb2d
-or 03299e1) has the same files and the same units below it on ff64192, and
-the same ``cb_pkg`` but for one comment. Slacks are in ps.
+configuration. Every block was laid out on the RTL of the reset stages
+(commit 66bf603, merged at 71d299d) with the flow of commit e593d0b, one to
+three at a time beside other work. Each took 29 to 118 s with up to 0.96 GB.
+Five blocks missed on that commit and passed with one change to their own
+config, given with its reason there:
+
+- cb_xbar_slice stopped in global routing with congestion at its column of
+  RAM tiles, and passes with a die at 20% utilization (commit db07a8f).
+- cb_tag_port and its three other parameter sets missed hold at BC by 10.2
+  to 10.4 ps with their rows full, and pass with a die at 10% utilization
+  (commit 5e95069).
+
+The least margins are +77.5 ps of setup (cb_evict, WC), +7.0 ps of hold
+(cb_tag_pick, BC), +1,548.7 ps of recovery (cb_tag_decode, WC) and +16.9 ps
+of removal (cb_mshr_mem, BC). A block without a set or clear pin that no
+constant ties has no recovery or removal check (``none``). Slacks are in ps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 16 14 16 8 10 8
+   :widths: 16 8 14 11 14 11 14 6 8
 
    * - Block
      - Cells in synthesis
      - Setup WC, BC
      - Hold WC, BC
+     - Recovery WC, BC
+     - Removal WC, BC
      - Signal nets routed
      - Router DRC
      - Equivalence
-     - RTL commit
    * - cb_port
-     - 34,715
-     - +549.7, +1,271.3
-     - +40.2, +16.5
-     - 56,724 of 56,724
+     - 34,712
+     - +546.4, +1,257.8
+     - +41.7, +16.4
+     - +1,787.6, +1,863.5
+     - +73.7, +21.6
+     - 55,557 of 55,557
      - 0
      - proved
-     - ff64192
    * - cb_xbar_slice
-     - 22,958
-     - +200.6, +1,019.1
-     - +20.6, +10.1
-     - 50,115 of 50,115
+     - 23,043
+     - +325.7, +1,002.2
+     - +60.6, +19.0
+     - +1,602.8, +1,778.2
+     - +109.6, +28.7
+     - 52,806 of 52,806
      - 0
      - proved
-     - f7333ee
    * - cb_xbar_ret
-     - 22,696
-     - +640.2, +1,164.0
-     - +51.4, +19.1
-     - 39,027 of 39,027
+     - 22,692
+     - +601.4, +1,180.0
+     - +64.1, +18.3
+     - +1,796.3, +1,869.5
+     - +77.6, +18.3
+     - 39,030 of 39,030
      - 0
      - proved
-     - f7333ee
    * - cb_rekey
      - 7,278
-     - +959.2, +1,349.6
-     - +44.1, +5.6
-     - 14,010 of 14,010
+     - +951.0, +1,332.1
+     - +77.8, +18.9
+     - +1,799.8, +1,868.1
+     - +77.8, +24.5
+     - 16,223 of 16,223
      - 0
      - proved
-     - 63e20cc
    * - cb_maint
-     - 932
-     - +1,314.4, +1,388.0
-     - +46.1, +18.2
-     - 1,898 of 1,898
+     - 939
+     - +1,263.1, +1,364.3
+     - +69.1, +19.8
+     - +1,824.0, +1,884.9
+     - +74.3, +20.2
+     - 2,044 of 2,044
      - 0
      - proved
-     - f7333ee
    * - cb_mem
-     - 14,553
-     - +370.1, +1,179.4
-     - +29.5, +15.5
-     - 26,765 of 26,765
+     - 15,006
+     - +412.4, +1,198.3
+     - +65.8, +17.1
+     - +1,779.9, +1,860.8
+     - +109.3, +41.5
+     - 29,271 of 29,271
      - 0
      - proved
-     - 63e20cc
    * - cb_evict
-     - 2,192
-     - +93.0, +790.7
-     - +45.2, +18.2
-     - 4,537 of 4,537
+     - 2,223
+     - +77.5, +784.9
+     - +73.7, +18.3
+     - +1,823.5, +1,884.9
+     - +73.7, +18.3
+     - 4,756 of 4,756
      - 0
      - proved
-     - 63e20cc
    * - cb_slice_ctl
-     - 3,273
-     - +931.2, +1,189.7
-     - +46.3, +5.9
-     - 14,534 of 14,534
+     - 3,275
+     - +853.9, +1,159.8
+     - +68.2, +7.5
+     - +1,816.0, +1,877.8
+     - +72.9, +20.7
+     - 19,014 of 19,014
      - 0
      - proved
-     - 812eb2d
    * - cb_slice_evt
-     - 416
-     - +1,155.9, +1,305.4
-     - +63.8, +19.6
-     - 1,813 of 1,813
+     - 421
+     - +1,107.1, +1,283.5
+     - +89.0, +20.8
+     - none
+     - none
+     - 2,945 of 2,945
      - 0
      - proved
-     - 63e20cc
    * - cb_front_buf
-     - 13,231
-     - +1,212.2, +1,339.1
-     - +35.6, +16.2
-     - 24,353 of 24,353
+     - 13,254
+     - +1,107.5, +1,291.8
+     - +67.5, +16.6
+     - +1,819.5, +1,882.0
+     - +70.5, +21.7
+     - 25,955 of 25,955
      - 0
      - proved
-     - ff64192
    * - cb_tag_init
-     - 20
-     - +1,699.5, +1,836.8
-     - +47.9, +20.0
-     - 56 of 56
+     - 22
+     - +1,705.9, +1,839.4
+     - +70.2, +20.0
+     - +1,832.6, +1,889.3
+     - +70.2, +21.1
+     - 67 of 67
      - 0
      - proved
-     - 63e20cc
    * - cb_tag_port
-     - 139
-     - +966.2, +1,215.5
-     - +44.5, +15.2
-     - 490 of 490
+     - 141
+     - +984.6, +1,227.6
+     - +73.5, +19.8
+     - +1,831.1, +1,888.6
+     - +73.5, +22.1
+     - 609 of 609
      - 0
      - proved
-     - 63e20cc
    * - cb_tag_port_0_1
-     - 135
-     - +1,080.8, +1,268.9
-     - +46.0, +15.2
-     - 486 of 486
+     - 137
+     - +1,027.1, +1,247.4
+     - +72.6, +19.9
+     - +1,832.3, +1,888.9
+     - +72.6, +22.6
+     - 602 of 602
      - 0
      - proved
-     - 63e20cc
    * - cb_tag_port_1_0
-     - 139
-     - +1,003.0, +1,233.7
-     - +46.8, +14.8
-     - 489 of 489
+     - 141
+     - +1,028.2, +1,249.8
+     - +72.9, +20.1
+     - +1,831.8, +1,888.9
+     - +72.9, +22.2
+     - 607 of 607
      - 0
      - proved
-     - 63e20cc
    * - cb_tag_port_1_1
-     - 135
-     - +995.1, +1,227.8
-     - +45.9, +14.9
-     - 483 of 483
+     - 136
+     - +940.7, +1,203.2
+     - +73.1, +19.9
+     - +1,831.5, +1,888.8
+     - +73.1, +22.7
+     - 602 of 602
      - 0
      - proved
-     - 63e20cc
    * - cb_tag_inv
-     - 1,640
-     - +159.4, +831.9
-     - +36.0, +19.9
-     - 5,865 of 5,865
+     - 1,637
+     - +166.0, +828.6
+     - +70.0, +18.2
+     - +1,822.7, +1,881.3
+     - +70.0, +21.3
+     - 5,994 of 5,994
      - 0
      - proved
-     - 63e20cc
    * - cb_tag_post
-     - 16,557
-     - +808.0, +1,142.3
-     - +44.3, +17.5
-     - 21,643 of 21,643
+     - 16,541
+     - +695.1, +1,083.6
+     - +60.3, +18.5
+     - +1,814.1, +1,876.5
+     - +70.8, +21.5
+     - 22,140 of 22,140
      - 0
      - proved
-     - 03299e1
    * - cb_tag_probe
-     - 987
-     - +513.1, +992.4
-     - +54.6, +19.6
-     - 1,752 of 1,752
+     - 989
+     - +482.6, +980.7
+     - +75.6, +19.9
+     - +1,793.0, +1,866.9
+     - +99.7, +22.9
+     - 1,843 of 1,843
      - 0
      - proved
-     - 63e20cc
    * - cb_tag_decode
-     - 26,728
-     - +531.9, +1,273.9
-     - +49.5, +8.5
-     - 52,636 of 52,636
+     - 26,749
+     - +417.0, +1,214.7
+     - +77.4, +9.3
+     - +1,548.7, +1,863.1
+     - +98.9, +26.7
+     - 53,471 of 53,471
      - 0
      - proved
-     - ff64192
    * - cb_tag_victim
-     - 647
-     - +653.6, +1,266.4
-     - +47.3, +19.4
-     - 1,089 of 1,089
+     - 648
+     - +594.1, +1,274.6
+     - +69.2, +19.0
+     - +1,826.7, +1,887.5
+     - +69.4, +19.8
+     - 1,095 of 1,095
      - 0
      - proved
-     - 03299e1
    * - cb_tag_pick
-     - 7,950
-     - +896.1, +1,183.3
-     - +36.5, +14.8
-     - 19,988 of 19,988
+     - 7,949
+     - +861.2, +1,192.6
+     - +64.6, +7.0
+     - +1,707.7, +1,868.6
+     - +80.2, +23.3
+     - 19,908 of 19,908
      - 0
      - proved
-     - f7333ee
    * - cb_tag_evt
-     - 112
-     - +1,586.3, +1,774.7
-     - +39.9, +17.1
-     - 377 of 377
+     - 114
+     - +1,599.5, +1,781.9
+     - +71.6, +17.5
+     - +1,832.4, +1,889.8
+     - +71.6, +20.8
+     - 441 of 441
      - 0
      - proved
-     - 63e20cc
    * - cb_tag_bank
      - 24,264
-     - +1,332.7, +1,647.0
-     - +39.5, +15.6
-     - 41,000 of 41,000
+     - +1,319.2, +1,633.2
+     - +68.5, +17.4
+     - none
+     - none
+     - 41,362 of 41,362
      - 0
      - proved
-     - f7333ee
    * - cb_data_track
-     - 11,913
-     - +599.0, +1,036.4
-     - +41.0, +17.2
-     - 20,895 of 20,895
+     - 11,925
+     - +584.7, +1,030.3
+     - +71.9, +19.4
+     - +1,819.7, +1,882.7
+     - +71.9, +21.5
+     - 21,584 of 21,584
      - 0
      - proved
-     - f7333ee
    * - cb_data_merge
      - 2,080
-     - +306.1, +902.3
-     - +64.2, +18.8
-     - 5,142 of 5,142
+     - +293.2, +904.5
+     - +84.9, +14.7
+     - none
+     - none
+     - 5,675 of 5,675
      - 0
      - proved
-     - 63e20cc
    * - cb_data_bank
-     - 3,102
-     - +1,056.8, +1,260.2
-     - +40.5, +13.6
-     - 7,406 of 7,406
+     - 3,098
+     - +1,072.9, +1,263.5
+     - +68.8, +12.8
+     - +1,806.6, +1,874.3
+     - +77.7, +22.3
+     - 8,497 of 8,497
      - 0
      - proved
-     - f7333ee
    * - cb_data_bank_rptr
-     - 3,168
-     - +1,029.2, +1,245.2
-     - +49.8, +19.1
-     - 5,149 of 5,149
+     - 3,166
+     - +989.4, +1,226.9
+     - +70.7, +19.8
+     - +1,814.3, +1,878.1
+     - +70.7, +22.4
+     - 5,231 of 5,231
      - 0
      - proved
-     - f7333ee
    * - cb_data_free
-     - 5,365
-     - +1,337.4, +1,659.5
-     - +43.3, +18.2
-     - 6,703 of 6,703
+     - 5,404
+     - +1,359.0, +1,661.6
+     - +72.5, +17.3
+     - +1,809.0, +1,876.8
+     - +79.5, +24.2
+     - 6,675 of 6,675
      - 0
      - proved
-     - f7333ee
    * - cb_data_resv
-     - 1,506
-     - +931.6, +1,198.3
-     - +37.9, +20.3
-     - 1,823 of 1,823
+     - 1,510
+     - +843.2, +1,156.3
+     - +67.4, +17.6
+     - +1,831.2, +1,889.6
+     - +67.4, +19.2
+     - 1,856 of 1,856
      - 0
      - proved
-     - 63e20cc
    * - cb_data_stage
-     - 8,690
-     - +1,342.0, +1,391.3
-     - +30.3, +18.2
-     - 23,587 of 23,587
+     - 8,692
+     - +1,253.2, +1,355.3
+     - +59.9, +16.8
+     - +1,628.4, +1,884.2
+     - +59.9, +18.0
+     - 23,654 of 23,654
      - 0
      - proved
-     - f7333ee
    * - cb_data_access
-     - 1,169
-     - +779.0, +1,125.1
-     - +42.8, +19.3
-     - 4,318 of 4,318
+     - 1,171
+     - +753.9, +1,103.2
+     - +70.6, +17.5
+     - +1,826.3, +1,885.7
+     - +70.6, +20.8
+     - 5,132 of 5,132
      - 0
      - proved
-     - f7333ee
    * - cb_data_read
-     - 6,053
-     - +243.3, +870.3
-     - +44.2, +15.6
-     - 15,458 of 15,458
+     - 5,966
+     - +190.1, +862.1
+     - +71.4, +14.8
+     - +1,681.7, +1,873.9
+     - +89.9, +27.4
+     - 15,886 of 15,886
      - 0
      - proved
-     - f7333ee
    * - cb_data_release
-     - 448
-     - +746.0, +1,113.7
-     - +48.5, +20.9
-     - 1,706 of 1,706
+     - 450
+     - +713.2, +1,100.4
+     - +77.3, +18.2
+     - +1,827.2, +1,887.4
+     - +78.3, +23.0
+     - 1,902 of 1,902
      - 0
      - proved
-     - 63e20cc
    * - cb_data_inval
      - 2,164
-     - +567.4, +1,014.1
-     - +35.1, +17.6
-     - 7,363 of 7,363
+     - +505.2, +984.3
+     - +77.5, +16.1
+     - +1,789.7, +1,873.5
+     - +77.5, +17.8
+     - 9,275 of 9,275
      - 0
      - proved
-     - f7333ee
    * - cb_data_resp
      - 1,129
-     - +665.0, +1,068.2
-     - +63.0, +19.0
-     - 3,579 of 3,579
+     - +720.8, +1,098.9
+     - +84.0, +16.2
+     - none
+     - none
+     - 4,734 of 4,734
      - 0
      - proved
-     - 63e20cc
    * - cb_mshr_entry
-     - 18,229
-     - +368.6, +927.1
-     - +49.3, +14.1
-     - 27,253 of 27,253
+     - 18,280
+     - +360.8, +910.4
+     - +61.9, +14.4
+     - +1,812.0, +1,879.4
+     - +77.3, +19.3
+     - 27,145 of 27,145
      - 0
      - proved
-     - 63e20cc
    * - cb_mshr_decide
      - 915
-     - +522.9, +1,000.9
-     - +89.0, +31.0
-     - 3,197 of 3,197
+     - +515.5, +998.6
+     - +93.4, +18.6
+     - none
+     - none
+     - 3,261 of 3,261
      - 0
      - proved
-     - 63e20cc
    * - cb_mshr_mem
-     - 2,012
-     - +475.8, +977.0
-     - +51.9, +20.1
-     - 8,347 of 8,347
+     - 2,019
+     - +400.0, +940.8
+     - +81.7, +13.4
+     - +1,819.7, +1,880.3
+     - +81.7, +16.9
+     - 9,714 of 9,714
      - 0
      - proved
-     - 63e20cc
    * - cb_mshr_wb
      - 14,352
-     - +977.6, +1,221.0
-     - +37.8, +16.6
-     - 23,318 of 23,318
+     - +994.1, +1,234.5
+     - +68.9, +17.8
+     - +1,814.9, +1,878.7
+     - +72.6, +23.6
+     - 24,035 of 24,035
      - 0
      - proved
-     - ff64192
    * - cb_mshr_rsp
-     - 2,701
-     - +603.6, +1,039.2
-     - +57.5, +16.5
-     - 7,588 of 7,588
+     - 2,703
+     - +564.5, +1,021.3
+     - +67.5, +18.8
+     - +1,819.5, +1,879.0
+     - +67.5, +21.0
+     - 8,681 of 8,681
      - 0
      - proved
-     - 63e20cc
    * - cb_mshr_buf
-     - 17,551
-     - +572.1, +1,065.7
-     - +32.2, +16.1
-     - 32,016 of 32,016
+     - 17,586
+     - +589.5, +1,077.7
+     - +35.6, +16.9
+     - +1,768.9, +1,859.5
+     - +82.6, +21.6
+     - 32,585 of 32,585
      - 0
      - proved
-     - 63e20cc
    * - cb_mshr_part
-     - 2,624
-     - +561.8, +1,225.9
-     - +40.3, +19.6
-     - 3,918 of 3,918
+     - 2,627
+     - +551.2, +1,214.3
+     - +66.2, +16.9
+     - +1,824.3, +1,885.0
+     - +71.8, +17.8
+     - 3,983 of 3,983
      - 0
      - proved
-     - 63e20cc
    * - cb_mshr_k
-     - 9,848
-     - +1,017.0, +1,232.5
-     - +41.2, +11.3
-     - 26,359 of 26,359
+     - 9,844
+     - +951.1, +1,205.0
+     - +38.1, +7.6
+     - +1,822.4, +1,883.4
+     - +67.4, +19.2
+     - 28,986 of 28,986
      - 0
      - proved
-     - 812eb2d
    * - cb_mshr_stat
-     - 577
-     - +1,122.1, +1,292.8
-     - +49.7, +20.1
-     - 2,507 of 2,507
+     - 574
+     - +1,077.4, +1,270.2
+     - +80.4, +14.4
+     - +1,824.9, +1,887.3
+     - +81.2, +23.7
+     - 2,566 of 2,566
      - 0
      - proved
-     - 63e20cc
    * - cb_cipher_key
-     - 150
-     - +1,306.1, +1,382.8
-     - +50.4, +19.5
-     - 846 of 846
+     - 152
+     - +1,255.7, +1,360.4
+     - +73.3, +19.5
+     - +1,831.3, +1,888.7
+     - +73.3, +21.5
+     - 1,108 of 1,108
      - 0
      - proved
-     - 7b461a0
    * - cb_cipher_round_key
      - 1,042
-     - +1,548.8, +1,754.5
-     - +46.8, +18.7
-     - 3,359 of 3,359
+     - +1,489.9, +1,726.1
+     - +81.2, +18.6
+     - none
+     - none
+     - 3,693 of 3,693
      - 0
      - proved
-     - 7b461a0
    * - cb_cipher_stream
-     - 23,987
-     - +724.1, +1,099.2
-     - +59.2, +16.4
-     - 38,024 of 38,024
+     - 24,009
+     - +758.3, +1,112.8
+     - +68.1, +15.3
+     - +1,783.2, +1,868.4
+     - +84.8, +22.3
+     - 35,601 of 35,601
      - 0
      - proved
-     - 812eb2d
    * - cb_cipher_pipe
-     - 6,122
-     - +1,265.4, +1,363.0
-     - +39.7, +7.3
-     - 16,340 of 16,340
+     - 6,124
+     - +1,196.0, +1,328.9
+     - +78.9, +11.8
+     - +1,798.3, +1,867.6
+     - +79.2, +26.0
+     - 17,539 of 17,539
      - 0
      - proved
-     - 7b461a0
    * - cb_aes_round
      - 5,437
-     - +301.2, +1,147.7
-     - +71.3, +24.7
-     - 6,317 of 6,317
+     - +258.2, +1,132.7
+     - +76.0, +20.2
+     - none
+     - none
+     - 6,520 of 6,520
      - 0
      - proved
-     - 7b461a0
    * - cb_aes_round_last
      - 5,019
-     - +313.3, +1,158.6
-     - +61.0, +16.7
-     - 5,992 of 5,992
+     - +338.3, +1,170.3
+     - +74.6, +21.0
+     - none
+     - none
+     - 6,186 of 6,186
      - 0
      - proved
-     - 7b461a0
    * - cb_aes_keyexp
-     - 6,442
-     - +1,114.4, +1,346.7
-     - +53.8, +16.7
-     - 11,849 of 11,849
+     - 6,439
+     - +1,117.8, +1,333.4
+     - +75.6, +15.9
+     - +1,802.9, +1,870.9
+     - +79.8, +25.5
+     - 10,412 of 10,412
      - 0
      - proved
-     - 7b461a0
+
+The layouts of the RTL of commit ff64192 and earlier, whose constraints took
+a minimum delay of 50 ps at inputs and had no recovery or removal figures,
+are superseded by these.
+
+Reset release
+-------------
+
+The block's reset input (``rst_ni``) is asserted asynchronously and released
+through the two-flop synchronizer of cb_top (``u_rst_sync``). The
+synchronizer clears no register of the design itself. It feeds a reset
+stage, one flop that it clears and that is set on the next clock edge, in
+every laid-out block, and one more in cb_top for the registers outside them.
+Each stage clears every other register of its block. Every release is
+therefore a path from one flop to another on the same clock, checked as
+recovery (late) and removal (early).
+
+- Each layout times the stage's clear from the block's ``rst_ni`` input, with
+  the port delays of every input, and the net from the stage to every
+  register of the block, at WC and BC. The place-and-route table gives the
+  worst of each.
+- ``make synth`` times the synchronizer's output into every stage of the
+  composed block as recovery, with ideal clocks and pin loads alone. The
+  synthesis tool times no hold-side checks and gives no removal. The removal
+  at a stage is covered by the layout of its block, which takes ``rst_ni`` to
+  change no earlier than ``port_hold`` after the clock, below the clock-to-Q
+  of the synchronizer's flop at the fast corner.
+- Synthesis leaves reset nets unbuffered for layout to build as trees, so the
+  paths out of the stages are cut in ``syn/cb_top.sdc``.
+
+On commit e593d0b the composed timing reaches 798 stages from the
+synchronizer (512 in the data and pointer banks of cb_data, 128 in the tag
+ports, the others one for each block instance, and cb_top's own) and misses
+recovery at every one by 1,573.6 ps. The synchronizer drives all of them
+through one inverter (``INVx1``) on one net of 561.8 fF, whose slew is 7.9
+ns with pin loads alone. No layout builds a tree for this net, so its
+release is not met on any run until the net gets buffers or the RTL spreads
+it over a tree of registers.
+
+The net from cb_top's own stage to the registers outside the laid-out blocks
+is timed by no run, because synthesis leaves it unbuffered and no layout
+holds it. The wires between blocks are timed by synthesis only, as for data.
 
 Equivalence and netlist runs
 ----------------------------
@@ -658,12 +775,20 @@ The proof of each routed netlist is given the inner stages of the block's
 synthesis as hints, which guide the search and are not believed. Without them
 the proof of cb_tag_pick found no relation between its registers in 26
 minutes, because synthesis turns the 472 bits of its walk register that hold
-the ways of the full configuration into constants. For nine blocks
-(cb_cipher_stream, cb_front_buf, cb_maint, cb_mem, cb_mshr_k, cb_port,
-cb_rekey, cb_xbar_ret and cb_xbar_slice) the RTL holds an unknown value, such
-as a case with no matching branch, and the proof lets the netlist choose any
-value there. cb_mshr_wb left that list when its entry indices were cut to the
-entries built.
+the ways of the full configuration into constants. For 14 blocks
+(cb_aes_keyexp, cb_cipher_stream, cb_data_free, cb_data_read, cb_data_resv,
+cb_front_buf, cb_maint, cb_mem, cb_mshr_k, cb_port, cb_rekey, cb_tag_pick,
+cb_xbar_ret and cb_xbar_slice) the RTL holds an unknown value, such as a case
+with no matching branch, and the proof lets the netlist choose any value
+there.
+
+The check's rule against pulses on clocks and clears wants a partner in the
+RTL for every register that drives a clear, and with registers free it finds
+none for a block's reset stage, so it ends without an answer. Where a clear
+of the RTL comes from anything but an input, the proof runs without that
+rule, and the sign-off checks instead that every set and clear pin of the
+routed netlist is driven from a register or a port through buffers and
+inverters alone.
 
 ``make gl-sim`` synthesizes the whole block at the reduced configuration
 (2,170,865 cells on commit ff64192), starts the netlist from unknown register
