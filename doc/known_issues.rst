@@ -51,12 +51,17 @@ Not built
   above the layout limit of 40,000 cells, so the wires between their units
   are timed only by the port delays of ``pnr/block.sdc`` and by
   ``make synth``.
-- For nine blocks (cb_cipher_stream, cb_front_buf, cb_maint, cb_mem,
-  cb_mshr_k, cb_port, cb_rekey, cb_xbar_ret and cb_xbar_slice) the RTL holds
-  an unknown value (a case with no matching branch, for example, or the
-  5-bit stream slot of cb_cipher_stream reading past its 17-entry arrays),
-  so the equivalence proof of their routed netlists lets the netlist choose
-  any value there.
+- For 14 blocks (cb_aes_keyexp, cb_cipher_stream, cb_data_free,
+  cb_data_read, cb_data_resv, cb_front_buf, cb_maint, cb_mem, cb_mshr_k,
+  cb_port, cb_rekey, cb_tag_pick, cb_xbar_ret and cb_xbar_slice) the RTL
+  holds an unknown value (a case with no matching branch, for example, or
+  the 5-bit stream slot of cb_cipher_stream reading past its 17-entry
+  arrays), so the equivalence proof of their routed netlists lets the
+  netlist choose any value there.
+- The equivalence proofs of the blocks with a reset stage run without the
+  equivalence tool's rule against pulses on clocks and clears, because that
+  rule finds no partner for the stage and ends without an answer. The
+  layout sign-off checks instead that no gate drives a set or clear pin.
 - Only the synthesis netlist of ``make gl-sim`` has been simulated, with
   zero delays, in the reset check and ``d_read_miss_hit``. No routed netlist
   and no other top-level test has been run as a netlist.
@@ -139,16 +144,28 @@ Targets not met or not measured
   so the target of 0.75 is missed on two of those eight seeds. The test
   passes on its listed seed.
 
-- In their own synthesis on commit ff64192 (``make synth``, wires by fan-out),
-  two parts miss the 400 MHz clock after two attempts each. The cb_top part
-  misses by -46.2 ps on the B response path of cb_port_wtrack (from
-  ``release_idx_q`` through the B arbiter into ``b_q``), and cb_tag by
-  -25.8 ps from the op leaving C11 through the tag-stage conflict and the take
-  into the front buffer's head register. The same synthesis moves untouched
-  paths of these parts by 50 to 125 ps from build to build, and the composed
-  block meets (+62.1 ps). Registering the B arbiter's requests gave the
-  cb_top part +29.7 ps but adds a cycle to every B and needs the same-ID
-  order proof at depth 13, so it was not landed.
+- The composed block of ``make synth`` misses the 400 MHz clock by 66.2 ps on
+  commit e593d0b (7,219,328 cells), in cb_mshr of slice 0 from ``d1_idx_q``
+  of cb_mshr_k into ``inst_q`` of cb_mshr_entry. The same path is at +16.8
+  to +111.1 ps in the other slices, and the block met at +62.1 ps on commit
+  ff64192. Both units meet in their own layouts (+360.8 ps and +951.1 ps of
+  setup at WC).
+- In their own synthesis on commit e593d0b three parts miss the clock:
+  cb_tag by 170.5 ps from the op entering at C11 into the front buffer's head
+  register, cb_evict by 45.8 ps from the partition's draw to the allocation
+  answer, port to port (14.7 ps in a second build of the same RTL), and
+  cb_data by 1.2 ps from the read stage's pointer into the access stage's
+  hold register. The same synthesis moves untouched paths by 50 to 125 ps
+  from build to build. Earlier attempts on the cb_tag and cb_top parts are
+  in *Cutbank-SLC sign-off* (Parts). The laid-out units of these parts meet
+  at both corners.
+- The release of the reset synchronizer into the 798 reset stages of the
+  block misses recovery by 1,573.6 ps in ``make synth`` (commit e593d0b),
+  because the synthesis tool leaves asynchronous reset nets unbuffered for
+  layout and no layout holds this net, so one inverter drives 561.8 fF.
+  Removal on this net is timed by no run, and the net from cb_top's own stage
+  to the registers of cb_regs is timed by no run. Inside every laid-out block
+  the stage's release is timed at both corners.
 - The rate targets are reported but not applied at the reduced size in
   Verilator, because the reorder buffer of 32 lines per port (64 at full
   size) limits what one port keeps in flight (0.727 lookups per cycle per
@@ -273,7 +290,7 @@ Weaknesses
   block is shifted by the difference, which the composed block would not
   see.
 - Some layouts meet hold at the fast corner by a few picoseconds only
-  (+5.6 ps in cb_rekey), because the flow repairs hold to a margin of
+  (+7.0 ps in cb_tag_pick), because the flow repairs hold to a margin of
   20 ps on wires estimated before detailed routing and stops at its buffer
   limit on blocks with many inputs.
 - The coverage check counts each line and branch of the RTL once, summed

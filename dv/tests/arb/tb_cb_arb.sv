@@ -1843,7 +1843,10 @@ module tb_cb_arb;
   initial begin
     errors = 0;
     cycle  = 0;
-    rst_n  = 1'b0;
+    // Fall from high, so that the reset stages see an edge whatever the
+    // random start value of rst_n
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     clear_model();
     default_settings();
     if (!$value$plusargs("phase=%s", selected)) selected = "all";

@@ -512,7 +512,10 @@ module tb_cb_data;
   initial begin
     void'($urandom(32'd4242));
     cycles          = 0;
-    rst_n           = 1'b0;
+    // Fall from high, so that the reset stages see an edge whatever the
+    // random start value of rst_n
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     k               = '0;
     tb_hold         = 1'b0;
     hold_percent    = 0;

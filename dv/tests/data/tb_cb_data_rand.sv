@@ -601,7 +601,10 @@ module tb_cb_data_rand;
     if (!$value$plusargs("seed=%d", seed)) seed = 7;
     void'($urandom(seed));
     cycles        = 0;
-    rst_n         = 1'b0;
+    // Fall from high, so that the reset stages see an edge whatever the
+    // random start value of rst_n
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     k             = '0;
     tb_hold       = 1'b0;
     part_cfg      = '0;

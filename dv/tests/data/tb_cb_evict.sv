@@ -130,7 +130,10 @@ module tb_cb_evict;
   initial begin
     void'($urandom(32'd20261));
     cycles    = 0;
-    rst_n     = 1'b0;
+    // Fall from high, so that the reset stages see an edge whatever the
+    // random start value of rst_n
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     part_cfg  = '0;
     draining  = '0;
     free_cand = '0;

@@ -296,6 +296,10 @@ module tb_cb_maint;
   endtask
 
   initial begin
+    // Fall from high, so that the reset stages see an edge whatever the
+    // random start value of rst_n
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     errors    = 0;
     cycle     = 0;
     cmd       = '0;

@@ -233,7 +233,10 @@ module tb_cb_mem;
     void'($urandom(32'h5eed_0003));
     errors = 0;
     cycle = 0;
-    rst_n = 1'b0;
+    // Fall from high, so that the reset stages see an edge whatever the
+    // random start value of rst_n
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     measuring = 1'b0;
     part0_idle = 1'b0;
     others_idle = 1'b0;

@@ -839,7 +839,10 @@ module tb_cb_mshr;
   `include "tb_cb_mshr_flow_tests.svh"
 
   initial begin
-    rst_n = 1'b0;
+    // Fall from high, so that the reset stages see an edge whatever the
+    // random start value of rst_n
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     cycle = 0;
     errors = 0;
     test_name = "reset";

@@ -718,7 +718,10 @@ module tb_cb_port;
     w_beat             = '{data: '0, strb: '0, last: 1'b0};
     set_knobs(0, 0, 2, 20, 60);
 
-    rst_n = 1'b0;
+    // Fall from high, so that the reset stages see an edge whatever the
+    // random start value of rst_n
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     ready = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;

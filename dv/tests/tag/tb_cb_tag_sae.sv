@@ -346,7 +346,10 @@ module tb_cb_tag_sae;
     tinv_req = '0;
     credits = Cfg.FrontBufDepth;
     cycle = 0;
-    rst_n = 1'b0;
+    // Fall from high, so that the reset stages see an edge whatever the
+    // random start value of rst_n
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 

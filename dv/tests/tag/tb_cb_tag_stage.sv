@@ -561,7 +561,10 @@ module tb_cb_tag_stage;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "cb_tag_stage";
-    rst_n = 1'b0;
+    // Fall from high, so that the reset stages see an edge whatever the
+    // random start value of rst_n
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     for (int stage = 0; stage <= CipherStages; stage++) cipher_q[stage] = '0;
     credits = Cfg.FrontBufDepth;
     tinv_req = '0;
