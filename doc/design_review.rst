@@ -1021,3 +1021,81 @@ specification while the port's burst split was rebuilt.
        checks that every ID in use names a built entry.
      - ``b_illegal_mix_s505``, ``cb_mshr``
 
+
+Register rules, counters and sign-off gaps
+------------------------------------------
+
+These rows come from cases worked through the interface specification, the
+constraints and the sign-off after the block was laid out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - In the reduced build (8 MSHRs per slice), ``PART_CFG[1].MSHR`` =
+       0x0008_0008 was accepted, since the sum of minimums only had to stay
+       at or under ``MSHRS``. With partition 1 idle, a miss of partition 0
+       never allocated, because a partition at or above its minimum
+       allocates only while the free MSHRs exceed what the others are owed,
+       and the head-of-line rule spread the hang to the port.
+     - High
+     - A write whose sum of ``MSHR_MIN`` would exceed ``MSHRS`` - 1 is
+       refused, so every slice keeps one MSHR that no partition reserves.
+     - ``d_mshr_min_sum``, ``cb_regs``
+   * - R2
+     - Memory port s answered an R with SLVERR and a B with DECERR in one
+       cycle. ``MEM_ERR_COUNT`` rose by one, because each slice reported one
+       error bit per cycle.
+     - Medium
+     - The slice reports the read and the write error apart and the register
+       block adds both. Corrections of the tag, data and MSHR units and of the
+       crossbar's two queues of a slice in one cycle are added apart in
+       ``ECC_CORR_COUNT`` in the same way.
+     - ``d_mem_err_pair``, ``cb_regs``
+   * - R3
+     - A ``TOKENS`` write that replaced a rate of 0 in a cycle in which a
+       transaction of that partition issued charged the transaction to the
+       new, empty bucket, which wrapped below zero and was then capped full.
+       The bucket assertion of cb_mem fired.
+     - Medium
+     - The charge leaves the bucket empty instead of wrapping it, so the
+       transaction of that cycle is charged and the bucket starts empty, as
+       the specification now states.
+     - ``d_tokens_restart``, ``cb_mem``
+   * - R4
+     - The required all-hit stream of random single-line reads from four
+       ports served about 0.78 lookups per cycle in the slowest slice at full
+       size, while the figure given for the target came from bursts that
+       keep all four slices busy.
+     - Medium
+     - None landed. The miss is listed with its cause in *Cutbank-SLC known
+       issues*, and each rate figure names its stream.
+     - ``m_all_hit_random.alt`` (expected to fail),
+       ``m_all_hit_random_rekey.alt``
+   * - R5
+     - The synthesized reset of the block reached every register on one net
+       from the synchronizer, which the synthesis constraints cut and no
+       layout held, so its recovery and removal were timed nowhere.
+     - Medium
+     - Every laid-out block registers the synchronized reset once more in a
+       reset stage of its own, and cb_top does so for the registers outside
+       them. Each layout times the stage's release to every register at both
+       corners. The synchronizer's net into the stages is timed in
+       ``make synth`` and misses, as *Cutbank-SLC known issues* states.
+     - ``make pnr`` (recovery and removal figures, untimed clear pins fail),
+       ``make synth`` (reset release), ``cb_rst_stage``
+   * - R6
+     - Every laid-out block took an input to change no earlier than 50 ps
+       after the clock but held its own outputs for 25 ps only, so 25 ps of
+       every block-to-block hold path was checked by neither side.
+     - Medium
+     - One port hold figure of 25 ps sets both, and hold was repaired and
+       signed off again in every block.
+     - ``make pnr`` (sign-off fails where an input's minimum delay exceeds
+       the output hold)

@@ -77,7 +77,7 @@ Tried and not landed:
 - Registering the B arbiter's requests in cb_port_wtrack gave the cb_top
   part +29.7 ps, and the port's unit tests and eleven top-level tests
   passed, but every B took a cycle more and the same-ID order proof needs
-  depth 12 instead of 11.
+  depth 13 instead of 12.
 - In cb_front_buf, writing the storage on every op from C11 without a head
   register moved cb_tag's worst path to the T2 capture at -128.7 ps, and a
   head register holding only the fields the conflict reads gave -283.2 ps.
@@ -791,10 +791,10 @@ routed netlist is driven from a register or a port through buffers and
 inverters alone.
 
 ``make gl-sim`` synthesizes the whole block at the reduced configuration
-(2,170,865 cells on commit ff64192), starts the netlist from unknown register
-values in the second simulator, and finds every control output known for the
-64 cycles after reset (``reset_x.gl``). ``d_read_miss_hit.gl`` then passes on
-that netlist in 505 cycles. Both ran with zero delays. No routed netlist has
+(2,170,699 cells on the RTL of commit 66bf603), starts the netlist from
+unknown register values in the second simulator, and finds every control
+output known for the 64 cycles after reset (``reset_x.gl``).
+``d_read_miss_hit.gl`` then passes on that netlist in 506 cycles. Both ran with zero delays. No routed netlist has
 been simulated.
 
 Layout account
@@ -806,8 +806,9 @@ parent (cb_slice, cb_tag, cb_data, cb_mshr and cb_cipher) as a part of its
 own, and lists the cells of each part less the parts it instantiates. Every
 part with cells of its own must be a block of the place-and-route table, and
 a parent that only connects its units has none. On commit ff64192 the slice
-comes to 502,877 cells this way, and cb_slice, cb_tag, cb_data,
-cb_mshr and cb_cipher have no cells of their own.
+came to 502,877 cells this way. On the RTL of commit 66bf603 the check
+passes again, and cb_slice, cb_tag, cb_data, cb_mshr and cb_cipher have no
+cells of their own.
 
 CI schedule
 -----------
@@ -841,7 +842,7 @@ read. The exclusions are the ``coverage_off`` regions of the RTL, each with
 its reason in ``dv/coverage/exclusions.txt``.
 
 CI runs nine proof entries (``CI_PROOFS``, one a line): ``ci_noninterference``
-(noninterference to depth 11, where both copies claim a line and draw a
+(noninterference to depth 12, where both copies claim a line and draw a
 victim), ``port_order``, ``slice_persist``, ``mshr_lines``, the four arbiter
 proofs and ``queue_pointers``. An entry joins them only if it ends within ten
 minutes on one core and reaches every goal of its tasks. The mutants of every
