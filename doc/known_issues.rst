@@ -153,9 +153,8 @@ Targets not met or not measured
 - In their own synthesis on commit e593d0b three parts miss the clock:
   cb_tag by 170.5 ps from the op entering at C11 into the front buffer's head
   register, cb_evict by 45.8 ps from the partition's draw to the allocation
-  answer, port to port (14.7 ps in a second build of the same RTL), and
-  cb_data by 1.2 ps from the read stage's pointer into the access stage's
-  hold register. The same synthesis moves untouched paths by 50 to 125 ps
+  answer, port to port, and cb_data by 1.2 ps from the read stage's pointer
+  into the access stage's hold register. The same synthesis moves untouched paths by 50 to 125 ps
   from build to build. Earlier attempts on the cb_tag and cb_top parts are
   in *Cutbank-SLC sign-off* (Parts). The laid-out units of these parts meet
   at both corners.

@@ -102,13 +102,14 @@ and Place and route).
 | All-write-hit stream in one 8-cluster partition (0.9) | 1.000 | `make test` (`r12_write_hit_throughput.alt`) | 877733f |
 | Shares of four saturating partitions weighted 8:4:2:2 over 200,000 cycles (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `make test` (`m_drr_weights.alt` at full size, and `m_drr_weights_reduced` over 20,000 cycles) | 877733f |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.4696 in slice 0 and 0.6485 in slice 1 | `make test` (`chisq_victims`, reduced configuration) | 877733f |
-| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_top with ports and registers -46.2 ps, cb_tag -25.8 ps; cb_data +7.9 ps, cb_evict +12.2 ps, cb_mshr +12.4 ps, crossbar +19.9 ps, cb_aes_round +39.5 ps, cb_mem +128.0 ps, cb_rekey +365.2 ps, cb_cipher +664.4 ps, cb_maint +1,095.2 ps (see the known issues) | `make synth` | ff64192 |
-| 400 MHz clock, worst slack of the whole block (0 ps or more) | +62.1 ps over 7,204,380 cells, inside cb_mem's read token flags | `make synth` | ff64192 |
-| Crossbar units at full size under the layout limit (40,000 cells each) | `cb_xbar_slice` 22,958 cells, `cb_xbar_ret` 22,696 cells | `make pnr-block PNR_TOP=cb_xbar_slice`, and the same for `cb_xbar_ret` | f7333ee |
-| Blocks laid out at 400 MHz, slow and fast corner (setup and hold 0 ps or more, every net routed, no DRC violation, routed netlist proved equal to the RTL) | all 51 blocks of the place-and-route table pass; the least margins are +93.0 ps of setup (cb_evict, WC) and +5.6 ps of hold (cb_rekey, BC) | `make pnr` | RTL of ff64192, each row with its commit in the sign-off note |
-| Slice at the reduced configuration under the layout limit (40,000 cells) | 502,877 cells, so laid out unit by unit, every cell in a laid-out unit | `make pnr-account` | ff64192 |
-| Synthesis netlist of the whole block at the reduced configuration (2,170,865 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset | `make gl-sim` (`reset_x.gl`) | ff64192 |
-| The same netlist passes a top-level test | `d_read_miss_hit` passes in 505 cycles | `make gl-sim` (`d_read_miss_hit.gl`) | ff64192 |
+| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_tag -170.5 ps, cb_evict -45.8 ps, cb_data -1.2 ps; cb_mshr +4.4 ps, cb_top with ports and registers +30.2 ps, cb_aes_round +39.5 ps, crossbar +75.7 ps, cb_mem +257.3 ps, cb_rekey +482.1 ps, cb_cipher +672.2 ps, cb_maint +1,048.5 ps (missed, see the known issues) | `make synth` | e593d0b |
+| 400 MHz clock, worst slack of the whole block (0 ps or more) | -66.2 ps over 7,219,328 cells, inside cb_mshr from cb_mshr_k's `d1_idx_q` to cb_mshr_entry's `inst_q` (missed, see the known issues) | `make synth` | e593d0b |
+| Reset release from the synchronizer into every reset stage, recovery (0 ps or more) | -1,573.6 ps, one unbuffered net to 798 stages (missed, see the known issues) | `make synth` | e593d0b |
+| Crossbar units at full size under the layout limit (40,000 cells each) | `cb_xbar_slice` 23,043 cells, `cb_xbar_ret` 22,692 cells | `make pnr-block PNR_TOP=cb_xbar_slice`, and the same for `cb_xbar_ret` | e593d0b |
+| Blocks laid out at 400 MHz, slow and fast corner (setup, hold, recovery and removal 0 ps or more, every net routed, no DRC violation, routed netlist proved equal to the RTL) | all 51 blocks of the place-and-route table pass; the least margins are +77.5 ps of setup (cb_evict, WC), +7.0 ps of hold (cb_tag_pick, BC), +1,548.7 ps of recovery (cb_tag_decode, WC) and +16.9 ps of removal (cb_mshr_mem, BC) | `make pnr` | RTL of 66bf603, constraints and flow of e593d0b |
+| Slice at the reduced configuration under the layout limit (40,000 cells) | laid out unit by unit, every cell in a laid-out unit | `make pnr-account` | RTL of 66bf603 |
+| Synthesis netlist of the whole block at the reduced configuration (2,170,699 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset | `make gl-sim` (`reset_x.gl`) | RTL of 66bf603 |
+| The same netlist passes a top-level test | `d_read_miss_hit` passes in 506 cycles | `make gl-sim` (`d_read_miss_hit.gl`) | RTL of 66bf603 |
 | SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `make test` (`cb_tag_sae.alt`) | 877733f |
 | Lines of `rtl/` hit by the Verilator runs of `make test` (90%) | 99.39% (3,927 of 3,951) | `make ci-coverage` after `make test COVERAGE=1` | 877733f |
 | Branches of `rtl/` hit by the same runs (90%) | 99.02% (1,319 of 1,332) | `make ci-coverage` after `make test COVERAGE=1` | 877733f |
