@@ -173,11 +173,6 @@ Targets not met or not measured
 - The drop of lookups during a rekey at the reduced size is not explained by
   a measurement. We expect the two tag banks per skew of the reduced build,
   instead of 16, to account for most of it.
-- CI on two cores takes longer than the aim of thirty minutes. A clean-clone
-  run of commit 877733f pinned to two cores took 1,952 s, because the test
-  stage alone keeps both cores busy for most of that time (the top-level
-  model's build and 95 top-level tests), and on a heavily loaded machine the
-  same checks have taken about twice the processor time.
 - RAMs of 128 entries or more are built from 64-entry tiles, at about 70%
   more macro area, because the M4 power stripes of the platform's 128-entry
   tile end 24 nm from its pins and the router left violations there.

@@ -870,18 +870,20 @@ We cut the processor time of CI rather than the checks that carry a target:
 
 The stated targets are applied in CI: the hit latency by
 ``m_hit_latency.alt`` and ``m_hit_latency_reduced``, the all-hit rate by
-``m_all_hit.alt``, the rate during a rekey by ``m_rekey_lookups.alt``, the
+``m_all_hit.alt`` on bursts and ``m_all_hit_random.alt`` on random
+single-line reads (expected to fail), the rate during a rekey by ``m_rekey_lookups.alt``, the
 shares for 8:4:2:2 by ``m_drr_weights_reduced``, the SAE count by
 ``cb_tag_sae.alt`` and the victim positions by ``chisq_victims``.
 
 CI runs
 -------
 
-We ran ``.ci/run`` in a clean clone of commit 877733f, pinned to cores 0 and 1
+We ran ``.ci/run`` in a clean clone of commit 1d5d3b1, pinned to cores 0 and 1
 (``taskset -c 0,1``), with ``env -i HOME=$(mktemp -d) PATH="$PATH"
-TERM=dumb``. No other variable is needed. The run took 1,952 s (33
-minutes) and ended with ``178 passed, 0 failed``, with no known failure. During its
-first 17 minutes the other six cores ran one proof, and then stood idle.
+TERM=dumb``. No other variable is needed. The run took 1,645 s (27
+minutes) and ended with ``188 passed, 0 failed``, with one known failure
+(``m_all_hit_random.alt``). The other six cores ran a reduced synthesis, the
+layout account and unit tests beside it for part of that time.
 
 .. list-table::
    :header-rows: 1
@@ -892,35 +894,36 @@ first 17 minutes the other six cores ran one proof, and then stood idle.
      - Processor time
      - Runs
    * - lint
-     - 288 s
-     - 126 s
+     - 213 s
+     - 105 s
      - 5 checks, one at a time, beside the test stage
    * - elab
-     - 19 s
-     - 9 s
+     - 20 s
+     - 7 s
      - 1 check
    * - formal
-     - 669 s
-     - 487 s
+     - 417 s
+     - 308 s
      - 9 proof entries
    * - mutants
-     - 115 s
-     - 85 s
+     - 82 s
+     - 60 s
      - 30 mutant rows run or waived
    * - test
-     - 1,934 s
-     - 3,154 s
-     - 134 checks, the top-level build first
+     - 1,628 s
+     - 2,772 s
+     - 145 checks, the top-level build first
    * - coverage
      - 17 s
-     - 18 s
+     - 17 s
      - 1 check, after the test stage
    * - all
-     - 1,952 s
-     - 3,879 s
-     - 178 passed
+     - 1,645 s
+     - 3,269 s
+     - 188 passed, 1 known failure
 
-Earlier pinned two-core runs of the same kind: commit ff64192, the same
+Earlier pinned two-core runs of the same kind: commit 877733f took 1,952 s
+with ``178 passed, 0 failed``; commit ff64192, the same
 RTL before the full-size share measurement joined CI, took 1,880 s with
 ``177 passed, 0 failed``; commit d126d58 took 1,868 s and failed lint (a width warning in an assertion, since fixed) and the
 stepwise grant count (since left out of CI); the shorter schedule on commit
