@@ -300,6 +300,12 @@ module cb_mem
         rd_acc_q[part] <= {part_cfg_i[part].rd_tokens, 8'h00} || $changed(
         part_cfg_i[part].rd_tokens
     ));
+
+    wr_bucket_cap_a :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        wr_acc_q[part] <= {part_cfg_i[part].wr_tokens, 8'h00} || $changed(
+        part_cfg_i[part].wr_tokens
+    ));
   end
 
 endmodule
