@@ -239,6 +239,8 @@ cb_xbar_slice and cb_xbar_ret at full size and the others at the reduced
 configuration. Every block was laid out on the RTL of the reset stages
 (commit 66bf603, merged at 71d299d) with the flow of commit e593d0b, one to
 three at a time beside other work. Each took 29 to 118 s with up to 0.96 GB.
+The RTL of commit 77865c9 adds only an assertion on the write token bucket
+of cb_mem, which synthesis does not read.
 Five blocks missed on that commit and passed with one change to their own
 config, given with its reason there:
 
