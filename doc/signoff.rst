@@ -880,12 +880,11 @@ shares for 8:4:2:2 by ``m_drr_weights_reduced``, the SAE count by
 CI runs
 -------
 
-We ran ``.ci/run`` in a clean clone of commit 1d5d3b1, pinned to cores 0 and 1
+We ran ``.ci/run`` in a clean clone of commit 77865c9, pinned to cores 0 and 1
 (``taskset -c 0,1``), with ``env -i HOME=$(mktemp -d) PATH="$PATH"
-TERM=dumb``. No other variable is needed. The run took 1,645 s (27
+TERM=dumb``. No other variable is needed. The run took 1,713 s (29
 minutes) and ended with ``188 passed, 0 failed``, with one known failure
-(``m_all_hit_random.alt``). The other six cores ran a reduced synthesis, the
-layout account and unit tests beside it for part of that time.
+(``m_all_hit_random.alt``). The other six cores stood nearly idle.
 
 .. list-table::
    :header-rows: 1
@@ -896,35 +895,37 @@ layout account and unit tests beside it for part of that time.
      - Processor time
      - Runs
    * - lint
-     - 213 s
-     - 105 s
+     - 245 s
+     - 106 s
      - 5 checks, one at a time, beside the test stage
    * - elab
-     - 20 s
-     - 7 s
+     - 15 s
+     - 8 s
      - 1 check
    * - formal
-     - 417 s
-     - 308 s
+     - 372 s
+     - 318 s
      - 9 proof entries
    * - mutants
-     - 82 s
-     - 60 s
+     - 87 s
+     - 68 s
      - 30 mutant rows run or waived
    * - test
-     - 1,628 s
-     - 2,772 s
+     - 1,694 s
+     - 2,883 s
      - 145 checks, the top-level build first
    * - coverage
-     - 17 s
-     - 17 s
+     - 18 s
+     - 18 s
      - 1 check, after the test stage
    * - all
-     - 1,645 s
-     - 3,269 s
+     - 1,713 s
+     - 3,401 s
      - 188 passed, 1 known failure
 
-Earlier pinned two-core runs of the same kind: commit 877733f took 1,952 s
+Earlier pinned two-core runs of the same kind: commit 1d5d3b1, without the
+write bucket's assertion, took 1,645 s with ``188 passed, 0 failed`` while
+other work ran on the other cores; commit 877733f took 1,952 s
 with ``178 passed, 0 failed``; commit ff64192, the same
 RTL before the full-size share measurement joined CI, took 1,880 s with
 ``177 passed, 0 failed``; commit d126d58 took 1,868 s and failed lint (a width warning in an assertion, since fixed) and the
