@@ -1714,16 +1714,16 @@ Budgets
        schedule at entry, 26 to 40 cycles
    * - Lookups per cycle, four-port all-hit random stream
      - Target 0.9. One tag read per skew per op, no tag writes.
-       ``m_all_hit`` measures 1.000 on INCR bursts of four lines with one
-       line in each slice. ``m_all_hit_random`` measures about 0.78 in the
-       slowest slice on random single-line reads, where the return path
-       holds the slices, under the target
+       ``m_all_hit`` measures it on INCR bursts of four lines with one line
+       in each slice, and ``m_all_hit_random`` on random single-line reads,
+       where the return path holds the slices and the rate stays under the
+       target. The README's results table gives their figures
    * - Lookups per cycle during a rekey
      - Target 0.75. Walker at 2 of 16 slots, two reads per skew per lookup over
        16 banks, about 0.12 stall cycles per op, about 0.79 expected.
-       ``m_rekey_lookups`` measures 0.773 on the burst stream of
-       ``m_all_hit``, and ``m_all_hit_random_rekey`` 0.735 to 0.793 in the
-       slowest slice on random single-line reads
+       ``m_rekey_lookups`` measures it on the burst stream of ``m_all_hit``
+       and ``m_all_hit_random_rekey`` on random single-line reads, and the
+       README's results table gives their figures
    * - First rekey pass at ``REKEY_SHARE`` = 2
      - About 690,000 cycles at full occupancy, stalls included (8,192
        walk-reads and up to 65,536 relocations)

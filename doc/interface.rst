@@ -541,9 +541,9 @@ queues.
 Issue and memory rates
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each slice moves up to one request from every port into its partition queues
-per cycle, and ports whose requests aim at the same partition take turns in
-round-robin order. It issues one op per cycle by deficit round robin over the
+Each slice enqueues one request per cycle, by deficit round robin over the
+partitions with the issue weights, and a partition's requests in their order of
+arrival at the slice. It issues one op per cycle by deficit round robin over the
 16 partitions, with a quantum of ``max(WEIGHT, 1)`` ops. A partition's installs
 are charged to its own share. When the rekey walker or maintenance has work it
 takes ``REKEY_SHARE`` of every 16 issue slots, and slots it does not use go to
@@ -1413,7 +1413,8 @@ one writeback of the line if it is resident or one of those entries installs
 it, and it is then evicted. When the line is not resident (for example, its
 partition owns no cluster in the slice), ``MAINT_BUSY`` falls at most L + 192
 cycles after the ``MAINT_CMD`` write is accepted, where L is the longest time
-from a memory read or write of the slice to its R or B. This holds while the line's
+from ARVALID or AWVALID to the last R beat or the B, over the memory reads and
+writes that the slice issues before ``MAINT_BUSY`` falls. This holds while the line's
 partitions hold memory tokens, the ports take their responses and
 ``REKEY_SHARE`` is not 0. The 192 cycles cover three passes of the op through
 the slice (each a wait for a service slot and the pipeline with a full front
@@ -1487,8 +1488,8 @@ Where requests meet
    * - Stash into a partition with no usable cluster in the slice
      - Write-around, acknowledged with the memory's B.
    * - Partition at ``MSHR_MAX``
-     - Its misses retry until one of its MSHRs retires. Its hits and merges
-       still commit, and other partitions are not delayed.
+     - Its misses retry until one of its MSHRs retires. p's later requests
+       wait behind its retrying miss, and other partitions are not delayed.
    * - Maintenance under traffic
      - As under Maintenance. A lookup never returns data older than a write
        it is ordered after.

@@ -102,7 +102,7 @@ and Place and route).
 | The burst stream during a rekey (0.75) | 0.802 to 0.803 | `make test` (`m_rekey_lookups.alt`) | 77865c9 |
 | The random single-line stream during a rekey (0.75) | 0.760 to 0.789 (0.735 to 0.793 in the slowest slice over eight seeds on 4f0bd8e, two of them under; see the known issues) | `make test` (`m_all_hit_random_rekey.alt`) | 77865c9 |
 | All-write-hit burst stream in one 8-cluster partition (0.9) | 1.000 | `make test` (`r12_write_hit_throughput.alt`) | 77865c9 |
-| Shares of four saturating partitions weighted 8:4:2:2 over 200,000 cycles (within 3%) | 0.5000, 0.2500, 0.1250, 0.1250 | `make test` (`m_drr_weights.alt` at full size, and `m_drr_weights_reduced` over 20,000 cycles) | 77865c9 |
+| Shares of four saturating partitions weighted 8:4:2:2 over 200,000 cycles (each partition's share within 3% of its weight's share) | 0.5000, 0.2500, 0.1250, 0.1250 | `make test` (`m_drr_weights.alt` at full size, and `m_drr_weights_reduced` over 20,000 cycles) | 77865c9 |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.4696 in slice 0 and 0.6485 in slice 1 | `make test` (`chisq_victims`, reduced configuration) | 77865c9 |
 | 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_tag -170.5 ps, cb_evict -45.8 ps, cb_data -1.2 ps; cb_mshr +4.4 ps, cb_top with ports and registers +30.2 ps, cb_aes_round +39.5 ps, crossbar +75.7 ps, cb_mem +257.3 ps, cb_rekey +482.1 ps, cb_cipher +672.2 ps, cb_maint +1,048.5 ps (missed, see the known issues) | `make synth` | e593d0b |
 | 400 MHz clock, worst slack of the whole block (0 ps or more) | -66.2 ps over 7,219,328 cells, inside cb_mshr from cb_mshr_k's `d1_idx_q` to cb_mshr_entry's `inst_q` (missed, see the known issues) | `make synth` | e593d0b |
