@@ -263,6 +263,23 @@ module tb_cb_arb;
   int wd_lost_reads;
   longint wd_check_edge[NumSlices][$];
 
+  // Inputs as the model last drove them
+  logic           [ NumPorts-1:0]               lreq_valid_next;
+  cb_lreq_t       [ NumPorts-1:0]               lreq_next;
+  line_t          [ NumPorts-1:0]               lreq_data_next;
+  logic           [NumSlices-1:0]               credit_next;
+  logic           [NumSlices-1:0]               issue_stop_next;
+  cb_commit_t     [NumSlices-1:0]               commit_next;
+  logic           [NumSlices-1:0][NumParts-1:0] wake_next;
+  cb_inst_offer_t [NumSlices-1:0][NumParts-1:0] inst_offer_next;
+  logic           [NumSlices-1:0]               svc_valid_next;
+  cb_op_t         [NumSlices-1:0]               svc_op_next;
+  cb_wd_rd_t      [NumSlices-1:0]               wd_rd_next;
+  logic           [NumSlices-1:0]               rsp_rd_valid_next;
+  cb_slc_rdrsp_t  [NumSlices-1:0]               rsp_rd_next;
+  logic           [NumSlices-1:0]               rsp_wr_valid_next;
+  cb_slc_wrack_t  [NumSlices-1:0]               rsp_wr_next;
+
   // Measurements
   longint cycle;
   longint last_progress;
@@ -446,6 +463,9 @@ module tb_cb_arb;
   end
 
   task automatic model_edge();
+    check_inputs();
+    load_inputs();
+
     // generations: a retry driven at the last edge is seen by the design at this one
     for (int slice = 0; slice < NumSlices; slice++) begin
       for (int part = 0; part < NumParts; part++) begin
@@ -475,10 +495,77 @@ module tb_cb_arb;
     drive_sources();
     drive_front();
     return_path();
+    apply_inputs();
 
     if (cycle - last_progress > StallLimit) begin
       fail($sformatf("no progress for %0d cycles", StallLimit));
       last_progress = cycle;
+    end
+  endtask
+
+  // DRIVEN INPUTS
+  // The tasks of an edge write the _next copies with blocking assignments, and
+  // every input then takes its whole value in one nonblocking assignment. A
+  // nonblocking write to a part of a signal that another process also drives
+  // keeps a single pending update in the Verilator model, so in a loop that it
+  // leaves rolled only the last turn's write would reach the design.
+  task automatic load_inputs();
+    lreq_valid_next   = lreq_valid;
+    lreq_next         = lreq;
+    lreq_data_next    = lreq_data;
+    credit_next       = credit;
+    issue_stop_next   = issue_stop;
+    commit_next       = commit;
+    wake_next         = wake;
+    inst_offer_next   = inst_offer;
+    svc_valid_next    = svc_valid;
+    svc_op_next       = svc_op;
+    wd_rd_next        = wd_rd;
+    rsp_rd_valid_next = rsp_rd_valid;
+    rsp_rd_next       = rsp_rd;
+    rsp_wr_valid_next = rsp_wr_valid;
+    rsp_wr_next       = rsp_wr;
+  endtask
+
+  task automatic apply_inputs();
+    lreq_valid   <= lreq_valid_next;
+    lreq         <= lreq_next;
+    lreq_data    <= lreq_data_next;
+    credit       <= credit_next;
+    issue_stop   <= issue_stop_next;
+    commit       <= commit_next;
+    wake         <= wake_next;
+    inst_offer   <= inst_offer_next;
+    svc_valid    <= svc_valid_next;
+    svc_op       <= svc_op_next;
+    wd_rd        <= wd_rd_next;
+    rsp_rd_valid <= rsp_rd_valid_next;
+    rsp_rd       <= rsp_rd_next;
+    rsp_wr_valid <= rsp_wr_valid_next;
+    rsp_wr       <= rsp_wr_next;
+  endtask
+
+  // An input that no longer holds what the model drove at the last edge was
+  // written elsewhere, or its update was lost.
+  task automatic check_inputs();
+    string changed[$];
+    if (lreq_valid !== lreq_valid_next) changed.push_back("lreq_valid");
+    if (lreq !== lreq_next) changed.push_back("lreq");
+    if (lreq_data !== lreq_data_next) changed.push_back("lreq_data");
+    if (credit !== credit_next) changed.push_back("credit");
+    if (issue_stop !== issue_stop_next) changed.push_back("issue_stop");
+    if (commit !== commit_next) changed.push_back("commit");
+    if (wake !== wake_next) changed.push_back("wake");
+    if (inst_offer !== inst_offer_next) changed.push_back("inst_offer");
+    if (svc_valid !== svc_valid_next) changed.push_back("svc_valid");
+    if (svc_op !== svc_op_next) changed.push_back("svc_op");
+    if (wd_rd !== wd_rd_next) changed.push_back("wd_rd");
+    if (rsp_rd_valid !== rsp_rd_valid_next) changed.push_back("rsp_rd_valid");
+    if (rsp_rd !== rsp_rd_next) changed.push_back("rsp_rd");
+    if (rsp_wr_valid !== rsp_wr_valid_next) changed.push_back("rsp_wr_valid");
+    if (rsp_wr !== rsp_wr_next) changed.push_back("rsp_wr");
+    foreach (changed[index]) begin
+      fail($sformatf("input %s differs from the value driven at the last edge", changed[index]));
     end
   endtask
 
@@ -553,17 +640,17 @@ module tb_cb_arb;
         end
         requests[request.serial] = request;
         source_busy[port]        = 1'b1;
-        lreq_valid[port] <= 1'b1;
-        lreq[port].write <= (request.kind != OpRead);
-        lreq[port].stash <= (request.kind == OpStash);
-        lreq[port].pid   <= pid_t'(request.pid);
-        lreq[port].line  <= request.line;
-        lreq[port].mask  <= request.mask;
-        lreq[port].tag   <= request.tag;
-        lreq_data[port]  <= request.data;
+        lreq_valid_next[port] = 1'b1;
+        lreq_next[port].write = (request.kind != OpRead);
+        lreq_next[port].stash = (request.kind == OpStash);
+        lreq_next[port].pid   = pid_t'(request.pid);
+        lreq_next[port].line  = request.line;
+        lreq_next[port].mask  = request.mask;
+        lreq_next[port].tag   = request.tag;
+        lreq_data_next[port]  = request.data;
       end else if (!source_busy[port]) begin
-        lreq_valid[port] <= 1'b0;
-        lreq_data[port]  <= random_line_data();
+        lreq_valid_next[port] = 1'b0;
+        lreq_data_next[port]  = random_line_data();
       end
     end
   endtask
@@ -831,9 +918,9 @@ module tb_cb_arb;
           offer_on[slice][part]   = 1'b1;
           offer_wait[slice][part] = 0;
           offer_own[slice][part]  = 0;
-          inst_offer[slice][part] <= offer;
+          inst_offer_next[slice][part] = offer;
         end else if (!offer_on[slice][part]) begin
-          inst_offer[slice][part] <= '0;
+          inst_offer_next[slice][part] = '0;
         end
       end
 
@@ -848,10 +935,10 @@ module tb_cb_arb;
           endcase
           op.line  = make_line(next_serial++, slice, 1'b1);
           op.dline = line_idx_t'($urandom);
-          svc_valid[slice] <= 1'b1;
-          svc_op[slice]    <= op;
+          svc_valid_next[slice] = 1'b1;
+          svc_op_next[slice]    = op;
         end else begin
-          svc_valid[slice] <= 1'b0;
+          svc_valid_next[slice] = 1'b0;
         end
       end
     end
@@ -864,7 +951,7 @@ module tb_cb_arb;
       message = '0;
 
       // write-data read two edges ahead of commit
-      wd_rd[slice] <= '0;
+      wd_rd_next[slice] = '0;
       for (int index = 0; index < 3 && index < pipe[slice].size(); index++) begin
         if (pipe[slice][index].due == cycle + 2) drive_wd_read(slice, pipe[slice][index].op);
       end
@@ -906,7 +993,7 @@ module tb_cb_arb;
               end else begin
                 wake_at[slice][part] = cycle + $urandom_range(wake_max, wake_min);
               end
-              if (!wake_through_retry) wake[slice][part] <= 1'b0;
+              if (!wake_through_retry) wake_next[slice][part] = 1'b0;
             end else begin
               void'(seq[slice][part].pop_front());
               issue_index[slice][part]--;
@@ -918,7 +1005,7 @@ module tb_cb_arb;
           end
         end
       end
-      commit[slice] <= message;
+      commit_next[slice] = message;
     end
   endtask
 
@@ -928,7 +1015,7 @@ module tb_cb_arb;
       read.valid = 1'b1;
       read.port  = op.port;
       read.slot  = op.wslot;
-      wd_rd[slice] <= read;
+      wd_rd_next[slice] = read;
       wd_check_serial[slice].push_back(serial_of(op.line));
       wd_check_edge[slice].push_back(cycle + 2);
     end
@@ -973,11 +1060,11 @@ module tb_cb_arb;
       for (int part = 0; part < NumParts; part++) begin
         if (blocked[slice][part]) begin
           if (cycle >= wake_at[slice][part]) begin
-            wake[slice][part] <= 1'b1;
+            wake_next[slice][part] = 1'b1;
             blocked[slice][part] = 1'b0;
             blocked_until[slice][part] = cycle + 2;
           end else if (wake_through_retry && !retry_last_edge[slice][part]) begin
-            wake[slice][part] <= 1'b0;
+            wake_next[slice][part] = 1'b0;
           end
         end
       end
@@ -995,14 +1082,14 @@ module tb_cb_arb;
         entry.due = cycle + Latency;
         pipe[slice].push_back(entry);
         ready_cycles[slice]++;
-        credit[slice] <= 1'b1;
+        credit_next[slice] = 1'b1;
       end else begin
-        credit[slice] <= 1'b0;
+        credit_next[slice] = 1'b0;
       end
       stop = stop_on || ($urandom_range(99) < stop_pct);
       stop_older[slice]  = stop_recent[slice];
       stop_recent[slice] = stop;
-      issue_stop[slice] <= stop;
+      issue_stop_next[slice] = stop;
     end
   endtask
 
@@ -1048,10 +1135,10 @@ module tb_cb_arb;
           response.tag  = rob_tag_t'($urandom);
           response.resp = 2'($urandom);
           response.data = random_line_data();
-          rsp_rd_valid[slice] <= 1'b1;
-          rsp_rd[slice]       <= response;
+          rsp_rd_valid_next[slice] = 1'b1;
+          rsp_rd_next[slice]       = response;
         end else begin
-          rsp_rd_valid[slice] <= 1'b0;
+          rsp_rd_valid_next[slice] = 1'b0;
         end
       end
       begin
@@ -1061,10 +1148,10 @@ module tb_cb_arb;
           response.tag  = rob_tag_t'({2'(slice), 4'(wr_count[slice])});
           wr_count[slice]++;
           response.resp = 2'($urandom);
-          rsp_wr_valid[slice] <= 1'b1;
-          rsp_wr[slice]       <= response;
+          rsp_wr_valid_next[slice] = 1'b1;
+          rsp_wr_next[slice]       = response;
         end else begin
-          rsp_wr_valid[slice] <= 1'b0;
+          rsp_wr_valid_next[slice] = 1'b0;
         end
       end
     end
@@ -1134,7 +1221,9 @@ module tb_cb_arb;
     repeat (cycles - 1) @(posedge clk);
     clear_model();
     rst_n <= 1'b1;
+    load_inputs();
     if (sources_on) drive_sources();
+    apply_inputs();
     @(posedge clk);
   endtask
 
@@ -1432,14 +1521,17 @@ module tb_cb_arb;
     request.mask   = (kind == OpRead) ? '0 : {$urandom, $urandom};
     requests[request.serial] = request;
     source_busy[port]        = 1'b1;
-    lreq_valid[port]         = 1'b1;
-    lreq[port].write         = (kind != OpRead);
-    lreq[port].stash         = (kind == OpStash);
-    lreq[port].pid           = pid_t'(pid);
-    lreq[port].line          = request.line;
-    lreq[port].mask          = request.mask;
-    lreq[port].tag           = request.tag;
-    lreq_data[port]          = request.data;
+    lreq_valid_next[port]    = 1'b1;
+    lreq_next[port].write    = (kind != OpRead);
+    lreq_next[port].stash    = (kind == OpStash);
+    lreq_next[port].pid      = pid_t'(pid);
+    lreq_next[port].line     = request.line;
+    lreq_next[port].mask     = request.mask;
+    lreq_next[port].tag      = request.tag;
+    lreq_data_next[port]     = request.data;
+    lreq_valid               = lreq_valid_next;
+    lreq                     = lreq_next;
+    lreq_data                = lreq_data_next;
     serial                   = request.serial;
     while (source_busy[port]) @(negedge clk);
   endtask
