@@ -130,10 +130,13 @@ module tb_cb_arb;
   int   ecc_uncorr_count;
 
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_flip_slice
+    // The bit is drawn before the flip, because a compound assignment with a
+    // random index draws once for the read and once for the write in Verilator.
     always @(flip_queue_bits) begin
       for (int row = 0; row < QueueRows; row++) begin
-        u_dut.g_slice[slice].u_slice.u_queue_ram.g_model.memory_q[row][$urandom_range(63, 0)] ^=
-            1'b1;
+        int flip_bit;
+        flip_bit = $urandom_range(63, 0);
+        u_dut.g_slice[slice].u_slice.u_queue_ram.g_model.memory_q[row][flip_bit] ^= 1'b1;
       end
     end
   end
