@@ -310,11 +310,13 @@ Weaknesses
   one-stage cipher, forms the holds in the cycle they act, and models
   neither the response hold nor the two-read rekey case (*Cutbank-SLC
   protocol models*).
-- ``cb_xbar.arb.reduced`` (``tb_cb_arb``) passes only when Verilator unrolls
-  loops as it does by default, and the cause was not found. With loops of
-  over eight turns left rolled its rewind phase lost requests, and with calls
-  kept out of line a partition queue was reported full that was not (CI run
-  of commit 66b049a, and runs of the unit build at ``QUICK_BUILD=1``).
+- Verilator 5.052 applies only the last turn's write when a loop that it
+  leaves rolled makes nonblocking writes to elements of a packed signal that
+  a second process also writes. ``tb_cb_arb`` lost wakes, commits and
+  requests that way under ``--unroll-count 8`` and kept calls out of line,
+  and now drives each input whole in one write per edge and checks at every
+  edge that each input holds what its model drove. The other testbenches
+  are not shown to be free of the construct.
 
 Expected to fail
 ----------------

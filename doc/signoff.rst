@@ -862,10 +862,9 @@ We cut the processor time of CI rather than the checks that carry a target:
   target of 0.75 lookups per cycle during a rekey at the full size in CI, over
   a window of 5,000 cycles rather than a whole rekey, and
   ``s5_enqueue_fair_reduced`` applies the share target.
-- ``cb_xbar.arb.reduced`` is built without optimization. One function of its
-  unrolled model has about 110,000 lines. Pinned to two cores, the test took
-  648 s of processor time built with optimization and 343 s without, with
-  the same output line for line.
+- ``cb_xbar.arb.reduced`` is built without optimization, with loops of up
+  to eight turns unrolled as the other unit tests. On two shared cores it
+  took 218 s of processor time, and 200 s built with optimization.
 - The top-level model was left as it is. Its coverage build took 401 s of
   processor time and 222 s of wall time on two cores. The testbench is 2 MB
   of its 87 MB of C++, and the cache of ccache starts empty in a clean clone.
