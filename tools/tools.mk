@@ -92,8 +92,8 @@ VERILATOR_QUICK = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT
 # of tens of megabytes compiles far slower than its pieces, so grouping is turned off.
 # By default it also unrolls loops of up to 64 turns, which made the C++ of a unit
 # testbench up to ten times larger, so VERILATOR_SMALL unrolls loops of up to eight.
-# Keeping every function call out of line as well (-fno-inline-funcs-eager) is not
-# done, because tb_cb_arb then saw a partition queue reported full that was not.
+# Calls are still inlined (no -fno-inline-funcs-eager), because only tb_cb_arb has
+# been run with them kept out of line.
 VERILATOR_SMALL = --unroll-count 8
 VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
   --x-initial unique -j $(JOBS) --output-groups 0 $(VERILATOR_SMALL) \
