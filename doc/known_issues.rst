@@ -315,8 +315,14 @@ Weaknesses
   a second process also writes. ``tb_cb_arb`` lost wakes, commits and
   requests that way under ``--unroll-count 8`` and kept calls out of line,
   and now drives each input whole in one write per edge and checks at every
-  edge that each input holds what its model drove. The other testbenches
-  are not shown to be free of the construct.
+  edge that each input holds what its model drove. No other testbench
+  holds such a write: lint at ``-Wall`` and a reading of every nonblocking
+  write under ``dv/`` found only loops whose signal has one writing process
+  (``walk_free`` in ``tb_cb_maint``, ``install_sent`` in ``tb_cb_mshr``),
+  which Verilator compiles correctly. CI does not check for the construct,
+  so a new testbench can bring it back. Verilator also drew a random index
+  twice in a compound assignment of ``tb_cb_arb``, which now draws it first,
+  and no testbench holds another such assignment.
 
 Expected to fail
 ----------------
