@@ -32,8 +32,24 @@ module cb_evict
   localparam int unsigned ProductW = DrawClusterW + CountW;
   localparam logic [OccW-1:0] OccMax = OccW'(cfg_lines(Cfg));
 
+  localparam int unsigned BoothDigits = (CountW + 2) / 2;
+  localparam int unsigned NegW = $clog2(BoothDigits + 1);
+
   typedef logic [MaxClusters-1:0] cluster_mask_t;
   typedef logic [CountW-1:0] count_t;
+
+  typedef struct packed {
+    logic negative;
+    logic twice;
+    logic once;
+  } booth_t;
+
+  // Digit -2 * b[2] + b[1] + b[0] of the bits b = {2d+1, 2d, 2d-1} of a count
+  function automatic booth_t booth_digit(logic [2:0] bits);
+    booth_digit.negative = bits[2] && !(bits[1] && bits[0]);
+    booth_digit.twice    = (bits == 3'b011) || (bits == 3'b100);
+    booth_digit.once     = bits[1] ^ bits[0];
+  endfunction
 
   // ELIGIBLE CLUSTERS
   // The map is registered twice. The second stage keeps, for every cluster, its
@@ -81,10 +97,26 @@ module cb_evict
     end
   end
 
-  cluster_mask_t                   usable_q;
-  pid_t          [MaxClusters-1:0] owner_q;
-  count_t        [MaxClusters-1:0] rank_q;
-  count_t        [   NumParts-1:0] owned_count_q;
+  // Radix-4 recoding of each count, registered with it, so that the victim
+  // multiply at K sums four rows of the draw instead of seven.
+  booth_t [NumParts-1:0][BoothDigits-1:0] booth_d;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumParts; p++) begin
+      logic [2*BoothDigits:0] count_bits;
+
+      count_bits = (2 * BoothDigits + 1)'({owned_count_d[p], 1'b0});
+      for (int unsigned d = 0; d < BoothDigits; d++) begin
+        booth_d[p][d] = booth_digit(count_bits[2*d+:3]);
+      end
+    end
+  end
+
+  cluster_mask_t                                   usable_q;
+  pid_t          [MaxClusters-1:0]                 owner_q;
+  count_t        [MaxClusters-1:0]                 rank_q;
+  count_t        [   NumParts-1:0]                 owned_count_q;
+  booth_t        [   NumParts-1:0][BoothDigits-1:0] booth_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,11 +124,13 @@ module cb_evict
       owner_q       <= '0;
       rank_q        <= '0;
       owned_count_q <= '0;
+      booth_q       <= '0;
     end else begin
       usable_q      <= usable_d;
       owner_q       <= owner_d;
       rank_q        <= rank_d;
       owned_count_q <= owned_count_d;
+      booth_q       <= booth_d;
     end
   end
 
@@ -111,37 +145,70 @@ module cb_evict
   // victim cluster of every partition is found from the draw at the head of
   // its stream, which is the draw its next allocating miss takes, so the
   // partition of K only selects a result.
-  logic [NumParts-1:0][ClusterW-1:0] victim_of;
-
   for (genvar p = 0; p < NumParts; p++) begin : g_victim
-    logic          [DrawClusterW-1:0] cluster_draw;
-    logic          [    ProductW-1:0] product;
-    count_t                           target;
-    cluster_mask_t                    pick;
-    logic                             unused_product;
+    logic          [DrawClusterW-1:0]                 cluster_draw;
+    logic          [ BoothDigits-1:0][ProductW-1:0] rows;
+    logic          [        NegW-1:0]                 negatives;
+    logic          [    ProductW-1:0]                 product;
+    count_t                                           target;
+    cluster_mask_t                                    pick;
+    logic                                             unused_product;
 
-    assign cluster_draw   = part_draw_i[p][DrawClusterLsb+:DrawClusterW];
-    assign product        = ProductW'(cluster_draw) * ProductW'(owned_count_q[p]);
+    assign cluster_draw = part_draw_i[p][DrawClusterLsb+:DrawClusterW];
+
+    // Partial products
+    for (genvar d = 0; d < BoothDigits; d++) begin : g_row
+      logic [ProductW-1:0] multiple;
+
+      assign multiple = booth_q[p][d].twice ? ProductW'(cluster_draw) << (2 * d + 1) :
+                        booth_q[p][d].once ? ProductW'(cluster_draw) << (2 * d) : '0;
+      assign rows[d] = booth_q[p][d].negative ? ~multiple : multiple;
+    end
+
+    // Each negative row is added as its complement plus one. The product is
+    // below 2^27, so the sum modulo 2^28 is exact.
+    always_comb begin
+      negatives = '0;
+      product   = '0;
+      for (int unsigned d = 0; d < BoothDigits; d++) begin
+        negatives += NegW'(booth_q[p][d].negative);
+        product   += rows[d];
+      end
+      product += ProductW'(negatives);
+    end
+
     assign target         = product[ProductW-1:DrawClusterW];
     assign unused_product = ^product[DrawClusterW-1:0];
 
     for (genvar c = 0; c < MaxClusters; c++) begin : g_pick
       assign pick[c] = usable_q[c] && owner_q[c] == pid_t'(p) && rank_q[c] == target;
     end
+  end
 
-    always_comb begin
-      victim_of[p] = '0;
-      for (int unsigned c = 0; c < MaxClusters; c++) begin
-        victim_of[p] |= pick[c] ? ClusterW'(c) : '0;
-      end
+  // A cluster can be picked only by its owner, so the partition of K gates
+  // each cluster once and one encoder serves every partition.
+  cluster_mask_t                chosen;
+  count_t                       owned_count;
+  logic          [ClusterW-1:0] victim_cluster;
+
+  for (genvar c = 0; c < MaxClusters; c++) begin : g_chosen
+    logic [NumParts-1:0] owner_pick;
+
+    for (genvar p = 0; p < NumParts; p++) begin : g_part
+      assign owner_pick[p] = g_victim[p].pick[c];
+    end
+
+    assign chosen[c] = mask[c] && |owner_pick;
+  end
+
+  always_comb begin
+    victim_cluster = '0;
+    for (int unsigned c = 0; c < MaxClusters; c++) begin
+      victim_cluster |= chosen[c] ? ClusterW'(c) : '0;
     end
   end
 
-  count_t                owned_count;
-  logic   [ClusterW-1:0] victim_cluster;
-
-  assign owned_count    = owned_count_q[alloc_req_i.pid];
-  assign victim_cluster = victim_of[alloc_req_i.pid];
+  assign owned_count = owned_count_q[alloc_req_i.pid];
 
   // RESPONSE
   cb_free_cand_t candidate;
