@@ -169,6 +169,36 @@ module tb_cb_evict;
       check_victim(trial % NumParts, 32'h0000_0000);
     end
 
+    // Every count of owned clusters, with draws on both sides of each rank boundary
+    draining = '0;
+    for (int unsigned owned = 1; owned <= MaxClusters; owned++) begin
+      int unsigned pid;
+      int unsigned placed;
+
+      pid = owned % NumParts;
+      for (int p = 0; p < NumParts; p++) part_cfg[p].clusters = '0;
+      placed = 0;
+      while (placed < owned) begin
+        int unsigned c;
+        c = $urandom_range(0, MaxClusters - 1);
+        if (!part_cfg[pid].clusters[c]) begin
+          part_cfg[pid].clusters[c] = 1'b1;
+          placed++;
+        end
+      end
+      settle();
+
+      for (int unsigned rank = 1; rank < owned; rank++) begin
+        longint unsigned boundary;
+        boundary = ((longint'(rank) << 21) + owned - 1) / owned;
+        check_victim(pid, {21'(boundary), 11'($urandom())});
+        check_victim(pid, {21'(boundary - 1), 11'($urandom())});
+      end
+      check_victim(pid, $urandom());
+      check_victim(pid, 32'hFFFF_FFFF);
+      check_victim(pid, 32'h0000_0000);
+    end
+
     // Free-line choice
     for (int p = 0; p < NumParts; p++) part_cfg[p].clusters = '0;
     part_cfg[5].clusters = 64'h0000_00F0_0000_0F00;
