@@ -233,6 +233,10 @@ def main():
         control_count = min(args.count // 2, len(pools["control"]))
         drawn = shuffle(pools["control"], control_count, source)
         drawn += shuffle(pools["data"], args.count - len(drawn), source)
+        # A unit with too few data lines takes the rest from its control lines.
+        if len(drawn) < args.count:
+            left = [place for place in pools["control"] if place not in drawn]
+            drawn += shuffle(left, args.count - len(drawn), source)
 
     next_id = 1 + max([int(row[0][1:]) for row in rows] or [0])
     new_rows = []
