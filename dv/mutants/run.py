@@ -28,6 +28,9 @@ DRIFT = 20
 # too, or a failed assertion after the simulation has started. A build error or a
 # time-out is no kill.
 RUN_MARK = "RUN "
+# A top-level run ends with a FAIL line of its own when the simulator stopped without a
+# verdict, which is no check of the test either.
+NO_VERDICT = re.compile(r"^FAIL \S+: no result line\b.*$", re.M)
 KILL_PATTERNS = [
     re.compile(r"^FAIL\b", re.M),
     re.compile(r"Assertion failed|assertion .*fail|failed assertion", re.I | re.M),
@@ -173,7 +176,7 @@ def check_row(row, tests, out, timeouts, repo, tree):
     started = re.search(r"^" + RUN_MARK, text, re.M)
     if not started:
         return False, f"does not build (exit {status}), see {log_path}"
-    after_start = text[started.start():]
+    after_start = NO_VERDICT.sub("", text[started.start():])
     for pattern in KILL_PATTERNS:
         match = pattern.search(after_start)
         if match:

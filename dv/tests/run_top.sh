@@ -149,6 +149,7 @@ log="$run_dir/$test_name.$seed.$size.$sim.log"
 case "$sim" in
   verilator)
     build_model || finish "FAIL $test_name: Verilator build failed or was stopped (see $build_log)"
+    echo "RUN $report_name"
     cover_file=()
     [ "$coverage" = 1 ] && cover_file=(+verilator+coverage+file+"$run_dir/coverage.dat")
     (cd "$run_dir" && "$obj/Vcb_tb_top" +TEST="$test_name" +SEED="$seed" +VICTIMS="$run_dir/victims.txt" \
@@ -171,7 +172,8 @@ case "$sim" in
     ;;
 esac
 
-grep -E '^(FIGURE|INFO|ERROR)' "$log" | head -40
+# The RUN and NOBUILD marks tell the mutant runner a fault that builds from one that does not.
+grep -E '^(RUN |NOBUILD |FIGURE|INFO|ERROR)|Assertion failed' "$log" | head -40
 result=$(grep -E "^(PASS|FAIL) $test_name" "$log" | tail -1)
 [ -n "$result" ] || finish "FAIL $test_name: no result line, exit $status (see $log)"
 [ $status -eq 0 ] || [ "${result%% *}" = FAIL ] || finish "FAIL $test_name: exit $status after PASS (see $log)"
