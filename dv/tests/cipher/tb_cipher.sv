@@ -46,6 +46,7 @@ module tb_cipher;
   logic [NumDuts-1:0][DrawsW-1:0] sys_draws;
   logic [NumDuts-1:0] key_loaded;
   logic [NumDuts-1:0] rand_switch;
+  logic [NumDuts-1:0] empty;
 
   assign dut_issue[DutAlone] = issue_valid;
   assign dut_issue[DutBusy]  = issue_valid;
@@ -78,7 +79,7 @@ module tb_cipher;
         .sys_draws_o    (sys_draws[d]),
         .key_loaded_o   (key_loaded[d]),
         .rand_switch_o  (rand_switch[d]),
-        .empty_o        (),
+        .empty_o        (empty[d]),
         .key_busy_o     ()
     );
   end
@@ -230,6 +231,24 @@ module tb_cipher;
           end
         end
       end
+    end
+  end
+
+  // EMPTY CHECK: no op between issue and C11, counted from the issue side
+  int unsigned in_flight;
+  int unsigned idle_checks;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= 0;
+    end else begin
+      if (empty[DutAlone] !== (in_flight == 0) || empty[DutBusy] !== empty[DutAlone] ||
+          empty[DutIdle] !== 1'b1) begin
+        $display("ERROR cycle %0d empty %b with %0d ops in flight", cycle, empty, in_flight);
+        errors++;
+      end
+      if (in_flight == 0) idle_checks++;
+      in_flight <= in_flight + int'(dut_issue[DutAlone]) - int'(c11[DutAlone].valid);
     end
   end
 
@@ -591,6 +610,8 @@ module tb_cipher;
                  watch_pops[DutAlone] != watch_pops[DutIdle]) begin
       $display("FAIL tb_cipher: stream %0d draws %0d alone, %0d with neighbours, %0d idle",
                WatchStream, watch_pops[DutAlone], watch_pops[DutBusy], watch_pops[DutIdle]);
+    end else if (idle_checks < 100) begin
+      $display("FAIL tb_cipher: the empty front was checked in only %0d cycles", idle_checks);
     end else if (errors != 0) begin
       $display("FAIL tb_cipher: %0d mismatches", errors);
     end else begin
