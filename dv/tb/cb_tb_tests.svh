@@ -662,6 +662,12 @@ class cb_tests;
     bit [41:0]   pool_lines[$];
     logic [31:0] value;
     longint      start;
+    // At most four passes of 2 * TagSets walk-reads, each followed by up to one
+    // relocation per way, with service ops taking 2 of every 16 issue slots
+    // (REKEY_SHARE at reset). The factor of four covers relocations that wait
+    // for a writeback entry, so a walker that never ends fails here rather than
+    // at the watchdog.
+    longint      rekey_limit = 4 * 2 * env.cfg.TagSets * (1 + cfg_ways(env.cfg)) * (16 / 2) * 4;
     env.bring_up();
     env.program_part(3, clusters(0, 2));
     env.make_pool(4);
@@ -676,11 +682,12 @@ class cb_tests;
     start = env.now;
     do begin
       env.reg_read(RegStatus, value);
-      if (env.now - start > 2_000_000) begin
-        fail("STATUS.REKEY_BUSY never fell");
+      if (env.now - start > rekey_limit) begin
+        fail($sformatf("STATUS.REKEY_BUSY still set %0d cycles after CTRL.REKEY", rekey_limit));
         break;
       end
     end while (value[0]);
+    $display("INFO: rekey of every slice took %0d cycles, limit %0d", env.now - start, rekey_limit);
     wait fork;
     foreach (env.pages[i]) begin
       for (int l = 0; l < 64; l++) pool_lines.push_back(env.pages[i][47:6] + 42'(l));
