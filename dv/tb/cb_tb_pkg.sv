@@ -332,6 +332,8 @@ package cb_tb_pkg;
   cb_inject_t inject;  // the request taken this clock
   event       inject_go;
   bit         ram_models[string];  // instance paths of the RAM models
+  bit         ram_written;  // some RAM model was written since time zero
+  time        last_ram_write;  // time of the latest edge that wrote a RAM model
   int         copies_unchanged;  // pointer copies that found both words equal
 
   // Path of a RAM wrapper below the design instance

@@ -20,6 +20,15 @@ module cb_tb_ram_tap
     ram_models[path] = 1;
   end
 
+  // Every tap that writes at an edge stores the same time, so the order of the
+  // taps does not matter.
+  always @(posedge clk_i) begin
+    if (write_i) begin
+      ram_written = 1'b1;
+      last_ram_write = $time;
+    end
+  end
+
   // Requests are carried out between clock edges, so the flip lands at the
   // next edge. One made after a write waits for the edge that stores it,
   // because a flip requested in the cycle of the write would be lost under it.

@@ -443,6 +443,19 @@ class cb_tests;
     env.run(env.new_read(2, 48'h0000_0bad_0080, 0, 1));
   endtask
 
+  // Once a read of STATUS shows INIT_DONE, every init walk has ended, so an idle
+  // cache writes no RAM. The wait is twice the full-size walk.
+  task d_init_quiet();
+    time quiet_from;
+    env.wait_init();
+    quiet_from = $time;
+    if (!ram_written) fail("no RAM write seen before INIT_DONE");
+    env.tick(2048);
+    if (last_ram_write > quiet_from) begin
+      fail($sformatf("a RAM was written %0t after STATUS showed INIT_DONE", last_ram_write - quiet_from));
+    end
+  endtask
+
   task d_regs();
     logic [31:0] value;
     bit          slverr;
@@ -1602,6 +1615,7 @@ class cb_tests;
       "d_reset_mid": d_reset_mid();
       "d_first_cycle": d_first_cycle();
       "d_regs": d_regs();
+      "d_init_quiet": d_init_quiet();
       "d_stash_capacity": d_stash_capacity();
       "d_rekey": d_rekey();
       "d_rekey_sae": d_rekey_sae();

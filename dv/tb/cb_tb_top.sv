@@ -129,7 +129,7 @@ module cb_tb_top #(
   endfunction
 
   function automatic bit traffic_test(string name);
-    return name != "d_regs";
+    return !(name inside {"d_regs", "d_init_quiet"});
   endfunction
 
   initial begin
