@@ -180,7 +180,13 @@ Targets not met or not measured
 Mutants waived
 --------------
 
-No row of ``dv/mutants/mutants.tsv`` survives.
+- M060 (cb_rekey) survives. It sets the way of a walk op's relocation
+  location to all ones instead of zero. The location is documented as
+  relocation only and only its skew and set are read for a walk op, so the
+  row is taken to be equivalent at the slice, but no test can catch it, an
+  eqy proof at cb_rekey fails because the unit's outputs differ, and no
+  proof over the slice was run. The table already holds its two waivers, so
+  the row is left open, and cb_rekey's rows run only in ``make mutants``.
 
 - M025 (cb_regs) is waived as equivalent by inspection, because every branch
   of the write check assigns ``write_error``, so its default is never read,

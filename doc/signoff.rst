@@ -908,7 +908,7 @@ minutes) and ended with ``188 passed, 0 failed``, with one known failure
    * - mutants
      - 87 s
      - 68 s
-     - 30 mutant rows run or waived
+     - the mutant rows of the CI units run or waived
    * - test
      - 1,694 s
      - 2,883 s
@@ -1049,24 +1049,80 @@ cfab2ac and 4cdab51.
 Mutants
 ~~~~~~~
 
-No row of ``dv/mutants/mutants.tsv`` survives. ``make mutants UNITS="cb_port
-cb_tag cb_data cb_mem cb_mshr cb_regs"``, with no row deferred, ended with
-28 passed, 0 failed and 2 waived on the RTL of commit 63e20cc (the per-port
-copies of the tag init walk, with the table of 1668b5b) and again on the
-frozen RTL of f7333ee (the split cipher and the timing changes of the ports,
-the crossbar FIFOs, the free bitmap, maintenance and the slice control).
-Every row was caught by the same check in both runs.
+The first 30 rows fell in cb_port, cb_tag, cb_data, cb_mem, cb_mshr and
+cb_regs. ``make mutants UNITS="cb_port cb_tag cb_data cb_mem cb_mshr
+cb_regs"``, with no row deferred, ended with 28 passed, 0 failed and 2 waived
+on the RTL of commit 63e20cc (the per-port copies of the tag init walk, with
+the table of 1668b5b), again on the frozen RTL of f7333ee (the split cipher
+and the timing changes of the ports, the crossbar FIFOs, the free bitmap,
+maintenance and the slice control), and again with the rows M037 to M068
+added. Every row was caught by the same check in each run.
 
-Of the 30 rows, 26 are caught by a test, two are proved equivalent with eqy
+Of those 30 rows, 26 are caught by a test, two are proved equivalent with eqy
 by scripts in ``dv/mutants/equiv`` that ``make mutants`` runs on the faulty
 copy, and two are waived as equivalent by inspection. A proof that fails or
-does not end within the proof time-out (2,400 s) counts as a survivor. The
-units cb_port, cb_mem, cb_data, cb_mshr, cb_regs and cb_tag run their
-mutants in CI, and the other units have no rows. cb_tag's proof row M003
-runs only in ``make mutants`` (``CI_MUTANT_DEFER``), because it took 16 to
-40 minutes on the unsplit cb_tag. On the split cb_tag it is proved in 9 to
-23 s, and M016's proof took 149 to 222 s, with the machine loaded to about
-50.
+does not end within the proof time-out (2,400 s) counts as a survivor.
+cb_tag's proof row M003 took 16 to 40 minutes on the unsplit cb_tag. On the
+split cb_tag it is proved in 9 to 23 s, and M016's proof took 149 to 222 s,
+with the machine loaded to about 50.
+
+Rows M037 to M068 give every other unit of ``dv/mutants/units.tsv`` two to
+four rows. They were drawn before any run, one call of ``draw.py`` per unit
+with seed 7, and cb_evict's two on the RTL of its shortened victim path.
+cb_rekey, cb_slice_ctl and cb_slice_evt have no testbench of their own and
+name top-level runs of the second simulator. Each row was run once by
+``make mutants`` on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Rows
+     - Unit
+     - Result
+   * - M037 to M040
+     - cb_xbar
+     - Caught by ``cb_xbar.arb.alt``
+   * - M041 to M044
+     - cb_cipher
+     - Caught by ``cb_cipher.alt``. M041 (the empty flag set only when
+       every stage is full) survived until the testbench checked the flag
+       against the ops in flight
+   * - M045 to M056
+     - cb_fifo, cb_rr_arb, cb_ram_sp, cb_ram_1r1w, cb_secded, cb_rst_sync
+     - Caught by the unit's own test
+   * - M057
+     - cb_maint
+     - Proved equivalent (``M057.eqy``). The reassign flag is loaded at
+       every start and read only in the drain state. Both sides start from
+       their reset state
+   * - M058
+     - cb_maint
+     - Caught by ``cb_maint.alt``
+   * - M059
+     - cb_rekey
+     - Caught by ``d_rekey.alt``, once its wait for the end of a rekey was
+       bounded by the walker's four passes (57,344 cycles at the reduced
+       size) rather than 2,000,000 cycles, which ran past the runner's
+       time-out
+   * - M060
+     - cb_rekey
+     - Survives ``c_rekey_maint.alt`` (see the known issues)
+   * - M061, M062
+     - cb_slice_ctl
+     - Caught by the design's assertions in ``c_rekey_maint.alt``
+   * - M063, M064
+     - cb_slice_evt
+     - Caught by ``e_data_ecc.alt`` and ``d_init_quiet.alt``, a new test
+       that finds no RAM write after ``STATUS`` shows ``INIT_DONE``
+   * - M065 to M068
+     - cb_rst_stage, cb_evict
+     - Caught by the unit's own test
+
+CI runs the rows of every unit but cb_xbar (about 195 s of processor time
+for its four rows) and cb_rekey (whose row M060 survives); both run in
+``make mutants``. The twelve units added to CI took 213 s of processor time
+and 174 s of wall time together.
 
 Rows M002, M006, M022 and M028 left the table when their lines were gone,
 and M031 to M034 were drawn in their place. Rows whose text moved into the
