@@ -36,18 +36,16 @@ module cb_front_buf
   // write pointer is free, or is the head that leaves in the same cycle.
   cb_front_op_t                  c11_op;
   cb_front_op_t                  storage_q    [Depth];
-  cb_front_op_t                  head_q;
-  cb_front_op_t                  head_next;
   logic         [  PtrWidth-1:0] write_ptr_q;
-  logic         [  PtrWidth-1:0] read_ptr_q;
+  logic         [  PtrWidth-1:0] read_ptr;
   logic         [  PtrWidth-1:0] read_ptr_inc;
-  logic         [CountWidth-1:0] count_q;
+  logic         [CountWidth-1:0] count;
   logic                          empty_q;
   logic                          empty_next;
-  logic                          push;
   logic                          pop;
   logic                          full;
   logic                          take;
+  logic                          credit_q;  // the last cycle took an op
 
   assign c11_op = '{op: c11_i.op, idx: c11_i.idx, nidx: c11_i.nidx, key_sel: c11_i.key_sel};
 
@@ -57,52 +55,61 @@ module cb_front_buf
     end
   end
 
-  assign full = count_q == CountWidth'(Depth);
+  assign full = count == CountWidth'(Depth);
 
   // POINTERS
-  // The count for either outcome of the take is formed ahead of it.
-  logic [CountWidth-1:0] count_keep;
-  logic [CountWidth-1:0] count_take;
+  // Every op from C11 takes a place, and every take frees one, the bypass
+  // included. The take comes late from the conflict, so the read pointer and
+  // the count are kept without it and the registered take is applied in the
+  // next cycle.
+  logic [  PtrWidth-1:0] read_base_q;
+  logic [CountWidth-1:0] count_base_q;
 
-  assign count_keep   = count_q + CountWidth'(c11_i.valid);
-  assign count_take   = empty_q ? count_q : count_q + CountWidth'(c11_i.valid) - 1'b1;
-  assign read_ptr_inc = (read_ptr_q == LastPlace) ? '0 : read_ptr_q + 1'b1;
+  assign read_ptr     = credit_q ? ((read_base_q == LastPlace) ? '0 : read_base_q + 1'b1) : read_base_q;
+  assign read_ptr_inc = (read_ptr == LastPlace) ? '0 : read_ptr + 1'b1;
+  assign count        = count_base_q - CountWidth'(credit_q);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      count_q     <= '0;
+      write_ptr_q  <= '0;
+      read_base_q  <= '0;
+      count_base_q <= '0;
     end else begin
-      if (push) write_ptr_q <= (write_ptr_q == LastPlace) ? '0 : write_ptr_q + 1'b1;
-      if (pop) read_ptr_q <= read_ptr_inc;
-      count_q <= take ? count_take : count_keep;
+      if (c11_i.valid) write_ptr_q <= (write_ptr_q == LastPlace) ? '0 : write_ptr_q + 1'b1;
+      read_base_q  <= read_ptr;
+      count_base_q <= count + CountWidth'(c11_i.valid);
     end
   end
 
-  // HEAD REGISTER AND EMPTY FLAG
-  // The stored head is kept in a register of its own, loaded from the place
-  // after the head or from C11, and the empty flag is a register too. The
-  // bypass select and the head then come straight from flops, and the take
-  // only steers the last mux in front of them.
-  always_comb begin
-    if (pop) begin
-      head_next = (count_q == CountWidth'(1)) ? c11_op : storage_q[read_ptr_inc];
-    end else if (empty_q) begin
-      head_next = c11_op;
-    end else begin
-      head_next = head_q;
-    end
-  end
+  // HEAD REGISTERS AND EMPTY FLAG
+  // The head is registered twice, as it stays and as it becomes after a pop,
+  // and the pop is registered to choose between them in the next cycle. The
+  // pop comes late from the conflict, and in this way it drives a few flops
+  // instead of the select of every head bit.
+  cb_front_op_t stay_q;  // head when the last cycle did not pop
+  cb_front_op_t next_q;  // head when it did
+  logic         popped_q;
+  cb_front_op_t head_op;
+
+  assign head_op = popped_q ? next_q : stay_q;
 
   always_ff @(posedge clk_i) begin
-    head_q <= head_next;
+    stay_q <= empty_q ? c11_op : head_op;
+    next_q <= (count == CountWidth'(1)) ? c11_op : storage_q[read_ptr_inc];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_q <= 1'b0;
+    end else begin
+      popped_q <= pop;
+    end
   end
 
   // Empty after this cycle: a bypass took the op or none came, or the last
   // stored op left and none came.
   assign empty_next = empty_q ? (take || !c11_i.valid) :
-      (count_q == CountWidth'(1) && pop && !c11_i.valid);
+      (count == CountWidth'(1) && pop && !c11_i.valid);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,22 +128,19 @@ module cb_front_buf
     end else begin
       head_o         = '0;
       head_o.valid   = 1'b1;
-      head_o.op      = head_q.op;
-      head_o.idx     = head_q.idx;
-      head_o.nidx    = head_q.nidx;
-      head_o.key_sel = head_q.key_sel;
+      head_o.op      = head_op.op;
+      head_o.idx     = head_op.idx;
+      head_o.nidx    = head_op.nidx;
+      head_o.key_sel = head_op.key_sel;
     end
   end
 
   assign take = head_o.valid && !hold_back_i && !stop_i;
   assign pop = take && !empty_q;
-  assign push = c11_i.valid && !(take && empty_q);
 
   assign empty_o = empty_q;
 
   // CREDITS
-  logic credit_q;
-
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= 1'b0;
@@ -168,7 +172,7 @@ module cb_front_buf
   end
 
   no_overflow_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n) push && full |-> pop);
+  assert property (@(posedge clk_i) disable iff (!rst_n) c11_i.valid && full |-> pop);
 
   credit_count_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_n) 32'(credits_q) <= Depth);
@@ -181,23 +185,23 @@ module cb_front_buf
   assert property (@(posedge clk_i) disable iff (!rst_n) 32'(flight_q) <= Depth);
 
   stored_within_flight_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n) 32'(count_q) <= 32'(flight_q));
+  assert property (@(posedge clk_i) disable iff (!rst_n) 32'(count) <= 32'(flight_q));
 
   pop_when_empty_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n) pop |-> count_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_n) pop |-> count != '0);
 
   empty_flag_agrees_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n) empty_q == (count_q == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_n) empty_q == (count == '0));
 
   head_register_agrees_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n) !empty_q |-> head_q == storage_q[read_ptr_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_n) !empty_q |-> head_op == storage_q[read_ptr]);
 
   count_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n) 32'(count_q) <= Depth);
+  assert property (@(posedge clk_i) disable iff (!rst_n) 32'(count) <= Depth);
 
   pointers_agree_a :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      (count_q == '0 || 32'(count_q) == Depth) |-> write_ptr_q == read_ptr_q);
+      (count == '0 || 32'(count) == Depth) |-> write_ptr_q == read_ptr);
 
   // The credit loop of FrontBufDepth cycles assumes this latency.
   cipher_latency_a :

@@ -161,7 +161,11 @@ module cb_tag_probe
 
   assign split = |split_skew;
   assign split_o = split;
-  assign read_group[GroupOld] = !split || !phase_q;
+
+  // The old sets are read unless their half of a split read is done. The split
+  // itself is left out of this select because phase_q is only set on a split,
+  // and so the bank addresses do not wait for the set compare.
+  assign read_group[GroupOld] = !phase_q;
   assign read_group[GroupNew] = !split || phase_q;
 
   always_comb begin

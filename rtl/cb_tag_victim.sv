@@ -115,12 +115,14 @@ module cb_tag_victim
   // WAYS IN USE
   // RSV_WAYS comes across the die from the register block, so it is decoded
   // and registered here, off the free-way counts.
+  logic [  WayW:0] reserve_used;
   logic [  WayW:0] usable_d;
   logic [  WayW:0] usable_q;
   logic [Ways-1:0] usable_mask_q;
 
-  assign usable_d = (WayW + 1)'(Cfg.BaseWays) +
-      ((32'(rsv_ways_i) > Cfg.ReserveWays) ? (WayW + 1)'(Cfg.ReserveWays) : (WayW + 1)'(rsv_ways_i));
+  assign reserve_used = (32'(rsv_ways_i) > Cfg.ReserveWays) ?
+      (WayW + 1)'(Cfg.ReserveWays) : (WayW + 1)'(rsv_ways_i);
+  assign usable_d = (WayW + 1)'(Cfg.BaseWays) + reserve_used;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,39 +141,82 @@ module cb_tag_victim
 
   // SAE CANDIDATE
   // Multiply-shift maps the head draw onto the 2W candidates. It is worked out
-  // a cycle ahead for each draw that can be the next head, so the multiply
-  // stays out of T3.
-  function automatic logic [CandWidth-1:0] candidate_of(rand_t draw, logic [WayW:0] ways);
-    logic [RandW+CandWidth-1:0] scaled;
-    scaled = (RandW + CandWidth)'(draw) * (RandW + CandWidth)'({ways, 1'b0});
-    return CandWidth'(scaled >> RandW);
+  // a cycle ahead for each draw that can be the next head, and for every
+  // number of ways in use, so the multiplies are by constants and stay out of
+  // T3.
+  localparam int unsigned WayChoices = Cfg.ReserveWays + 1;
+  localparam int unsigned ScaledWidth = RandW + CandWidth;
+
+  typedef logic [ScaledWidth-1:0] scaled_t;
+  typedef logic [WayChoices-1:0][CandWidth-1:0] candidate_choices_t;
+
+  // The shifted copies of the draw are added in carry-save form and the last
+  // carries are resolved by a prefix tree. Synthesis builds a plain sum of
+  // this width as a ripple carry, which does not fit in the cycle.
+  function automatic logic [CandWidth-1:0] scaled_top(rand_t draw, int unsigned factor);
+    scaled_t sum;
+    scaled_t carry;
+    scaled_t term;
+    scaled_t generate_bits;
+    scaled_t propagate_bits;
+    sum   = '0;
+    carry = '0;
+    for (int unsigned shift = 0; shift < CandWidth; shift++) begin
+      if (((factor >> shift) & 1) != 0) begin
+        term  = scaled_t'(draw) << shift;
+        {sum, carry} = {sum ^ carry ^ term, ((sum & carry) | (sum & term) | (carry & term)) << 1};
+      end
+    end
+
+    generate_bits  = sum & carry;
+    propagate_bits = sum ^ carry;
+    for (int unsigned span = 1; span < ScaledWidth; span = span * 2) begin
+      for (int index = ScaledWidth - 1; index >= int'(span); index--) begin
+        generate_bits[index]  = generate_bits[index] |
+            (propagate_bits[index] & generate_bits[index-int'(span)]);
+        propagate_bits[index] = propagate_bits[index] & propagate_bits[index-int'(span)];
+      end
+    end
+    return CandWidth'(((sum ^ carry) ^ (generate_bits << 1)) >> RandW);
   endfunction
 
-  // The SAE pop arrives late from T2, so all three candidates are ready before
-  // it selects.
-  logic [CandWidth-1:0] candidate_q;
-  logic [CandWidth-1:0] candidate_sys;
-  logic [CandWidth-1:0] candidate_head;
-  logic [CandWidth-1:0] candidate_next;
-  logic take_sys;
+  function automatic candidate_choices_t candidates_of(rand_t draw);
+    for (int unsigned choice = 0; choice < WayChoices; choice++) begin
+      candidates_of[choice] = scaled_top(draw, 2 * (Cfg.BaseWays + choice));
+    end
+  endfunction
 
-  assign candidate_sys = candidate_of(sys_draw_i, usable_d);
-  assign candidate_head = candidate_of(draw_q[0], usable_d);
-  assign candidate_next = candidate_of(draw_q[1], usable_d);
-  assign take_sys = sys_pop_o &&
-      (draw_count_q == '0 || (draw_count_q == DrawCountWidth'(1) && draw_pop_i));
+  // The SAE pop arrives late from T2. The candidates are registered for both
+  // outcomes and every number of ways, and the registered pop and ways in use
+  // pick one in the next cycle. Neither then reaches the multiplies, which
+  // synthesis would otherwise share behind a select.
+  candidate_choices_t   candidate_sys;
+  candidate_choices_t   candidate_head;
+  candidate_choices_t   candidate_next;
+  candidate_choices_t   candidate_stay_q;  // no SAE left T2
+  candidate_choices_t   candidate_pop_q;  // an SAE took the head draw
+  logic                 draw_popped_q;
+  logic [WayW:0]        ways_choice;
+
+  assign candidate_sys  = candidates_of(sys_draw_i);
+  assign candidate_head = candidates_of(draw_q[0]);
+  assign candidate_next = candidates_of(draw_q[1]);
 
   always_ff @(posedge clk_i) begin
-    if (take_sys) begin
-      candidate_q <= candidate_sys;
-    end else if (draw_pop_i) begin
-      candidate_q <= candidate_next;
+    candidate_stay_q <= (sys_pop_o && draw_empty) ? candidate_sys : candidate_head;
+    candidate_pop_q  <= (sys_pop_o && draw_count_q <= DrawCountWidth'(1)) ? candidate_sys : candidate_next;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      draw_popped_q <= 1'b0;
     end else begin
-      candidate_q <= candidate_head;
+      draw_popped_q <= draw_pop_i;
     end
   end
 
-  assign candidate_o = candidate_q;
+  assign ways_choice = usable_q - (WayW + 1)'(Cfg.BaseWays);
+  assign candidate_o = draw_popped_q ? candidate_pop_q[ways_choice] : candidate_stay_q[ways_choice];
 
   // ASSERTIONS
   sae_has_draw_a :
