@@ -176,6 +176,7 @@ module cb_mshr
   logic [TgtW-1:0] d1_tgt;
   strb_t d1_new_bytes;
   logic d1_alloc;
+  logic [Entries-1:0] d1_new;
 
   // K1 DECISION
   logic is_request;
@@ -314,7 +315,8 @@ module cb_mshr
       .d1_idx_o        (d1_idx),
       .d1_tgt_o        (d1_tgt),
       .d1_new_bytes_o  (d1_new_bytes),
-      .d1_alloc_o      (d1_alloc)
+      .d1_alloc_o      (d1_alloc),
+      .d1_new_o        (d1_new)
   );
 
   assign hit_o = hit_q;
@@ -539,6 +541,7 @@ module cb_mshr
       .d1_idx_i        (d1_idx),
       .d1_tgt_i        (d1_tgt),
       .d1_new_bytes_i  (d1_new_bytes),
+      .d1_new_i        (d1_new),
       .mem_rret_i      (mem_rret_i),
       .mem_bret_i      (mem_bret_i),
       .r_here_o        (r_here),

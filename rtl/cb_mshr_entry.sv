@@ -43,6 +43,7 @@ module cb_mshr_entry
     input logic [IdxW-1:0] d1_idx_i,
     input logic [TgtW-1:0] d1_tgt_i,
     input strb_t d1_new_bytes_i,  // bytes the op added to the written mask
+    input logic [Entries-1:0] d1_new_i,  // one-hot of d1_idx_i when d1_alloc_i
     // memory
     // The read data goes to the line buffers.
     // verilator lint_off UNUSEDSIGNAL
@@ -171,50 +172,58 @@ module cb_mshr_entry
   // INSTALL OFFERS
   // An entry is not offered while its allocating op is in D1, because a
   // full-line stash whose bytes were lost turns back into a memory read there.
-  logic [Entries-1:0] d1_new;
+  // Picks stay one-hot to keep index logic off the crossbar's grant loop.
+  logic [Entries-1:0] offer_ready;
+  logic [NumParts-1:0][Entries-1:0] offer_pick;  // lowest ready entry of the partition
+  logic [Entries-1:0] offer_lead;  // the entry its partition offers
+  logic [NumParts-1:0] offer_any;
+  logic [Entries-1:0] take_entry;
+  logic take_any;
 
-  for (genvar i = 0; i < Entries; i++) begin : gen_d1_new
-    assign d1_new[i] = d1_alloc_i && d1_idx_i == IdxW'(i);
+  function automatic logic [Entries-1:0] lowest_one(logic [Entries-1:0] bits);
+    logic [Entries-1:0] below;
+    below = bits << 1;
+    for (int level = 0; (1 << level) < Entries; level++) begin
+      below = below | (below << (1 << level));
+    end
+    return bits & ~below;
+  endfunction
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_offer_ready
+    assign offer_ready[i] = valid_q[i] && kind_q[i] == KindInstall && filled_q[i] &&
+        resp_q[i] == RespOkay && inst_q[i] == InstWait && !d1_new_i[i];
   end
 
-  logic [NumParts-1:0][IdxW-1:0] offer_idx;
-  logic [NumParts-1:0] offer_any;
-  logic take_any;
-  pid_t take_pid;
-
   always_comb begin
-    offer_any = '0;
-    offer_idx = '0;
+    logic [Entries-1:0] part_ready;
+    offer_lead = '0;
     for (int p = 0; p < NumParts; p++) begin
-      for (int i = Entries - 1; i >= 0; i--) begin
-        if (valid_q[i] && pid_q[i] == pid_t'(p) && kind_q[i] == KindInstall && filled_q[i] &&
-            resp_q[i] == RespOkay && inst_q[i] == InstWait && !d1_new[i]) begin
-          offer_any[p] = 1'b1;
-          offer_idx[p] = IdxW'(i);
-        end
+      for (int i = 0; i < Entries; i++) begin
+        part_ready[i] = offer_ready[i] && pid_q[i] == pid_t'(p);
       end
+      offer_any[p] = |part_ready;
+      offer_pick[p] = lowest_one(part_ready);
+      offer_lead = offer_lead | offer_pick[p];
       inst_offer_o[p] = '0;
       inst_offer_o[p].valid = offer_any[p] && wb_free_any_i;
-      inst_offer_o[p].line = line_q[offer_idx[p]];
-      inst_offer_o[p].mshr = mshr_id_t'(offer_idx[p]);
-      inst_offer_o[p].dline = dline_q[offer_idx[p]];
-      inst_offer_o[p].tie = tie_q[offer_idx[p]];
-      inst_offer_o[p].dirty = |mask_q[offer_idx[p]];
       inst_offer_o[p].wb = wb_free_id_i;
-    end
-  end
-
-  always_comb begin
-    take_any = 1'b0;
-    take_pid = '0;
-    for (int p = NumParts - 1; p >= 0; p--) begin
-      if (inst_take_i[p]) begin
-        take_any = 1'b1;
-        take_pid = pid_t'(p);
+      for (int i = 0; i < Entries; i++) begin
+        if (offer_pick[p][i]) begin
+          inst_offer_o[p].line  |= line_q[i];
+          inst_offer_o[p].mshr  |= mshr_id_t'(i);
+          inst_offer_o[p].dline |= dline_q[i];
+          inst_offer_o[p].tie   |= tie_q[i];
+          inst_offer_o[p].dirty |= |mask_q[i];
+        end
       end
     end
   end
 
+  for (genvar i = 0; i < Entries; i++) begin : gen_take
+    assign take_entry[i] = offer_lead[i] && inst_take_i[pid_q[i]];
+  end
+
+  assign take_any = |inst_take_i;
   assign take_any_o = take_any;
 
   // FAILED FILLS
@@ -265,7 +274,16 @@ module cb_mshr_entry
   end
 
   // UPDATE
+  // Returns are decoded per entry so that no entry state is selected by the
+  // returned ID on the way to the registers.
   logic full_line;
+  logic [Entries-1:0] r_entry;
+  logic [Entries-1:0] b_entry;
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_returns
+    assign r_entry[i] = r_here && r_idx == IdxW'(i);
+    assign b_entry[i] = b_here && b_idx == IdxW'(i);
+  end
 
   assign full_line = &op_i.mask;
 
@@ -303,16 +321,16 @@ module cb_mshr_entry
       if (give_back_any) give_back_q[give_back_idx] <= 1'b0;
 
       // fills
-      if (r_here) begin
-        if (r_resp != RespOkay && kind_q[r_idx] == KindInstall) begin
-          give_back_q[r_idx] <= 1'b1;
-        end
-        fetch_wait_q[r_idx] <= 1'b0;
-        filled_q[r_idx] <= 1'b1;
-        for (int t = 0; t < Targets; t++) begin
-          // read targets are answered now; write targets too when the fill failed
-          if (tgt_valid_q[r_idx][t] && (!tgt_q[r_idx][t].write || r_resp != RespOkay)) begin
-            tgt_due_q[r_idx][t] <= 1'b1;
+      for (int i = 0; i < Entries; i++) begin
+        if (r_entry[i]) begin
+          if (r_resp != RespOkay && kind_q[i] == KindInstall) give_back_q[i] <= 1'b1;
+          fetch_wait_q[i] <= 1'b0;
+          filled_q[i] <= 1'b1;
+          for (int t = 0; t < Targets; t++) begin
+            // read targets are answered now; write targets too when the fill failed
+            if (tgt_valid_q[i][t] && (!tgt_q[i][t].write || r_resp != RespOkay)) begin
+              tgt_due_q[i][t] <= 1'b1;
+            end
           end
         end
       end
@@ -329,13 +347,15 @@ module cb_mshr_entry
           wr_wait_q[wr_idx_i] <= 1'b1;
         end
       end
-      if (b_here) begin
-        if (vic_q[b_idx] == VicWaitB) begin
-          vic_q[b_idx] <= VicNone;
-        end else begin
-          wr_wait_q[b_idx] <= 1'b0;
-          for (int t = 0; t < Targets; t++) begin
-            if (tgt_valid_q[b_idx][t] && tgt_q[b_idx][t].write) tgt_due_q[b_idx][t] <= 1'b1;
+      for (int i = 0; i < Entries; i++) begin
+        if (b_entry[i]) begin
+          if (vic_q[i] == VicWaitB) begin
+            vic_q[i] <= VicNone;
+          end else begin
+            wr_wait_q[i] <= 1'b0;
+            for (int t = 0; t < Targets; t++) begin
+              if (tgt_valid_q[i][t] && tgt_q[i][t].write) tgt_due_q[i][t] <= 1'b1;
+            end
           end
         end
       end
@@ -346,7 +366,9 @@ module cb_mshr_entry
       end
 
       // installs taken by the issue arbiter
-      if (take_any) inst_q[offer_idx[take_pid]] <= InstIssued;
+      for (int i = 0; i < Entries; i++) begin
+        if (take_entry[i]) inst_q[i] <= InstIssued;
+      end
 
       // answers sent
       if (rd_clear_i) tgt_due_q[rd_clear_idx_i][rd_clear_tgt_i] <= 1'b0;
@@ -435,8 +457,8 @@ module cb_mshr_entry
   always_ff @(posedge clk_i) begin
     if (r_here) resp_q[r_idx] <= r_resp;
     if (wr_take_i && !wr_victim_i && wr_take_bad_i) wr_resp_q[wr_idx_i] <= RespSlvErr;
-    if (b_here && vic_q[b_idx] != VicWaitB && b_resp != RespOkay) begin
-      wr_resp_q[b_idx] <= b_resp;
+    for (int i = 0; i < Entries; i++) begin
+      if (b_entry[i] && vic_q[i] != VicWaitB && b_resp != RespOkay) wr_resp_q[i] <= b_resp;
     end
     if (r_here && r_resp != RespOkay) wr_resp_q[r_idx] <= RespSlvErr;
     if (victim_i.valid && victim_i.kind == VictimMiss) begin
@@ -517,7 +539,7 @@ module cb_mshr_entry
 
   take_offered_a :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      take_any |-> inst_offer_o[take_pid].valid);
+      take_any |-> $onehot(take_entry) && wb_free_any_i);
 
   give_back_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_n) r_here |-> !give_back_q[r_idx]);

@@ -96,7 +96,8 @@ module cb_mshr_k
     output logic                [    IdxW-1:0] d1_idx_o,
     output logic                [    TgtW-1:0] d1_tgt_o,
     output strb_t                              d1_new_bytes_o,
-    output logic                               d1_alloc_o
+    output logic                               d1_alloc_o,
+    output logic                [ Entries-1:0] d1_new_o         // d1_idx_o one-hot
 );
 
   // RESET
@@ -345,6 +346,7 @@ module cb_mshr_k
   logic [TgtW-1:0] d1_tgt_q;
   strb_t d1_new_bytes_q;
   logic d1_alloc_q;
+  logic [Entries-1:0] d1_new_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -352,12 +354,14 @@ module cb_mshr_k
       k_act_q    <= ActNone;
       d1_lost_q  <= 1'b0;
       d1_alloc_q <= 1'b0;
+      d1_new_q   <= '0;
     end else if (advance) begin
       k_valid_q  <= k1_valid_q && act_i != ActNone;
       k_act_q    <= act_i;
       d1_lost_q  <= k1_valid_q && wd_lost && (act_i == ActMerge || act_i == ActAlloc ||
                                               act_i == ActReadThru);
       d1_alloc_q <= k1_valid_q && alloc_new_i;
+      d1_new_q   <= (k1_valid_q && alloc_new_i) ? (Entries'(1) << new_idx_i) : '0;
     end
   end
 
@@ -395,6 +399,7 @@ module cb_mshr_k
   assign d1_tgt_o = d1_tgt_q;
   assign d1_new_bytes_o = d1_new_bytes_q;
   assign d1_alloc_o = k_valid_q && d1_alloc_q;
+  assign d1_new_o = k_valid_q ? d1_new_q : '0;
 
   // ASSERTIONS
   commit_once_a :
@@ -405,6 +410,10 @@ module cb_mshr_k
   maint_wait_one_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       maint_wait_set && maint_wait_q |-> op.line == maint_line_q);
+
+  d1_new_matches_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      d1_new_o == (d1_alloc_o ? (Entries'(1) << d1_idx_o) : '0));
 
   lost_only_writes_a :
   assert property (@(posedge clk_i) disable iff (!rst_n)

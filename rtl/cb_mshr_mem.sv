@@ -56,37 +56,100 @@ module cb_mshr_mem
   );
 
   // READS
-  logic [Entries-1:0] rd_req;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [Entries-1:0] rd_gnt;  // the index is used
-  // verilator lint_on UNUSEDSIGNAL
+  // A round robin over the entries, split by partition. The first entry of
+  // each partition in round-robin order, and the order between those firsts,
+  // come from registers, so the late token flags from cb_mem only pick the
+  // winning partition. The grants are those of cb_rr_arb over the entries
+  // whose partition holds tokens.
+  logic [Entries-1:0] rd_after;  // entries above the last grant go first
+  logic rd_last_valid_q;
+  logic [IdxW-1:0] rd_last_q;
+  logic [NumParts-1:0][Entries-1:0] part_first;
+  logic [NumParts-1:0][IdxW-1:0] part_first_idx;
+  logic [NumParts-1:0] part_need;
+  logic [NumParts-1:0] part_upper;  // the first entry lies above the last grant
+  logic [NumParts-1:0][NumParts-1:0] part_ahead;  // [p][q]: q's first comes before p's
+  logic [Entries-1:0] own_first;  // the first entry of its partition
+  logic [NumParts-1:0] rd_ready;
+  logic [NumParts-1:0] rd_win;
+  logic [Entries-1:0] rd_gnt;
   logic [IdxW-1:0] rd_idx;
   logic rd_any;
   logic rd_take;
 
-  for (genvar i = 0; i < Entries; i++) begin : gen_rd_req
-    assign rd_req[i] = fetch_need_i[i] && rd_token_ok_i[pid_i[i]];
+  function automatic logic [Entries-1:0] lowest_one(logic [Entries-1:0] bits);
+    logic [Entries-1:0] below;
+    below = bits << 1;
+    for (int level = 0; (1 << level) < Entries; level++) begin
+      below = below | (below << (1 << level));
+    end
+    return bits & ~below;
+  endfunction
+
+  assign rd_after[0] = !rd_last_valid_q;
+
+  for (genvar i = 1; i < Entries; i++) begin : gen_rd_after
+    assign rd_after[i] = !rd_last_valid_q || IdxW'(i) > rd_last_q;
   end
 
-  cb_rr_arb #(
-      .N(Entries)
-  ) u_rd_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .req_i    (rd_req),
-      .take_i   (rd_take),
-      .gnt_o    (rd_gnt),
-      .gnt_idx_o(rd_idx),
-      .valid_o  (rd_any)
-  );
+  always_comb begin
+    logic [Entries-1:0] need;
+    own_first = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      for (int i = 0; i < Entries; i++) need[i] = fetch_need_i[i] && pid_i[i] == pid_t'(p);
+      part_need[p] = |need;
+      part_upper[p] = |(need & rd_after);
+      part_first[p] = lowest_one(part_upper[p] ? need & rd_after : need);
+      part_first_idx[p] = '0;
+      for (int i = 0; i < Entries; i++) begin
+        if (part_first[p][i]) part_first_idx[p] |= IdxW'(i);
+      end
+      own_first = own_first | part_first[p];
+    end
+    for (int p = 0; p < NumParts; p++) begin
+      for (int q = 0; q < NumParts; q++) begin
+        part_ahead[p][q] = (part_upper[q] && !part_upper[p]) ||
+            (part_upper[q] == part_upper[p] && part_first_idx[q] < part_first_idx[p]);
+      end
+    end
+  end
+
+  assign rd_ready = part_need & rd_token_ok_i;
+  assign rd_any = |rd_ready;
+
+  for (genvar p = 0; p < NumParts; p++) begin : gen_rd_win
+    assign rd_win[p] = rd_ready[p] && !(|(rd_ready & part_ahead[p]));
+  end
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_rd_gnt
+    assign rd_gnt[i] = own_first[i] && rd_win[pid_i[i]];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_last_valid_q <= 1'b0;
+      rd_last_q <= '0;
+    end else if (rd_take) begin
+      rd_last_valid_q <= 1'b1;
+      rd_last_q <= rd_idx;
+    end
+  end
 
   always_comb begin
     mem_rd_o = '0;
     mem_rd_o.valid = rd_any;
-    mem_rd_o.id = MemIdW'(rd_idx);
-    mem_rd_o.line = line_i[rd_idx];
-    mem_rd_o.pid = pid_i[rd_idx];
     mem_rd_o.regulated = 1'b1;
+    rd_idx = '0;
+    for (int p = 0; p < NumParts; p++) begin
+      if (rd_win[p]) begin
+        rd_idx |= part_first_idx[p];
+        mem_rd_o.pid |= pid_t'(p);
+      end
+    end
+    for (int i = 0; i < Entries; i++) begin
+      if (rd_gnt[i]) mem_rd_o.line |= line_i[i];
+    end
+    mem_rd_o.id = MemIdW'(rd_idx);
     rd_wait_o = '0;
     for (int i = 0; i < Entries; i++) begin
       if (fetch_need_i[i]) rd_wait_o[pid_i[i]] = 1'b1;
@@ -203,6 +266,11 @@ module cb_mshr_mem
   assert property (@(posedge clk_i) disable iff (!rst_n)
       pick_vec_q == (pick_q ? (Entries'(1) << pick_idx_q) : '0) &&
       offer_vec_q == (offer_q ? (Entries'(1) << offer_idx_q) : '0));
+
+  read_grant_onehot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      $onehot0(rd_gnt) && rd_any == (rd_gnt != '0) &&
+      (rd_gnt & ~fetch_need_i) == '0 && (!rd_any || rd_token_ok_i[mem_rd_o.pid]));
 
   picked_victim_waits_a :
   assert property (@(posedge clk_i) disable iff (!rst_n)

@@ -55,25 +55,15 @@ module cb_mshr_part
   localparam int unsigned ClaimW = CountW + $clog2(NumParts);
 
   function automatic logic [NumParts-1:0] quota(logic [NumParts-1:0][CountW-1:0] used,
-                                                cb_part_cfg_t [NumParts-1:0] cfg);
-    logic [  ClaimW-1:0] used_total;
-    logic [  ClaimW-1:0] claim_total;
+                                                cb_part_cfg_t [NumParts-1:0] cfg,
+                                                logic pool_room, logic claim_room);
     logic [NumParts-1:0] ok;
-
-    used_total  = '0;
-    claim_total = '0;
-    for (int p = 0; p < NumParts; p++) begin
-      logic [CountW-1:0] min_count;
-      min_count   = CountW'(cfg[p].mshr_min);
-      used_total  = used_total + ClaimW'(used[p]);
-      claim_total = claim_total + ClaimW'((used[p] < min_count) ? min_count : used[p]);
-    end
 
     for (int p = 0; p < NumParts; p++) begin
       logic [CountW-1:0] max_count;
       max_count = (cfg[p].mshr_max == '0) ? CountW'(Entries) : CountW'(cfg[p].mshr_max);
-      ok[p] = (used[p] < max_count) && (used_total < ClaimW'(Entries)) &&
-          ((used[p] < CountW'(cfg[p].mshr_min)) || (claim_total < ClaimW'(Entries)));
+      ok[p] = (used[p] < max_count) && pool_room &&
+          ((used[p] < CountW'(cfg[p].mshr_min)) || claim_room);
     end
     return ok;
   endfunction
@@ -103,15 +93,31 @@ module cb_mshr_part
     end
   end
 
-  // Counts after this cycle, without and with its allocation
+  // Counts after this cycle, without and with its allocation. An allocation
+  // adds one to the used total, and one to the claims if its partition is at
+  // or above its minimum, so the pid of the op at K1 stays out of the sums.
   logic [NumParts-1:0][CountW-1:0] used_kept;
   logic [NumParts-1:0][CountW-1:0] used_grown;
+  logic [NumParts-1:0] kept_at_min;
+  logic [ClaimW-1:0] kept_total;
+  logic [ClaimW-1:0] kept_claim;
+  logic grow;
+  logic claim_grows;
 
   always_comb begin
+    kept_total = '0;
+    kept_claim = '0;
     for (int p = 0; p < NumParts; p++) begin
-      used_kept[p]  = used_q[p] - retire_count_q[p];
+      logic [CountW-1:0] min_count;
+      min_count = CountW'(part_cfg_i[p].mshr_min);
+      used_kept[p] = used_q[p] - retire_count_q[p];
       used_grown[p] = used_kept[p] + CountW'(alloc_pid_i == pid_t'(p));
+      kept_at_min[p] = used_kept[p] >= min_count;
+      kept_total = kept_total + ClaimW'(used_kept[p]);
+      kept_claim = kept_claim + ClaimW'(kept_at_min[p] ? used_kept[p] : min_count);
     end
+    grow = 32'(alloc_pid_i) < NumParts;
+    claim_grows = grow && kept_at_min[alloc_pid_i];
   end
 
   // The quota of the next cycle is computed here for both outcomes of the op at
@@ -128,8 +134,11 @@ module cb_mshr_part
       quota_grown_q <= '0;
       grown_q <= 1'b0;
     end else begin
-      quota_kept_q <= quota(used_kept, part_cfg_i);
-      quota_grown_q <= quota(used_grown, part_cfg_i);
+      quota_kept_q <= quota(used_kept, part_cfg_i, kept_total < ClaimW'(Entries),
+                            kept_claim < ClaimW'(Entries));
+      quota_grown_q <= quota(used_grown, part_cfg_i,
+                             kept_total < ClaimW'(grow ? Entries - 1 : Entries),
+                             kept_claim < ClaimW'(claim_grows ? Entries - 1 : Entries));
       grown_q <= alloc_i;
     end
   end

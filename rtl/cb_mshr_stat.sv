@@ -73,14 +73,19 @@ module cb_mshr_stat
   logic [IdxW-1:0] b_idx;
   // verilator lint_off UNUSEDSIGNAL
   line_addr_t b_line;  // low bits go to the error log
+  line_addr_t [Entries-1:0] entry_b_line;  // the line each entry's B answers
   // verilator lint_on UNUSEDSIGNAL
 
   assign r_here = mem_rret_i.valid && (mem_rret_i.id < MemIdW'(Entries));
   assign b_here = mem_bret_i.valid && (mem_bret_i.id < MemIdW'(Entries));
   assign r_idx = IdxW'(mem_rret_i.id);
   assign b_idx = IdxW'(mem_bret_i.id);
-  assign b_line = !b_here ? wb_b_line_i :
-      (vic_i[b_idx] == VicWaitB ? vic_line_i[b_idx] : line_i[b_idx]);
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_b_line
+    assign entry_b_line[i] = (vic_i[i] == VicWaitB) ? vic_line_i[i] : line_i[i];
+  end
+
+  assign b_line = b_here ? entry_b_line[b_idx] : wb_b_line_i;
 
   // CHECK BITS
   // Counted where a line leaves the buffers
