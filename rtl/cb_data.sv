@@ -262,6 +262,7 @@ module cb_data
       .d3_i             (d3),
       .data_rdata_i     (data_rdata),
       .rptr_rdata_i     (rptr_rdata),
+      .rptr_read_i      (rptr_read),
       .write_data_i     (write_data),
       .write_main_rptr_i(write_main_rptr),
       .write_sae_rptr_i (write_sae_rptr),

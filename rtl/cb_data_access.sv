@@ -135,30 +135,6 @@ module cb_data_access
     end
   end
 
-  // BANK WRITES
-  for (genvar c = 0; c < Clusters; c++) begin : g_write
-    logic main_here;
-    logic sae_here;
-
-    assign main_here = main_rptr_due && d3_main_cluster == cluster_t'(c);
-    assign sae_here = sae_rptr_due && d3_sae_cluster == cluster_t'(c);
-
-    assign data_write_o[c] = (data_due && d3_main_cluster == cluster_t'(c)) || !init_done_i;
-    assign rptr_write_o[c] = main_here || sae_here || !init_done_i;
-    assign rptr_double_o[c] = main_here && sae_here;
-
-    always_comb begin
-      rptr_write_offset_o[c] = offset_of(d3_i.sae_dline);
-      rptr_wdata_o[c]        = clear_rptr_code;
-      if (!init_done_i) begin
-        rptr_write_offset_o[c] = walk_i;
-      end else if (main_here) begin
-        rptr_write_offset_o[c] = offset_of(d3_main_line);
-        rptr_wdata_o[c]        = main_rptr_code_i;
-      end
-    end
-  end
-
   // BANK SELECT
   // Each bank has registers of its own for the D1 read and the D3 write address,
   // loaded a stage early, so that the array pins hang off registers with few
@@ -201,6 +177,59 @@ module cb_data_access
   assign rptr_read_o         = rptr_read_q;
   assign read_offset_o       = read_offset_q;
   assign data_write_offset_o = write_offset_q;
+
+  // BANK WRITES
+  // The address and data of a pointer write are selected by a register per
+  // bank, loaded with the op from its kind and cluster, because
+  // write_main_rptr_i comes late from the pointer read at D3. Of the ops that
+  // free an SAE victim only an install writes the main pointer, and it always
+  // does. The register clears in a frozen cycle, which makes the main write.
+  logic                main_writer_d;
+  logic [Clusters-1:0] main_slot_d;
+  logic [Clusters-1:0] main_slot_q;  // bank takes the main pointer
+
+  assign main_writer_d = is_act(d2_i, ActReadHit) || is_act(d2_i, ActWriteHit) ||
+      (is_act(d2_i, ActReloc) && !d2_i.sae) || is_act(d2_i, ActInstall) || evicts(d2_i) ||
+      maintains(d2_i);
+
+  always_comb begin
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      main_slot_d[c] = main_writer_d && cluster_of(main_line(d2_i)) == cluster_t'(c);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      main_slot_q <= '0;
+    end else begin
+      main_slot_q <= advance_i ? main_slot_d : '0;
+    end
+  end
+
+  for (genvar c = 0; c < Clusters; c++) begin : g_write
+    logic main_bank;
+    logic main_here;
+    logic sae_here;
+
+    assign main_bank = d3_main_cluster == cluster_t'(c);
+    assign main_here = main_rptr_due && main_bank;
+    assign sae_here = sae_rptr_due && d3_sae_cluster == cluster_t'(c);
+
+    assign data_write_o[c] = (data_due && main_bank) || !init_done_i;
+    assign rptr_write_o[c] = main_here || sae_here || !init_done_i;
+    assign rptr_double_o[c] = main_here && sae_here;
+
+    always_comb begin
+      rptr_write_offset_o[c] = offset_of(d3_i.sae_dline);
+      rptr_wdata_o[c]        = clear_rptr_code;
+      if (!init_done_i) begin
+        rptr_write_offset_o[c] = walk_i;
+      end else if (main_slot_q[c]) begin
+        rptr_write_offset_o[c] = write_offset_q[c];
+        rptr_wdata_o[c]        = main_rptr_code_i;
+      end
+    end
+  end
 
   // HOLD
   // The hold is a register, so it is formed from the state that the D stages,
@@ -349,6 +378,10 @@ module cb_data_access
     ) == cluster_t'(c)) && read_offset_q[c] == offset_of(
         read_line(d1_i)
     ));
+
+    rptr_write_slot_a :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        init_done_i && rptr_write_o[c] |-> main_slot_q[c] == g_write[c].main_here);
 
     d3_write_address_a :
     assert property (@(posedge clk_i) disable iff (!rst_n)

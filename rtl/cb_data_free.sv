@@ -288,6 +288,9 @@ module cb_data_free
   // queue head is taken by an AND-OR, so the search has no priority chain.
   // A victim taken at K flushes its cluster late in the cycle, so it only
   // clears the validity of a candidate in that cluster at the end.
+  // The clusters above the first set flag of a mask are those above any of
+  // its flags, so the mask after the candidate is taken from the search's
+  // input and not from its one-hot result.
   localparam int unsigned Levels = $clog2(Clusters) > 0 ? $clog2(Clusters) : 1;
 
   typedef logic [Clusters-1:0] cluster_mask_t;
@@ -302,6 +305,7 @@ module cb_data_free
   logic          [NumParts-1:0] claimed_by;
   cluster_mask_t                has_one;  // queue offers a head
   cluster_mask_t                has_two;  // and a line behind it
+  cluster_mask_t                take_mask;  // cluster of a victim taken at K
 
   // Clusters above any set flag, by a log-depth prefix OR
   function automatic cluster_mask_t above_flag(cluster_mask_t flags);
@@ -313,8 +317,20 @@ module cb_data_free
     return seen;
   endfunction
 
-  function automatic cluster_mask_t first_onehot(cluster_mask_t flags);
-    return flags & ~above_flag(flags);
+  // First flag of after, or the first of usable when after has none. The two
+  // masks are searched as one of twice the width, so no select waits for the
+  // OR of after.
+  function automatic cluster_mask_t first_wrapped(cluster_mask_t after, cluster_mask_t usable);
+    logic [2*Clusters-1:0] flags;
+    logic [2*Clusters-1:0] seen;
+    logic [2*Clusters-1:0] first;
+    flags = {usable, after};
+    seen  = flags << 1;
+    for (int unsigned level = 0; level <= Levels; level++) begin
+      seen = seen | (seen << (1 << level));
+    end
+    first = flags & ~seen;
+    return first[Clusters-1:0] | first[2*Clusters-1:Clusters];
   endfunction
 
   function automatic cluster_t onehot_index(cluster_mask_t onehot);
@@ -340,6 +356,7 @@ module cb_data_free
       any_after_pop[c] = |(free_released[c] & ~head_bit[c]);
       has_one[c]       = count_q[c] != '0 && !release_flush[c];
       has_two[c]       = count_q[c] > queue_count_t'(1) && !release_flush[c];
+      take_mask[c]     = take_i && take_cluster == cluster_t'(c);
     end
   end
 
@@ -364,37 +381,32 @@ module cb_data_free
         cluster_mask_t claimed;
         cluster_mask_t kept;
         cluster_mask_t moved;
-        logic          kept_ok;
-        logic          moved_ok;
-        cluster_t      kept_index;
-        cluster_t      moved_index;
+        cluster_mask_t kept_found;  // kept, if its queue offers a line
+        cluster_mask_t moved_found;
 
         usable = usable_q[p];
         after_last = usable & after_last_q[p];
         after_claim = usable & after_cand_q[p];
         claimed = cluster_mask_t'(1) << cand_q[p].line[LineInClusterW+:ClusterW];
-        kept = (|after_last) ? first_onehot(after_last) : first_onehot(usable);
-        moved = (|after_claim) ? first_onehot(after_claim) : first_onehot(usable);
-        kept_index = onehot_index(kept);
-        moved_index = onehot_index(moved);
-        kept_ok = |(kept & has_one) && !(take_i && take_cluster == kept_index);
-        moved_ok    = |(moved & ((claimed & has_two) | (~claimed & has_one))) &&
-                      !(take_i && take_cluster == moved_index);
+        kept = first_wrapped(after_last, usable);
+        moved = first_wrapped(after_claim, usable);
+        kept_found = kept & has_one & ~take_mask;
+        moved_found = moved & ((claimed & has_two) | (~claimed & has_one)) & ~take_mask;
 
         any_q[p] <= |usable;
         if (claimed_by[p]) begin
           after_last_q[p] <= after_cand_q[p];
-          after_cand_q[p] <= above_flag(moved);
-          cand_q[p].valid <= moved_ok;
-          cand_q[p].line <= moved_ok ? line_idx_t'({moved_index, LineInClusterW'(onehot_head(
-              moved, claimed
-          ))}) : '0;
+          after_cand_q[p] <= (|after_claim) ? above_flag(after_claim) : above_flag(usable);
+          cand_q[p].valid <= |moved_found;
+          cand_q[p].line <= line_idx_t'({onehot_index(moved_found), LineInClusterW'(onehot_head(
+              moved_found, claimed
+          ))});
         end else begin
-          after_cand_q[p] <= above_flag(kept);
-          cand_q[p].valid <= kept_ok;
-          cand_q[p].line <= kept_ok ? line_idx_t'({kept_index, LineInClusterW'(onehot_head(
-              kept, '0
-          ))}) : '0;
+          after_cand_q[p] <= (|after_last) ? above_flag(after_last) : above_flag(usable);
+          cand_q[p].valid <= |kept_found;
+          cand_q[p].line <= line_idx_t'({onehot_index(kept_found), LineInClusterW'(onehot_head(
+              kept_found, '0
+          ))});
         end
       end
     end
@@ -468,6 +480,11 @@ module cb_data_free
     assert property (@(posedge clk_i) disable iff (!rst_n)
         cand_q[p].valid |->
           free_q[cand_q[p].line[LineInClusterW+:ClusterW]][cand_q[p].line[LineBits-1:0]]);
+
+    candidate_after_mask_a :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        cand_q[p].valid |-> after_cand_q[p] ==
+          above_flag(cluster_mask_t'(1) << cand_q[p].line[LineInClusterW+:ClusterW]));
   end
   // verilator lint_on SYNCASYNCNET
 

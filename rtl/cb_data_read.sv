@@ -21,6 +21,7 @@ module cb_data_read
     // verilator lint_on UNUSEDSIGNAL
     input  logic     [    Clusters-1:0][LineCodeW-1:0] data_rdata_i,
     input  logic     [    Clusters-1:0][RptrCodeW-1:0] rptr_rdata_i,
+    input  logic     [    Clusters-1:0]                rptr_read_i,        // D1 pointer reads by bank
     input  logic                                       write_data_i,       // D3 writes, forwarded
     input  logic                                       write_main_rptr_i,
     input  logic                                       write_sae_rptr_i,
@@ -61,9 +62,28 @@ module cb_data_read
   assign d2_line       = read_line(d2_i);
   assign d2_cluster    = cluster_of(d2_line);
   assign d2_reads_data = reads_data(d2_i) && 32'(d2_cluster) < Clusters;
-  assign d2_reads_rptr = reads_rptr(d2_i) && 32'(d2_cluster) < Clusters;
   assign d2_code       = d2_reads_data ? data_rdata_i[d2_cluster] : '0;
-  assign d2_rptr_code  = d2_reads_rptr ? rptr_rdata_i[d2_cluster] : '0;
+
+  // The pointer is selected by the one-hot bank reads of D1, registered with
+  // the op, because the pointer check feeds the bank hold of the next cycle.
+  logic [Clusters-1:0] rptr_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      rptr_bank_q <= '0;
+    end else if (advance_i) begin
+      rptr_bank_q <= rptr_read_i;
+    end
+  end
+
+  always_comb begin
+    d2_rptr_code = '0;
+    for (int unsigned c = 0; c < Clusters; c++) begin
+      d2_rptr_code |= rptr_bank_q[c] ? rptr_rdata_i[c] : '0;
+    end
+  end
+
+  assign d2_reads_rptr = |rptr_bank_q;
 
   // CHECK AND FORWARD
   logic                        fwd_data;
@@ -138,5 +158,16 @@ module cb_data_read
   assign d3_rptr_o      = rptr_q;
   assign d3_rptr_bad_o  = rptr_bad_q;
   assign d3_rptr_corr_o = rptr_corr_q;
+
+  // ASSERTIONS
+  // verilator lint_off SYNCASYNCNET
+  // The reset in disable iff looks like a synchronous use to the linter, so that warning is
+  // off for the assertions only.
+  for (genvar c = 0; c < Clusters; c++) begin : g_bank_check
+    d2_rptr_bank_a :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        rptr_bank_q[c] == (reads_rptr(d2_i) && d2_cluster == cluster_t'(c)));
+  end
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
