@@ -706,6 +706,10 @@ module cb_mshr
   );
 
   // ASSERTIONS
+  if (Entries > 64) begin : g_entries_check
+    $error("cb_mshr supports at most 64 MSHRs per slice");
+  end
+
   one_miss_per_line_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_k1 && alloc_new |-> !any_fill_match);

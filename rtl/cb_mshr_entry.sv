@@ -180,15 +180,6 @@ module cb_mshr_entry
   logic [Entries-1:0] take_entry;
   logic take_any;
 
-  function automatic logic [Entries-1:0] lowest_one(logic [Entries-1:0] bits);
-    logic [Entries-1:0] below;
-    below = bits << 1;
-    for (int level = 0; (1 << level) < Entries; level++) begin
-      below = below | (below << (1 << level));
-    end
-    return bits & ~below;
-  endfunction
-
   for (genvar i = 0; i < Entries; i++) begin : gen_offer_ready
     assign offer_ready[i] = valid_q[i] && kind_q[i] == KindInstall && filled_q[i] &&
         resp_q[i] == RespOkay && inst_q[i] == InstWait && !d1_new_i[i];
@@ -202,7 +193,7 @@ module cb_mshr_entry
         part_ready[i] = offer_ready[i] && pid_q[i] == pid_t'(p);
       end
       offer_any[p] = |part_ready;
-      offer_pick[p] = lowest_one(part_ready);
+      offer_pick[p] = Entries'(lowest_one(64'(part_ready)));
       offer_lead = offer_lead | offer_pick[p];
       inst_offer_o[p] = '0;
       inst_offer_o[p].valid = offer_any[p] && wb_free_any_i;

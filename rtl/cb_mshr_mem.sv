@@ -77,15 +77,6 @@ module cb_mshr_mem
   logic rd_any;
   logic rd_take;
 
-  function automatic logic [Entries-1:0] lowest_one(logic [Entries-1:0] bits);
-    logic [Entries-1:0] below;
-    below = bits << 1;
-    for (int level = 0; (1 << level) < Entries; level++) begin
-      below = below | (below << (1 << level));
-    end
-    return bits & ~below;
-  endfunction
-
   assign rd_after[0] = !rd_last_valid_q;
 
   for (genvar i = 1; i < Entries; i++) begin : gen_rd_after
@@ -99,7 +90,7 @@ module cb_mshr_mem
       for (int i = 0; i < Entries; i++) need[i] = fetch_need_i[i] && pid_i[i] == pid_t'(p);
       part_need[p] = |need;
       part_upper[p] = |(need & rd_after);
-      part_first[p] = lowest_one(part_upper[p] ? need & rd_after : need);
+      part_first[p] = Entries'(lowest_one(64'(part_upper[p] ? need & rd_after : need)));
       part_first_idx[p] = '0;
       for (int i = 0; i < Entries; i++) begin
         if (part_first[p][i]) part_first_idx[p] |= IdxW'(i);

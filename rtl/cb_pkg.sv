@@ -188,6 +188,16 @@ package cb_pkg;
     return hash;
   endfunction
 
+  // Lowest set bit, by a prefix OR rather than a carry chain
+  function automatic logic [63:0] lowest_one(logic [63:0] bits);
+    logic [63:0] below;
+    below = bits << 1;
+    for (int level = 0; level < 6; level++) begin
+      below = below | (below << (1 << level));
+    end
+    return bits & ~below;
+  endfunction
+
   // UPSTREAM AXI4 (slave side of cb_top)
   typedef struct packed {
     logic [UpIdW-1:0] id;
