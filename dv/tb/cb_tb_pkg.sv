@@ -1082,5 +1082,6 @@ package cb_tb_pkg;
   `include "cb_tb_bursts.svh"
   `include "cb_tb_faults.svh"
   `include "cb_tb_rates.svh"
+  `include "cb_tb_ports.svh"
 
 endpackage
