@@ -180,7 +180,13 @@ Targets not met or not measured
 Mutants waived
 --------------
 
-No row of ``dv/mutants/mutants.tsv`` survives.
+- M060 (cb_rekey) survives. It sets the way of a walk op's relocation
+  location to all ones instead of zero. The location is documented as
+  relocation only and only its skew and set are read for a walk op, so the
+  row is taken to be equivalent at the slice, but no test can catch it, an
+  eqy proof at cb_rekey fails because the unit's outputs differ, and no
+  proof over the slice was run. The table already holds its two waivers, so
+  the row is left open, and cb_rekey's rows run only in ``make mutants``.
 
 - M025 (cb_regs) is waived as equivalent by inspection, because every branch
   of the write check assigns ``write_error``, so its default is never read,
@@ -310,11 +316,19 @@ Weaknesses
   one-stage cipher, forms the holds in the cycle they act, and models
   neither the response hold nor the two-read rekey case (*Cutbank-SLC
   protocol models*).
-- ``cb_xbar.arb.reduced`` (``tb_cb_arb``) passes only when Verilator unrolls
-  loops as it does by default, and the cause was not found. With loops of
-  over eight turns left rolled its rewind phase lost requests, and with calls
-  kept out of line a partition queue was reported full that was not (CI run
-  of commit 66b049a, and runs of the unit build at ``QUICK_BUILD=1``).
+- Verilator 5.052 applies only the last turn's write when a loop that it
+  leaves rolled makes nonblocking writes to elements of a packed signal that
+  a second process also writes. ``tb_cb_arb`` lost wakes, commits and
+  requests that way under ``--unroll-count 8`` and kept calls out of line,
+  and now drives each input whole in one write per edge and checks at every
+  edge that each input holds what its model drove. No other testbench
+  holds such a write: lint at ``-Wall`` and a reading of every nonblocking
+  write under ``dv/`` found only loops whose signal has one writing process
+  (``walk_free`` in ``tb_cb_maint``, ``install_sent`` in ``tb_cb_mshr``),
+  which Verilator compiles correctly. CI does not check for the construct,
+  so a new testbench can bring it back. Verilator also drew a random index
+  twice in a compound assignment of ``tb_cb_arb``, which now draws it first,
+  and no testbench holds another such assignment.
 
 Expected to fail
 ----------------
