@@ -51,12 +51,13 @@ Not built
   above the layout limit of 40,000 cells, so the wires between their units
   are timed only by the port delays of ``pnr/block.sdc`` and by
   ``make synth``.
-- For 14 blocks (cb_aes_keyexp, cb_cipher_stream, cb_data_free,
+- For 15 blocks (cb_aes_keyexp, cb_cipher_stream, cb_data_free,
   cb_data_read, cb_data_resv, cb_front_buf, cb_maint, cb_mem, cb_mshr_k,
-  cb_port, cb_rekey, cb_tag_pick, cb_xbar_ret and cb_xbar_slice) the RTL
-  holds an unknown value (a case with no matching branch, for example, or
-  the 5-bit stream slot of cb_cipher_stream reading past its 17-entry
-  arrays), so the equivalence proof of their routed netlists lets the
+  cb_port, cb_rekey, cb_tag_pick, cb_tag_victim, cb_xbar_ret and
+  cb_xbar_slice) the RTL holds an unknown value (a case with no matching
+  branch, for example, the 5-bit stream slot of cb_cipher_stream reading
+  past its 17-entry arrays, or cb_tag_victim's candidate arrays of one
+  entry per reserve way indexed by the usable ways less the base ways), so the equivalence proof of their routed netlists lets the
   netlist choose any value there.
 - The equivalence proofs of the blocks with a reset stage run without the
   equivalence tool's rule against pulses on clocks and clears, because that
@@ -144,22 +145,16 @@ Targets not met or not measured
   so the target of 0.75 is missed on two of those eight seeds. The test
   passes on its listed seed.
 
-- The composed block of ``make synth`` misses the 400 MHz clock by 66.2 ps on
-  commit e593d0b (7,219,328 cells), in cb_mshr of slice 0 from ``d1_idx_q``
-  of cb_mshr_k into ``inst_q`` of cb_mshr_entry. The same path is at +16.8
-  to +111.1 ps in the other slices, and the block met at +62.1 ps on commit
-  ff64192. Both units meet in their own layouts (+360.8 ps and +951.1 ps of
-  setup at WC).
-- In their own synthesis on commit e593d0b three parts miss the clock:
-  cb_tag by 170.5 ps from the op entering at C11 into the front buffer's head
-  register, cb_evict by 45.8 ps from the partition's draw to the allocation
-  answer, port to port, and cb_data by 1.2 ps from the read stage's pointer
-  into the access stage's hold register. The same synthesis moves untouched paths by 50 to 125 ps
-  from build to build. Earlier attempts on the cb_tag and cb_top parts are
-  in *Cutbank-SLC sign-off* (Parts). The laid-out units of these parts meet
-  at both corners.
+- cb_evict meets the clock in its own synthesis by only 6.3 ps (commit
+  72268d3), on its path from the partition's head draw through the victim
+  product to the allocation answer, port to port. The synthesis moves
+  untouched paths of a part by 50 to 230 ps when other logic of the part
+  changes, so a later change to cb_evict can put the path past the clock.
+  A victim registered for each draw that can be at the head in the next
+  cycle would take the product off the path, and needs the next two draws
+  of each stream from cb_cipher_stream; it is not built.
 - The release of the reset synchronizer into the 798 reset stages of the
-  block misses recovery by 1,573.6 ps in ``make synth`` (commit e593d0b),
+  block misses recovery by 1,573.6 ps in ``make synth`` (commit 72268d3),
   because the synthesis tool leaves asynchronous reset nets unbuffered for
   layout and no layout holds this net, so one inverter drives 561.8 fF.
   Removal on this net is timed by no run, and the net from cb_top's own stage

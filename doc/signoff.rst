@@ -30,9 +30,10 @@ large nets, is given beside it. The composed block's slack counts pin loads
 alone. *Tools* gives the steps and the tool that runs each.
 
 The parts build two at a time, each as soon as the part above it names it.
-On commit e593d0b, the RTL of the reset stages, with four jobs
-(``SYNTH_PARALLEL=2 JOBS=4``) beside six layout jobs, the whole run took 307
-s. On commit ff64192 it took 7 minutes, and on commit 9bed032 at a higher
+On commit 72268d3, with six jobs (``SYNTH_PARALLEL=2 JOBS=6``) beside other
+work, the parts took 246 s and the timing of the composed netlist 141 s at a
+peak of 6.7 GB. On commit e593d0b, the RTL of the reset stages, with four jobs
+beside six layout jobs, the whole run took 307 s. On commit ff64192 it took 7 minutes, and on commit 9bed032 at a higher
 load 28 minutes. cb_data is the largest part (3.7 GB), and the timing of the
 composed netlist took 129 s at a peak of 6.8 GB. Earlier runs built the parts one after another and took 83
 minutes, and on the shared machine the out-of-memory killer twice ended the
@@ -41,36 +42,84 @@ timing of commit f7333ee while other builds ran beside it.
 Parts
 ~~~~~
 
-On commit e593d0b three parts miss the clock in their own synthesis.
+Every part meets the clock in its own synthesis on commit 72268d3.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 12 12 62
+   :widths: 30 14 12 44
 
    * - Part
      - Slack
      - Estimate
      - Worst path
-   * - ``cb_tag``
-     - -170.5 ps
-     - +4 ps
-     - From the op entering at C11 (``c11_i``) into the front buffer's head
-       register (``head_q``).
    * - ``cb_evict``
-     - -45.8 ps
-     - +19 ps
+     - +6.3 ps
+     - +41 ps
      - From the partition's draw (``part_draw_i``) to the allocation answer
-       (``alloc_rsp_o``), port to port.
+       (``alloc_rsp_o``), port to port
+   * - cb_top with ports and registers
+     - +30.2 ps
+     - +7 ps
+     -
+   * - ``cb_aes_round``
+     - +39.5 ps (last round) and +101.1 ps
+     - +176 ps
+     -
+   * - ``cb_mshr``
+     - +53.2 ps
+     - +4 ps
+     - From the used totals of cb_mshr_part through the 16-way sums into
+       ``quota_grown_q``
+   * - ``cb_tag``
+     - +60.0 ps
+     - +5 ps
+     - From the op entering at C11 (``c11_i``) into the tag RAM's enable
+   * - crossbar
+     - +75.7 ps
+     - +71 ps
+     -
    * - ``cb_data``
-     - -1.2 ps
-     - +38 ps
-     - From the read stage's pointer (``rptr_q``) into the access stage's
-       hold register (``hold_q``).
+     - +125.0 ps
+     - +8 ps
+     - From the D2 register into the read stage's corrected data
+       (``data_corr_q``)
+   * - cb_mem
+     - +257.3 ps
+     - +523 ps
+     -
+   * - cb_rekey
+     - +482.1 ps
+     - +292 ps
+     -
+   * - ``cb_aes_keyexp``
+     - +568.1 ps
+     - +590 ps
+     -
+   * - cb_cipher's own logic
+     - +672.2 ps or more
+     - +387 ps or more
+     -
+   * - cb_maint
+     - +1,048.5 ps or more
+     - +1,008 ps or more
+     -
+   * - cb_slice, which only connects units and the service register
+     - +1,423.3 ps
+     - +41 ps
+     -
 
-The cb_top part meets at +30.2 ps. On commit ff64192 it missed by 46.2 ps
-and cb_tag by 25.8 ps, and cb_evict and cb_data met. The synthesis moves
-untouched paths of these parts by 50 to 125 ps from build to build, so one
-build shows no smaller margin.
+cb_evict's port-to-port path holds the product of the head draw and the
+partition's count of owned clusters. The count is registered as four
+radix-4 digits, so the product adds four rows, and the victim is encoded once
+from one pick per cluster. The path still multiplies, so its margin is the
+smallest of the parts. The synthesis moves untouched paths of a part by 50 to
+230 ps when other logic of the part changes, so one build shows no smaller
+margin than the part's own figure.
+
+On commit e593d0b, before the shorter paths, cb_tag missed by 170.5 ps (C11
+into the front buffer's head), cb_evict by 45.8 ps and cb_data by 1.2 ps
+(the read stage's pointer into the access stage's hold), and cb_mshr met by
+4.4 ps.
 
 Tried and not landed:
 
@@ -81,33 +130,8 @@ Tried and not landed:
 - In cb_front_buf, writing the storage on every op from C11 without a head
   register moved cb_tag's worst path to the T2 capture at -128.7 ps, and a
   head register holding only the fields the conflict reads gave -283.2 ps.
-
-The other parts meet on the same commit.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Part
-     - Slack
-   * - cb_mshr
-     - +4.4 ps
-   * - crossbar
-     - +75.7 ps
-   * - ``cb_aes_round``
-     - +39.5 ps (last round) and +101.1 ps
-   * - cb_mem
-     - +257.3 ps
-   * - cb_rekey
-     - +482.1 ps
-   * - ``cb_aes_keyexp``
-     - +568.1 ps
-   * - cb_cipher's own logic
-     - +672.2 ps or more
-   * - cb_maint
-     - +1,048.5 ps or more
-   * - cb_slice, which only connects units and the service register
-     - +1,423.3 ps
+- In cb_evict, a hand-built carry-save tree for the victim product gave
+  -67 ps, and a pick per cluster of the owner's target -18 to -39 ps.
 
 The maintenance walk's free-bitmap word (one of 2,048 at full size) is
 selected into a register of ``cb_data_free``, and ``cb_maint`` loads it a
@@ -116,13 +140,12 @@ cycle after its address, to keep that select off cb_data's paths.
 Composed timing
 ~~~~~~~~~~~~~~~
 
-On commit e593d0b the composed block of 7,219,328 cells misses the clock by
-66.2 ps, inside cb_mshr of slice 0, from ``d1_idx_q`` of cb_mshr_k into
-``inst_q`` of cb_mshr_entry. The same path is at +111.1, +16.8 and +68.8 ps
-in slices 1 to 3. The worst path into each unit instance of slice 0 is below,
-with the ports, the registers and the rekey and maintenance engines of every
-slice. The paths from the reset synchronizer are left out here and given in
-*Reset release*.
+On commit 72268d3 the composed block of 7,146,548 cells meets the clock at
++63.9 ps, from the K1 register of cb_mshr into the usable-cluster register of
+cb_data_free, in every slice. The worst path into each unit instance of
+slice 0 is below, with the ports, the registers and the rekey and maintenance
+engines of every slice. The paths from the reset synchronizer are left out
+here and given in *Reset release*.
 
 .. list-table::
    :header-rows: 1
@@ -130,32 +153,34 @@ slice. The paths from the reset synchronizer are left out here and given in
 
    * - Unit
      - Slack
-   * - cb_mshr
-     - -66.2 ps
    * - cb_data
-     - +212.7 ps
+     - +63.9 ps
+   * - cb_mshr
+     - +86.7 ps or more (+113.3 ps in slice 0)
    * - cb_evict
-     - +240.7 ps
+     - +87.5 ps or more
    * - crossbar
      - +306.1 ps
    * - cipher
      - +342.0 ps
    * - cb_mem
-     - +489.8 ps
+     - +376.0 ps
+   * - rekey
+     - +394.4 ps or more
    * - ports
      - +537.7 ps or more
-   * - rekey
-     - +565.8 ps or more
-   * - cb_tag
-     - +608.6 ps
    * - registers
      - +634.0 ps
+   * - cb_tag
+     - +665.6 ps
    * - cb_maint
      - +753.2 ps or more
 
-On commit ff64192 the block met at +62.1 ps (7,204,380 cells), inside cb_mem,
-and so did commit 9bed032. The RTL of f7333ee met at +14.5 ps (7,209,846
-cells). Commit 0eee6ed was at -176.8 ps and bfe6c17 at -512 ps.
+On commit e593d0b the block missed by 66.2 ps (7,219,328 cells), inside
+cb_mshr of slice 0 from ``d1_idx_q`` of cb_mshr_k into ``inst_q`` of
+cb_mshr_entry. Commit ff64192 met at +62.1 ps (7,204,380 cells), and so did
+commit 9bed032. The RTL of f7333ee met at +14.5 ps (7,209,846 cells).
+Commit 0eee6ed was at -176.8 ps and bfe6c17 at -512 ps.
 
 Crossbar units
 ~~~~~~~~~~~~~~
@@ -240,7 +265,14 @@ configuration. Every block was laid out on the RTL of the reset stages
 (commit 66bf603, merged at 71d299d) with the flow of commit e593d0b, one to
 three at a time beside other work. Each took 29 to 118 s with up to 0.96 GB.
 The RTL of commit 77865c9 adds only an assertion on the write token bucket
-of cb_mem, which synthesis does not read.
+of cb_mem, which synthesis does not read. The twelve blocks whose RTL the
+shorter paths changed were laid out again on their units' final RTL with the
+same flow: cb_evict, cb_front_buf, cb_tag_probe, cb_tag_victim,
+cb_data_access, cb_data_read, cb_data_free, cb_mshr_entry, cb_mshr_k,
+cb_mshr_mem, cb_mshr_part and cb_mshr_stat. Commit 72268d3 then
+moved the lowest-set-bit function of cb_mshr_entry and cb_mshr_mem into the
+package, and the routed netlists of those two blocks were proved equal to
+that RTL again (``make equiv``).
 Five blocks missed on that commit and passed with one change to their own
 config, given with its reason there:
 
@@ -249,10 +281,13 @@ config, given with its reason there:
 - cb_tag_port and its three other parameter sets missed hold at BC by 10.2
   to 10.4 ps with their rows full, and pass with a die at 10% utilization
   (commit 5e95069).
+- cb_mshr_entry, with the one-hot D1 entry as an input, stopped in pin
+  placement (5,077 pins for 4,884 places), and passes with a die at 11%
+  utilization instead of 13% (commit 24c6ecd).
 
-The least margins are +77.5 ps of setup (cb_evict, WC), +7.0 ps of hold
-(cb_tag_pick, BC), +1,548.7 ps of recovery (cb_tag_decode, WC) and +16.9 ps
-of removal (cb_mshr_mem, BC). A block without a set or clear pin that no
+The least margins are +136.3 ps of setup (cb_mshr_mem, WC), +7.0 ps of hold
+(cb_tag_pick, BC), +1,548.7 ps of recovery (cb_tag_decode, WC) and +14.7 ps
+of removal (cb_evict, BC). A block without a set or clear pin that no
 constant ties has no recovery or removal check (``none``). Slacks are in ps.
 
 .. list-table::
@@ -323,12 +358,12 @@ constant ties has no recovery or removal check (``none``). Slacks are in ps.
      - 0
      - proved
    * - cb_evict
-     - 2,223
-     - +77.5, +784.9
-     - +73.7, +18.3
-     - +1,823.5, +1,884.9
-     - +73.7, +18.3
-     - 4,756 of 4,756
+     - 2,934
+     - +466.6, +979.2
+     - +64.8, +14.7
+     - +1,831.0, +1,889.8
+     - +64.8, +14.7
+     - 5,318 of 5,318
      - 0
      - proved
    * - cb_slice_ctl
@@ -350,12 +385,12 @@ constant ties has no recovery or removal check (``none``). Slacks are in ps.
      - 0
      - proved
    * - cb_front_buf
-     - 13,254
-     - +1,107.5, +1,291.8
-     - +67.5, +16.6
-     - +1,819.5, +1,882.0
-     - +70.5, +21.7
-     - 25,955 of 25,955
+     - 13,262
+     - +1,042.1, +1,249.5
+     - +72.1, +18.8
+     - +1,800.9, +1,869.9
+     - +79.8, +25.4
+     - 26,477 of 26,477
      - 0
      - proved
    * - cb_tag_init
@@ -422,12 +457,12 @@ constant ties has no recovery or removal check (``none``). Slacks are in ps.
      - 0
      - proved
    * - cb_tag_probe
-     - 989
-     - +482.6, +980.7
-     - +75.6, +19.9
-     - +1,793.0, +1,866.9
-     - +99.7, +22.9
-     - 1,843 of 1,843
+     - 967
+     - +504.1, +996.9
+     - +67.3, +15.6
+     - +1,826.4, +1,882.9
+     - +67.7, +19.4
+     - 1,808 of 1,808
      - 0
      - proved
    * - cb_tag_decode
@@ -440,12 +475,12 @@ constant ties has no recovery or removal check (``none``). Slacks are in ps.
      - 0
      - proved
    * - cb_tag_victim
-     - 648
-     - +594.1, +1,274.6
-     - +69.2, +19.0
-     - +1,826.7, +1,887.5
-     - +69.4, +19.8
-     - 1,095 of 1,095
+     - 1,122
+     - +1,146.8, +1,306.3
+     - +68.8, +19.5
+     - +1,828.3, +1,888.4
+     - +69.6, +20.4
+     - 1,521 of 1,521
      - 0
      - proved
    * - cb_tag_pick
@@ -512,11 +547,11 @@ constant ties has no recovery or removal check (``none``). Slacks are in ps.
      - 0
      - proved
    * - cb_data_free
-     - 5,404
-     - +1,359.0, +1,661.6
-     - +72.5, +17.3
-     - +1,809.0, +1,876.8
-     - +79.5, +24.2
+     - 5,364
+     - +1,298.1, +1,628.4
+     - +71.8, +17.8
+     - +1,808.3, +1,875.1
+     - +80.1, +25.8
      - 6,675 of 6,675
      - 0
      - proved
@@ -539,21 +574,21 @@ constant ties has no recovery or removal check (``none``). Slacks are in ps.
      - 0
      - proved
    * - cb_data_access
-     - 1,171
-     - +753.9, +1,103.2
-     - +70.6, +17.5
-     - +1,826.3, +1,885.7
-     - +70.6, +20.8
-     - 5,132 of 5,132
+     - 1,173
+     - +842.6, +1,149.9
+     - +70.5, +13.8
+     - +1,825.9, +1,886.4
+     - +71.0, +20.1
+     - 5,095 of 5,095
      - 0
      - proved
    * - cb_data_read
-     - 5,966
-     - +190.1, +862.1
-     - +71.4, +14.8
-     - +1,681.7, +1,873.9
-     - +89.9, +27.4
-     - 15,886 of 15,886
+     - 6,062
+     - +190.9, +944.4
+     - +63.6, +13.8
+     - +1,821.2, +1,877.8
+     - +67.0, +22.2
+     - 16,159 of 16,159
      - 0
      - proved
    * - cb_data_release
@@ -584,12 +619,12 @@ constant ties has no recovery or removal check (``none``). Slacks are in ps.
      - 0
      - proved
    * - cb_mshr_entry
-     - 18,280
-     - +360.8, +910.4
-     - +61.9, +14.4
-     - +1,812.0, +1,879.4
-     - +77.3, +19.3
-     - 27,145 of 27,145
+     - 13,212
+     - +795.8, +1,122.3
+     - +75.5, +13.6
+     - +1,769.6, +1,859.0
+     - +106.4, +35.8
+     - 20,919 of 20,919
      - 0
      - proved
    * - cb_mshr_decide
@@ -602,12 +637,12 @@ constant ties has no recovery or removal check (``none``). Slacks are in ps.
      - 0
      - proved
    * - cb_mshr_mem
-     - 2,019
-     - +400.0, +940.8
-     - +81.7, +13.4
-     - +1,819.7, +1,880.3
-     - +81.7, +16.9
-     - 9,714 of 9,714
+     - 4,341
+     - +136.3, +811.9
+     - +72.8, +14.3
+     - +1,827.1, +1,887.4
+     - +78.5, +24.1
+     - 11,410 of 11,410
      - 0
      - proved
    * - cb_mshr_wb
@@ -638,21 +673,21 @@ constant ties has no recovery or removal check (``none``). Slacks are in ps.
      - 0
      - proved
    * - cb_mshr_part
-     - 2,627
-     - +551.2, +1,214.3
-     - +66.2, +16.9
-     - +1,824.3, +1,885.0
-     - +71.8, +17.8
-     - 3,983 of 3,983
+     - 2,412
+     - +688.5, +1,198.1
+     - +64.7, +18.4
+     - +1,828.3, +1,887.8
+     - +67.5, +19.2
+     - 3,649 of 3,649
      - 0
      - proved
    * - cb_mshr_k
-     - 9,844
-     - +951.1, +1,205.0
-     - +38.1, +7.6
-     - +1,822.4, +1,883.4
-     - +67.4, +19.2
-     - 28,986 of 28,986
+     - 9,896
+     - +965.6, +1,206.4
+     - +62.2, +13.6
+     - +1,816.9, +1,878.7
+     - +72.9, +24.2
+     - 29,586 of 29,586
      - 0
      - proved
    * - cb_mshr_stat
@@ -777,10 +812,10 @@ The proof of each routed netlist is given the inner stages of the block's
 synthesis as hints, which guide the search and are not believed. Without them
 the proof of cb_tag_pick found no relation between its registers in 26
 minutes, because synthesis turns the 472 bits of its walk register that hold
-the ways of the full configuration into constants. For 14 blocks
+the ways of the full configuration into constants. For 15 blocks
 (cb_aes_keyexp, cb_cipher_stream, cb_data_free, cb_data_read, cb_data_resv,
 cb_front_buf, cb_maint, cb_mem, cb_mshr_k, cb_port, cb_rekey, cb_tag_pick,
-cb_xbar_ret and cb_xbar_slice) the RTL holds an unknown value, such as a case
+cb_tag_victim, cb_xbar_ret and cb_xbar_slice) the RTL holds an unknown value, such as a case
 with no matching branch, and the proof lets the netlist choose any value
 there.
 

@@ -104,11 +104,11 @@ and Place and route).
 | All-write-hit burst stream in one 8-cluster partition (0.9) | 1.000 | `make test` (`r12_write_hit_throughput.alt`) | 77865c9 |
 | Shares of four saturating partitions weighted 8:4:2:2 over 200,000 cycles (each partition's share within 3% of its weight's share) | 0.5000, 0.2500, 0.1250, 0.1250 | `make test` (`m_drr_weights.alt` at full size, and `m_drr_weights_reduced` over 20,000 cycles) | 77865c9 |
 | Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.4696 in slice 0 and 0.6485 in slice 1 | `make test` (`chisq_victims`, reduced configuration) | 77865c9 |
-| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_tag -170.5 ps, cb_evict -45.8 ps, cb_data -1.2 ps; cb_mshr +4.4 ps, cb_top with ports and registers +30.2 ps, cb_aes_round +39.5 ps, crossbar +75.7 ps, cb_mem +257.3 ps, cb_rekey +482.1 ps, cb_cipher +672.2 ps, cb_maint +1,048.5 ps (missed, see the known issues) | `make synth` | e593d0b |
-| 400 MHz clock, worst slack of the whole block (0 ps or more) | -66.2 ps over 7,219,328 cells, inside cb_mshr from cb_mshr_k's `d1_idx_q` to cb_mshr_entry's `inst_q` (missed, see the known issues) | `make synth` | e593d0b |
-| Reset release from the synchronizer into every reset stage, recovery (0 ps or more) | -1,573.6 ps, one unbuffered net to 798 stages (missed, see the known issues) | `make synth` | e593d0b |
+| 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_evict +6.3 ps, cb_top with ports and registers +30.2 ps, cb_aes_round +39.5 ps, cb_mshr +53.2 ps, cb_tag +60.0 ps, crossbar +75.7 ps, cb_data +125.0 ps, cb_mem +257.3 ps, cb_rekey +482.1 ps, cb_cipher +672.2 ps, cb_maint +1,048.5 ps | `make synth` | 72268d3 |
+| 400 MHz clock, worst slack of the whole block (0 ps or more) | +63.9 ps over 7,146,548 cells, from the K1 register of cb_mshr into cb_data_free | `make synth` | 72268d3 |
+| Reset release from the synchronizer into every reset stage, recovery (0 ps or more) | -1,573.6 ps, one unbuffered net to 798 stages (missed, see the known issues) | `make synth` | 72268d3 |
 | Crossbar units at full size under the layout limit (40,000 cells each) | `cb_xbar_slice` 23,043 cells, `cb_xbar_ret` 22,692 cells | `make pnr-block PNR_TOP=cb_xbar_slice`, and the same for `cb_xbar_ret` | e593d0b |
-| Blocks laid out at 400 MHz, slow and fast corner (setup, hold, recovery and removal 0 ps or more, every net routed, no DRC violation, routed netlist proved equal to the RTL) | all 51 blocks of the place-and-route table pass; the least margins are +77.5 ps of setup (cb_evict, WC), +7.0 ps of hold (cb_tag_pick, BC), +1,548.7 ps of recovery (cb_tag_decode, WC) and +16.9 ps of removal (cb_mshr_mem, BC) | `make pnr` | RTL of 66bf603, constraints and flow of e593d0b |
+| Blocks laid out at 400 MHz, slow and fast corner (setup, hold, recovery and removal 0 ps or more, every net routed, no DRC violation, routed netlist proved equal to the RTL) | all 51 blocks of the place-and-route table pass; the least margins are +136.3 ps of setup (cb_mshr_mem, WC), +7.0 ps of hold (cb_tag_pick, BC), +1,548.7 ps of recovery (cb_tag_decode, WC) and +14.7 ps of removal (cb_evict, BC) | `make pnr` | RTL of 66bf603 and, for the twelve blocks of cb_evict, cb_tag, cb_data and cb_mshr that changed since, of 72268d3; constraints and flow of e593d0b |
 | Slice at the reduced configuration under the layout limit (40,000 cells) | laid out unit by unit, every cell in a laid-out unit | `make pnr-account` | RTL of 66bf603 |
 | Synthesis netlist of the whole block at the reduced configuration (2,170,699 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset | `make gl-sim` (`reset_x.gl`) | RTL of 66bf603 |
 | The same netlist passes a top-level test | `d_read_miss_hit` passes in 506 cycles | `make gl-sim` (`d_read_miss_hit.gl`) | RTL of 66bf603 |
