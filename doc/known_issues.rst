@@ -75,6 +75,16 @@ Tests not written or not run
   the fields of the 25-bit codeword nor its SECDED code. ``s4_rptr_mismatch``
   and ``s4_rptr_mismatch_full_write`` copy another resident line's stored
   codeword instead.
+- No top-level test checks these stated figures at the ports: the grant
+  bound of deficit round robin, the lower rate of the memory token buckets,
+  the two cycles for which ``REKEY_BUSY`` and ``MAINT_BUSY`` stay set, the
+  cycle in which ``irq_o`` follows ``IRQ_STATUS`` and ``IRQ_ENABLE``, and
+  the third edge after ``rst_ni`` rises as the first in which a port
+  accepts. ``m_mshr_quota`` counts MSHRs at the memory port, where an MSHR
+  between its fill and its retirement has no transaction, so it checks the
+  bounds from above and that each is reached, not the MSHRs held.
+  ``m_counter_lag`` bounds the events of ``HITS`` and ``MISSES`` from the
+  port side only.
 - ``make release-test`` has not been run on the RTL of this release, so
   the full-size top-level tests in Verilator, ``r7_rekey_crowding.alt``,
   ``r8_rekey_throughput.alt``, ``s5_enqueue_fair.alt``, the rest of
