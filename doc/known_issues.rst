@@ -135,6 +135,9 @@ Tests not written or not run
 Targets not met or not measured
 -------------------------------
 
+- The clean-clone CI run pinned to two cores took 34 minutes on commit
+  c700afe, over the aim of 30 (and under the limit of 60), since the mutant
+  rows of twelve more units and seven new top-level tests joined CI.
 - The all-hit rate of 0.9 lookups per cycle per slice is not met on the
   required stream of random single-line reads (four ports, partition p on
   port p, 96 resident lines per partition over all slices, ARLEN 0).

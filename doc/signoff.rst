@@ -914,11 +914,13 @@ shares for 8:4:2:2 by ``m_drr_weights_reduced``, the SAE count by
 CI runs
 -------
 
-We ran ``.ci/run`` in a clean clone of commit 77865c9, pinned to cores 0 and 1
+We ran ``.ci/run`` in a clean clone of commit c700afe, pinned to cores 0 and 1
 (``taskset -c 0,1``), with ``env -i HOME=$(mktemp -d) PATH="$PATH"
-TERM=dumb``. No other variable is needed. The run took 1,713 s (29
-minutes) and ended with ``188 passed, 0 failed``, with one known failure
-(``m_all_hit_random.alt``). The other six cores stood nearly idle.
+TERM=dumb``. No other variable is needed. The run took 2,033 s (34
+minutes) and ended with ``221 passed, 0 failed``, with one known failure
+(``m_all_hit_random.alt``). Simulations of other work ran on the other cores
+for its first 17 minutes. It is over the aim of 30 minutes, because the
+mutant rows of twelve more units and seven new top-level tests joined CI.
 
 .. list-table::
    :header-rows: 1
@@ -929,35 +931,36 @@ minutes) and ended with ``188 passed, 0 failed``, with one known failure
      - Processor time
      - Runs
    * - lint
-     - 245 s
-     - 106 s
+     - 286 s
+     - 122 s
      - 5 checks, one at a time, beside the test stage
    * - elab
-     - 15 s
+     - 22 s
      - 8 s
      - 1 check
    * - formal
-     - 372 s
-     - 318 s
+     - 441 s
+     - 347 s
      - 9 proof entries
    * - mutants
-     - 87 s
-     - 68 s
-     - the mutant rows of the CI units run or waived
+     - 132 s
+     - 145 s
+     - 54 mutant rows of the CI units caught or proved, 2 waived
    * - test
-     - 1,694 s
-     - 2,883 s
-     - 145 checks, the top-level build first
+     - 2,007 s
+     - 3,362 s
+     - 152 checks, the top-level build first
    * - coverage
      - 18 s
      - 18 s
      - 1 check, after the test stage
    * - all
-     - 1,713 s
-     - 3,401 s
-     - 188 passed, 1 known failure
+     - 2,033 s
+     - 4,002 s
+     - 221 passed, 1 known failure
 
-Earlier pinned two-core runs of the same kind: commit 1d5d3b1, without the
+Earlier pinned two-core runs of the same kind: commit 77865c9 took 1,713 s
+with ``188 passed, 0 failed``; commit 1d5d3b1, without the
 write bucket's assertion, took 1,645 s with ``188 passed, 0 failed`` while
 other work ran on the other cores; commit 877733f took 1,952 s
 with ``178 passed, 0 failed``; commit ff64192, the same

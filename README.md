@@ -96,14 +96,14 @@ and Place and route).
 
 | Target | Figure | Make target and test | Commit |
 |---|---|---|---|
-| Hit latency, AR acceptance to first R beat (28 cycles) | 27 cycles | `make test` (`m_hit_latency.alt`) | 77865c9 |
-| All-hit four-port stream of INCR bursts over four-line groups, one line in each slice (0.9 lookups per cycle per slice) | 1.000 in every slice | `make test` (`m_all_hit.alt`) | 77865c9 |
-| All-hit four-port stream of random single-line reads, partition p on port p with 96 lines over all slices (0.9) | 0.801, 0.778, 0.779, 0.792, so missed (0.741 to 0.790 in the slowest slice over eight seeds on 4f0bd8e; see the known issues) | `make test` (`m_all_hit_random.alt`, expected to fail) | 77865c9 |
-| The burst stream during a rekey (0.75) | 0.802 to 0.803 | `make test` (`m_rekey_lookups.alt`) | 77865c9 |
-| The random single-line stream during a rekey (0.75) | 0.760 to 0.789 (0.735 to 0.793 in the slowest slice over eight seeds on 4f0bd8e, two of them under; see the known issues) | `make test` (`m_all_hit_random_rekey.alt`) | 77865c9 |
-| All-write-hit burst stream in one 8-cluster partition (0.9) | 1.000 | `make test` (`r12_write_hit_throughput.alt`) | 77865c9 |
-| Shares of four saturating partitions weighted 8:4:2:2 over 200,000 cycles (each partition's share within 3% of its weight's share) | 0.5000, 0.2500, 0.1250, 0.1250 | `make test` (`m_drr_weights.alt` at full size, and `m_drr_weights_reduced` over 20,000 cycles) | 77865c9 |
-| Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.4696 in slice 0 and 0.6485 in slice 1 | `make test` (`chisq_victims`, reduced configuration) | 77865c9 |
+| Hit latency, AR acceptance to first R beat (28 cycles) | 27 cycles | `make test` (`m_hit_latency.alt`) | c700afe |
+| All-hit four-port stream of INCR bursts over four-line groups, one line in each slice (0.9 lookups per cycle per slice) | 1.000 in every slice | `make test` (`m_all_hit.alt`) | c700afe |
+| All-hit four-port stream of random single-line reads, partition p on port p with 96 lines over all slices (0.9) | 0.801, 0.778, 0.779, 0.792, so missed (0.741 to 0.790 in the slowest slice over eight seeds on 4f0bd8e; see the known issues) | `make test` (`m_all_hit_random.alt`, expected to fail) | c700afe |
+| The burst stream during a rekey (0.75) | 0.802 to 0.803 | `make test` (`m_rekey_lookups.alt`) | c700afe |
+| The random single-line stream during a rekey (0.75) | 0.760 to 0.789 (0.735 to 0.793 in the slowest slice over eight seeds on 4f0bd8e, two of them under; see the known issues) | `make test` (`m_all_hit_random_rekey.alt`) | c700afe |
+| All-write-hit burst stream in one 8-cluster partition (0.9) | 1.000 | `make test` (`r12_write_hit_throughput.alt`) | c700afe |
+| Shares of four saturating partitions weighted 8:4:2:2 over 200,000 cycles (each partition's share within 3% of its weight's share) | 0.5000, 0.2500, 0.1250, 0.1250 | `make test` (`m_drr_weights.alt` at full size, and `m_drr_weights_reduced` over 20,000 cycles) | c700afe |
+| Chi-square of victim positions in one partition (not rejected at 1%) | p = 0.4696 in slice 0 and 0.6485 in slice 1 | `make test` (`chisq_victims`, reduced configuration) | c700afe |
 | 400 MHz clock, worst slack of each part in its own synthesis (0 ps or more) | cb_evict +6.3 ps, cb_top with ports and registers +30.2 ps, cb_aes_round +39.5 ps, cb_mshr +53.2 ps, cb_tag +60.0 ps, crossbar +75.7 ps, cb_data +125.0 ps, cb_mem +257.3 ps, cb_rekey +482.1 ps, cb_cipher +672.2 ps, cb_maint +1,048.5 ps | `make synth` | 72268d3 |
 | 400 MHz clock, worst slack of the whole block (0 ps or more) | +63.9 ps over 7,146,548 cells, from the K1 register of cb_mshr into cb_data_free | `make synth` | 72268d3 |
 | Reset release from the synchronizer into every reset stage, recovery (0 ps or more) | -1,573.6 ps, one unbuffered net to 798 stages (missed, see the known issues) | `make synth` | 72268d3 |
@@ -112,11 +112,11 @@ and Place and route).
 | Slice at the reduced configuration under the layout limit (40,000 cells) | laid out unit by unit, every cell in a laid-out unit | `make pnr-account` | RTL of 66bf603 |
 | Synthesis netlist of the whole block at the reduced configuration (2,170,699 cells) started from unknown register values, every control output known after reset | known for 64 cycles after reset | `make gl-sim` (`reset_x.gl`) | RTL of 66bf603 |
 | The same netlist passes a top-level test | `d_read_miss_hit` passes in 506 cycles | `make gl-sim` (`d_read_miss_hit.gl`) | RTL of 66bf603 |
-| SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `make test` (`cb_tag_sae.alt`) | 77865c9 |
-| Lines of `rtl/` hit by the Verilator runs of `make test` (90%) | 99.57% (3,953 of 3,970) | `make ci-coverage` after `make test COVERAGE=1` | 77865c9 |
-| Branches of `rtl/` hit by the same runs (90%) | 99.40% (1,328 of 1,336) | `make ci-coverage` after `make test COVERAGE=1` | 77865c9 |
-| Cover points of the top-level testbench hit (every one) | 16 of 16 | `make ci-coverage` after `make test COVERAGE=1` | 77865c9 |
-| `.ci/run` in a clean clone with an empty `HOME`, pinned to two cores (under 60 minutes; aim 30 minutes) | 1,713 s (29 minutes), ending `188 passed, 0 failed` with one known failure | `.ci/run` (`make ci`) under `taskset -c 0,1` | 77865c9 |
+| SAEs over 500,000 random-address installs into a full slice, cipher and tags (zero) | 0 | `make test` (`cb_tag_sae.alt`) | c700afe |
+| Lines of `rtl/` hit by the Verilator runs of `make test` (90%) | 99.63% (4,056 of 4,071) | `make ci-coverage` after `make test COVERAGE=1` | c700afe |
+| Branches of `rtl/` hit by the same runs (90%) | 99.42% (1,360 of 1,368) | `make ci-coverage` after `make test COVERAGE=1` | c700afe |
+| Cover points of the top-level testbench hit (every one) | 16 of 16 | `make ci-coverage` after `make test COVERAGE=1` | c700afe |
+| `.ci/run` in a clean clone with an empty `HOME`, pinned to two cores (under 60 minutes; aim 30 minutes) | 2,033 s (34 minutes, over the aim), ending `221 passed, 0 failed` with one known failure | `.ci/run` (`make ci`) under `taskset -c 0,1` | c700afe |
 
 The layout takes the ports and the crossbar at full size and the slice at the reduced configuration
 (`CbCfgReduced`). The SAE figure comes from cb_cipher and cb_tag in a testbench that stands in for the data
