@@ -852,7 +852,8 @@ ci-formal JOBS=1`` on one core passed all nine in 279 s of wall time.
      - 19 s
    * - ``mshr_lines``
      - 21
-     - 6, 4, 7, 8
+     - 6, 4, 7, 8 (5, 5, 7, 8 in the CI run of commit c700afe, whose MSHR
+       offer and read arbiter changed)
      - 67 s
    * - ``issue_arb_grants``, ``issue_arb_slots``, ``issue_arb_grants8``,
        ``issue_arb_grants16``, ``queue_pointers``
